@@ -772,8 +772,10 @@ The reset value is the identity.
 
 The table holds 256 entries of gain, clock phase, frequency and a valid bit.
 It is read when a grant becomes the head grant (arming), written when a
-received burst leaves the monitor (write-back, all fields, valid set), and
-read or written from APB. An entry that was not written since reset reads
+received burst that ended in decision-directed lock leaves the monitor
+(write-back, all fields, valid set), and read or written from APB. A burst
+that did not lock leaves its entry unchanged, so one failed burst cannot
+spoil the next burst of the same ONU. An entry that was not written since reset reads
 as zero.
 
 The table is served one access per cycle in the fixed order write-back,

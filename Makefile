@@ -1,0 +1,71 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and implementation targets
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      := build
+RTL_F      := rtl/osd.f
+WAIVERS    := rtl/lint/osd_waivers.vlt
+VENV       := $(BUILD)/venv
+PYTHON     := $(VENV)/bin/python
+PRODUCT_P  := 64
+LAYOUT_P   := 8
+BUILDS_P   := $(PRODUCT_P) $(LAYOUT_P)
+JOBS       ?= $(shell nproc)
+
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang elab test venv clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Python environment for the model scripts
+# -----------------------------------------------------------------------------
+$(PYTHON):
+	/usr/bin/python3 -m venv --system-site-packages $(VENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check scipy
+
+venv: $(PYTHON)
+
+# -----------------------------------------------------------------------------
+# Lint, both shipped builds
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for p in $(BUILDS_P); do \
+	  echo "verilator lint P=$$p"; \
+	  verilator --lint-only -Wall --top-module osd_top -GP=$$p $(WAIVERS) -f $(RTL_F) || exit 1; \
+	done
+
+lint-slang:
+	@for p in $(BUILDS_P); do \
+	  echo "slang P=$$p"; \
+	  slang --quiet -Werror --top osd_top -G P=$$p -f $(RTL_F) || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Elaboration checks, both shipped builds
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for p in $(BUILDS_P); do \
+	  echo "yosys elab P=$$p"; \
+	  OSD_P=$$p OSD_FLIST=$(RTL_F) yosys -q -l $(BUILD)/elab/elab_p$$p.log -c syn/elab.tcl > /dev/null \
+	    || { tail -20 $(BUILD)/elab/elab_p$$p.log; exit 1; }; \
+	done
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+TEST_TARGETS :=
+
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+-include $(wildcard dv/unit/*/unit.mk)
+
+test: $(TEST_TARGETS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,151 @@
+=====================
+Design Review Results
+=====================
+
+1. Scope
+========
+
+The architecture was reviewed against the requirements before design work,
+by working concrete cases through it: operations that meet on the same
+state, full queues, errors and resets in mid-operation, and the budgets of
+the timeline and latency. A second review of the plan added the cases R-1
+to R-3. Each row below gives the failing case, its severity, the fix taken
+(or the reason for none) and the test or run that covers it. Test names are
+those of the test plan in the verification document. A covering test that
+has not passed yet is listed among the known issues of the README.
+
+2. Findings
+===========
+
+The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - A lag-1 fourth-power frequency estimate over window cycles 1 to 8 at
+       7 dB has about 175 MHz rms error, and Viterbi-Viterbi windows long
+       enough for 7 dB then slip.
+     - high
+     - Lags 1, 2, 4, 8 and 16 are accumulated together and each is
+       unwrapped against the previous one. Lag 1 keeps the +/-3.2 GHz range.
+     - ``make model-stats`` (20,000 model bursts at 7 dB, estimate error
+       distribution); top-level test ``acq_target``
+   * - DR-2
+     - The same estimator on a seed-only equalizer sees 16% ISI from 20 km
+       of dispersion and up to 18% crosstalk from half-symbol DGD.
+     - high
+     - The seed convolves the inverse Jones matrix with the programmable
+       pre-compensation, which holds the dispersion compensation and the
+       matched filter. DGD crosstalk stays and is a stated risk.
+     - ``make model-dgd`` (1,000 model bursts at half-symbol DGD, even
+       split); ``acq_target`` reports the worst DGD decile
+   * - DR-3
+     - Gain applied in the front end acts about 12 cycles after t0, so the
+       first preamble cycles reach the equalizer up to 10 dB hot and CMA
+       diverges.
+     - high
+     - The gain is measured live and applied at the delay-line output, so
+       the whole burst leaves at the settled gain.
+     - top-level test ``gain_steps``
+   * - DR-4
+     - The frequency estimate cannot reach the NCO by window cycle 20.
+     - medium
+     - The NCO step is valid from window cycle 24, and carrier recovery uses
+       cycles 24 to 31 for quadrant and noise.
+     - assertion in the frequency estimator's checker on the cycle at which
+       the step becomes valid, in every top-level test
+   * - DR-5
+     - At minimum spacing with placement errors of +16 and -16 symbols,
+       starts are 159 cycles apart (156 at P = 8), and a context freed at
+       t0 + 160 leaves none for the third burst.
+     - high
+     - Contexts are freed when the solver delivers (by t0 + 150), results
+       wait in a handover register, and the solver's initiation interval is
+       at most 76 cycles.
+     - top-level test ``min_spacing`` at P = 64 and P = 8; sequencer
+       assertion that legal spacing never finds both contexts busy
+   * - DR-6
+     - Three Jacobi sweeps at 12 CORDIC iterations finish near t0 + 196, and
+       8 iterations leave more than 0.5 degrees of residue.
+     - high
+     - Sweeps 1 and 2 use about 6 iterations and sweep 3 and the angle chain
+       about 12. The Stokes window is t0 + 2 to t0 + 16, delivery by
+       t0 + 150.
+     - Stokes unit testbench against NumPy's eigh, reduced-precision sweeps
+       included; delivery-cycle assertion in the Stokes checker
+   * - DR-7
+     - A payload Stokes job admitted just before an unannounced burst start
+       delays that burst's preamble solve past handover.
+     - high
+     - A preamble job preempts a payload job, whose estimate is dropped.
+     - Stokes unit testbench preemption case; assertion that every preamble
+       job starts within its bound
+   * - DR-8
+     - DD gradients land about 40 cycles after their outputs while the guard
+       is 32 cycles, so the last gradients of a burst land on the next
+       burst's seed.
+     - high
+     - Every delayed update carries the seed epoch, which advances at
+       handover and re-seed, and stale updates are dropped.
+     - top-level test ``back_to_back`` with very different polarizations;
+       tap-update assertion that no tap write carries a stale epoch
+   * - DR-9
+     - A re-seed from a payload Stokes estimate can swap X and Y and rotate
+       each row's phase, and DD LMS reconverges on the swapped order.
+     - high
+     - The new seed is matched to the last healthy DC response in row order
+       and phase, and the X and Y pilots confirm the order.
+     - not covered yet: forced-singularity test listed in the known issues
+   * - DR-10
+     - A burst on time at a window edge, placed 16 symbols outside by the
+       detector, is reported EARLY or MISSED.
+     - high
+     - Windows are judged in symbol time with 16 symbols of tolerance at
+       both edges, and the overlap check uses the same tolerance.
+     - top-level test ``window_edges`` (both edges, and 17 symbols outside)
+   * - DR-11
+     - The DD loop delay of about 40 cycles limits the loop gain, leaving a
+       lag of 0.1 to 0.2 rad at 1 Mrad/s.
+     - medium
+     - The tap-update section states the loop gain, delay and lag and the
+       reading of 1 Mrad/s.
+     - not covered yet: tracking run listed in the known issues
+   * - R-1
+     - One late burst makes the next grant EARLY (the start is judged
+       against it), and the next grant's own burst makes the grant after it
+       EARLY, so every following burst is lost while grants are queued.
+     - high
+     - A start outside the head grant's window consumes no grant. A start
+       before the window is only remembered, so a grant whose window closes
+       with no start inside reports EARLY instead of MISSED.
+     - top-level test ``late_chain``
+   * - R-2
+     - The clock line of abs(x)^2 + abs(y)^2 is proportional to
+       cos(pi DGD / T) for every input polarization, because equal,
+       independent X and Y always split evenly between the principal states.
+       It vanishes at half-symbol DGD, so the context fallback never gets a
+       good phase.
+     - high
+     - The clock line is measured on all four Stokes parameters. The phase
+       is half the angle of C0^2 - C1^2 - C2^2 - C3^2, which is invariant to
+       the polarization state and does not fade with DGD, and the sign of
+       the C0 line resolves the half-symbol ambiguity.
+     - timing section's numerical check; ``make model-dgd``;
+       ``acq_target`` worst DGD decile
+   * - R-3
+     - Without a matched filter the seed's output SNR is 3 dB below Es/N0,
+       and the lag-by-lag unwrapping then fails in about 5% of bursts.
+     - high
+     - The pre-compensation taps hold the matched filter convolved with the
+       dispersion compensation, so the estimate runs at the full SNR. The
+       single spectral-peak search that was also suggested was not taken,
+       because the frequency estimator section shows the unwrap failure rate
+       with the matched filter to be small; the model statistics measure it.
+     - ``make model-stats`` (lag-unwrap failures counted)

@@ -1,0 +1,519 @@
+// =============================================================================
+// osd_monitor.sv : per-burst quality, report fill and context write-back
+// =============================================================================
+
+module osd_monitor
+  import osd_pkg::*;
+#(
+  parameter int P = 64
+) (
+  input  logic         clk,
+  input  logic         rst,
+  osd_cfg_if.unit      cfg,
+  osd_handover_if.snk  hov,
+  osd_dem_if.snk       dem,
+  osd_evt_if.mon       evt,
+  osd_tap_if.snk       taps,
+  osd_rpt_if.mon       rpt,
+  osd_wb_if.src        wb
+);
+
+  localparam int NE       = (P < 8) ? P : 8;  // EVM lanes per polarization
+  localparam int NSYM     = 2 * NE;
+  localparam int STRIDE   = P / NE;
+  localparam int ERR_W    = SYM_W + 1;
+  localparam int SQ_W     = 2 * ERR_W;
+  localparam int SUM_W    = 48;
+  localparam int CNT_W    = 24;
+  localparam int TREE_LAT = 4;
+  localparam int Q_W      = 32;
+  localparam int QPSK_A   = 362;               // 1/sqrt(2) in SYM format
+  localparam int SNR_MAX  = 32'h7FFF;
+  localparam int DB_PER_LOG2 = 771;            // 10 log10(2) in Q8.8, times 256
+
+  typedef enum logic [2:0] {
+    FIN_IDLE,
+    FIN_DIVIDE,
+    FIN_SQRT,
+    FIN_LOG,
+    FIN_FILL,
+    FIN_WRITE_BACK
+  } fin_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Handover records
+  // ---------------------------------------------------------------------------
+  // A burst's handover comes about 47 cycles before its window ends on the
+  // demapper bus, and the next burst's handover may come before that end, so
+  // two records are kept.
+  osd_acq_t   rec_acq  [2];
+  logic [1:0] rec_valid;
+  logic       rec_wr;
+  logic       rec_rd;
+  logic       win_end;
+  osd_acq_t   end_acq;
+
+  assign win_end = dem.valid && dem.sb.active && dem.sb.last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rec_valid <= '0;
+      rec_wr    <= 1'b0;
+      rec_rd    <= 1'b0;
+    end else begin
+      if (hov.valid) begin
+        rec_valid[rec_wr] <= 1'b1;
+        rec_wr            <= !rec_wr;
+      end
+      if (win_end) begin
+        rec_valid[rec_rd] <= 1'b0;
+        rec_rd            <= !rec_rd;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hov.valid) begin
+      rec_acq[rec_wr] <= hov.acq;
+    end
+  end
+
+  assign end_acq = rec_acq[rec_rd];
+
+  // ---------------------------------------------------------------------------
+  // Error power of a lane subset
+  // ---------------------------------------------------------------------------
+  logic signed [NSYM-1:0][ERR_W-1:0] err_re;
+  logic signed [NSYM-1:0][ERR_W-1:0] err_im;
+  logic [NSYM-1:0]                   err_valid;
+  logic                              meas;
+
+  assign meas = dem.valid && dem.sb.active && !dem.zero;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NE; g++) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        automatic int s = pol * NE + g;
+        automatic logic signed [SYM_W-1:0] re = pol == 0 ? dem.x_re[g*STRIDE] : dem.y_re[g*STRIDE];
+        automatic logic signed [SYM_W-1:0] im = pol == 0 ? dem.x_im[g*STRIDE] : dem.y_im[g*STRIDE];
+        err_re[s] <= ERR_W'(re) - (re[SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
+        err_im[s] <= ERR_W'(im) - (im[SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_valid <= '0;
+    end else begin
+      for (int g = 0; g < NE; g++) begin
+        err_valid[g]      <= meas && dem.sym_valid[g*STRIDE];
+        err_valid[NE + g] <= meas && dem.sym_valid[g*STRIDE];
+      end
+    end
+  end
+
+  // squares
+  logic [NSYM-1:0][SQ_W-1:0] sq_re;
+  logic [NSYM-1:0][SQ_W-1:0] sq_im;
+  logic [NSYM-1:0]           sq_valid;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NSYM; s++) begin
+      sq_re[s] <= SQ_W'(err_re[s] * err_re[s]);
+      sq_im[s] <= SQ_W'(err_im[s] * err_im[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sq_valid <= '0;
+    end else begin
+      sq_valid <= err_valid;
+    end
+  end
+
+  // magnitudes and first tree level
+  logic [NSYM/2-1:0][SQ_W+1:0] pair_sum;
+  logic [4:0]                  cnt_stage;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NSYM / 2; s++) begin
+      pair_sum[s] <= (sq_valid[2*s] ? (SQ_W + 2)'(sq_re[2*s]) + (SQ_W + 2)'(sq_im[2*s]) : '0)
+                   + (sq_valid[2*s+1] ? (SQ_W + 2)'(sq_re[2*s+1]) + (SQ_W + 2)'(sq_im[2*s+1]) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cnt_stage <= '0;
+    end else begin
+      cnt_stage <= 5'($countones(sq_valid));
+    end
+  end
+
+  // remaining tree
+  logic [SUM_W-1:0] cycle_sum;
+  logic [4:0]       cycle_cnt;
+
+  always_ff @(posedge clk) begin
+    automatic logic [SUM_W-1:0] acc = '0;
+    for (int s = 0; s < NSYM / 2; s++) begin
+      acc = acc + SUM_W'(pair_sum[s]);
+    end
+    cycle_sum <= acc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycle_cnt <= '0;
+    end else begin
+      cycle_cnt <= cnt_stage;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Burst accumulation
+  // ---------------------------------------------------------------------------
+  logic [TREE_LAT-1:0] end_pipe;
+  logic [TREE_LAT-1:0] first_pipe;
+  logic [SUM_W-1:0]    sum_e2;
+  logic [CNT_W-1:0]    sum_cnt;
+  logic [15:0]         beats;
+  logic                trunc_seen;
+  logic [15:0]         slips;
+  logic [7:0]          reseeds;
+  logic                sync_ok;
+  logic                sync_seen;
+  logic                swap;
+  logic                tree_end;
+  logic                tree_first;
+
+  assign tree_end   = end_pipe[TREE_LAT-1];
+  assign tree_first = first_pipe[TREE_LAT-1];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      end_pipe   <= '0;
+      first_pipe <= '0;
+    end else begin
+      end_pipe   <= {end_pipe[TREE_LAT-2:0], win_end};
+      first_pipe <= {first_pipe[TREE_LAT-2:0], dem.valid && dem.sb.active && dem.sb.first};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sum_e2  <= '0;
+      sum_cnt <= '0;
+    end else if (tree_first) begin
+      sum_e2  <= cycle_sum;
+      sum_cnt <= CNT_W'(cycle_cnt);
+    end else begin
+      sum_e2  <= sum_e2 + cycle_sum;
+      sum_cnt <= sum_cnt + CNT_W'(cycle_cnt);
+    end
+  end
+
+  // Events are counted from the end of the previous window, because the
+  // carrier and tap update act on a burst before its first cycle reaches
+  // this bus and never after its last.
+  always_ff @(posedge clk) begin
+    if (rst || win_end) begin
+      slips     <= '0;
+      reseeds   <= '0;
+      sync_ok   <= 1'b0;
+      sync_seen <= 1'b0;
+      swap      <= 1'b0;
+    end else begin
+      if (evt.car_slip && slips != '1) begin
+        slips <= slips + 1'b1;
+      end
+      if (evt.tap_reseed && reseeds != '1) begin
+        reseeds <= reseeds + 1'b1;
+      end
+      if (evt.car_sync_done) begin
+        sync_seen <= 1'b1;
+        sync_ok   <= evt.car_sync_ok;
+        swap      <= evt.car_swap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beats      <= '0;
+      trunc_seen <= 1'b0;
+    end else if (dem.valid && dem.sb.active) begin
+      if (dem.sb.first) begin
+        beats      <= 16'(|dem.sym_valid);
+        trunc_seen <= dem.sb.trunc;
+      end else begin
+        beats      <= beats + 16'(|dem.sym_valid);
+        trunc_seen <= trunc_seen || dem.sb.trunc;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window end capture
+  // ---------------------------------------------------------------------------
+  osd_report_t              report;
+  osd_acq_t                 fin_acq;
+  logic signed [FREQ_W-1:0] fin_freq;
+  logic                     fin_locked;
+  logic [ONU_W-1:0]         fin_onu;
+  logic [RPT_SLOT_W-1:0]    fin_slot;
+  logic                     fin_sync_fail;
+  logic                     fin_trunc;
+  logic                     fin_swap;
+  logic [15:0]              fin_slips;
+  logic [7:0]               fin_reseeds;
+  logic [15:0]              fin_beats;
+  logic [TAG_W-1:0]         fin_tag;
+  logic                     fin_fmt;
+  logic [SUM_W-1:0]         fin_sum;
+  logic [CNT_W-1:0]         fin_cnt;
+
+  always_ff @(posedge clk) begin
+    if (win_end) begin
+      fin_acq       <= end_acq;
+      fin_freq      <= evt.frq_value;
+      fin_locked    <= evt.car_locked;
+      fin_onu       <= dem.sb.onu;
+      fin_tag       <= dem.sb.tag;
+      fin_fmt       <= dem.sb.fmt;
+      fin_slot      <= dem.sb.slot;
+      fin_sync_fail <= !(sync_seen && sync_ok) && !(evt.car_sync_done && evt.car_sync_ok);
+      fin_trunc     <= trunc_seen || dem.sb.trunc;
+      fin_swap      <= sync_seen ? swap : evt.car_swap;
+      fin_slips     <= slips;
+      fin_reseeds   <= reseeds;
+      fin_beats     <= beats + 16'(|dem.sym_valid);
+    end
+    if (tree_end) begin
+      fin_sum <= sum_e2 + cycle_sum;
+      fin_cnt <= sum_cnt + CNT_W'(cycle_cnt);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EVM, SNR and report
+  // ---------------------------------------------------------------------------
+  // EVM^2 in U0.32 is sum / count * 2^14 / 512^2 * 2^32 / 2^14, computed by a
+  // restoring divider, then a bitwise square root and a log by squaring.
+  fin_state_e         fin_state;
+  logic [5:0]         step;
+  logic [63:0]        dividend;
+  logic [CNT_W-1:0]   remainder;
+  logic [Q_W-1:0]     quotient;
+  logic               saturate;
+  logic [15:0]        root;
+  logic [15:0]        mant;
+  logic [4:0]         exponent;
+  logic [7:0]         log_frac;
+  logic [15:0]        evm;
+  logic signed [15:0] snr;
+  logic [CNT_W:0]     rem_shift;
+  logic [15:0]        trial;
+  logic [31:0]        trial_sq;
+  logic [31:0]        mant_sq;
+  logic [15:0]        log2_q88;
+  logic [31:0]        snr_wide;
+  logic [4:0]         lead;
+
+  assign rem_shift = {remainder, dividend[31]};
+  assign trial     = root | (16'd1 << (4'd15 - step[3:0]));
+  assign trial_sq  = trial * trial;
+  assign mant_sq   = mant * mant;
+  assign log2_q88  = {3'd0, exponent, log_frac};
+  assign snr_wide  = (32'd8192 - 32'(log2_q88)) * DB_PER_LOG2;
+
+  always_comb begin
+    lead = '0;
+    for (int b = 0; b < Q_W; b++) begin
+      if (quotient[b]) begin
+        lead = 5'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fin_state <= FIN_IDLE;
+      step      <= '0;
+    end else begin
+      unique case (fin_state)
+        FIN_IDLE: begin
+          if (tree_end) begin
+            fin_state <= FIN_DIVIDE;
+            step      <= '0;
+          end
+        end
+        FIN_DIVIDE: begin
+          step <= step + 1'b1;
+          if (step == 6'(Q_W + 1)) begin
+            fin_state <= FIN_SQRT;
+            step      <= '0;
+          end
+        end
+        FIN_SQRT: begin
+          step <= step + 1'b1;
+          if (step == 6'd15) begin
+            fin_state <= FIN_LOG;
+            step      <= '0;
+          end
+        end
+        FIN_LOG: begin
+          step <= step + 1'b1;
+          if (step == 6'd7) begin
+            fin_state <= FIN_FILL;
+          end
+        end
+        FIN_FILL: begin
+          if (rpt.mon_ready) begin
+            fin_state <= fin_locked ? FIN_WRITE_BACK : FIN_IDLE;
+          end
+        end
+        FIN_WRITE_BACK: begin
+          fin_state <= FIN_IDLE;
+        end
+        default: fin_state <= FIN_IDLE;
+      endcase
+    end
+  end
+
+  // Restoring division, one quotient bit per cycle after a load and a range
+  // check, then one root bit and one log bit per cycle.
+  always_ff @(posedge clk) begin
+    unique case (fin_state)
+      FIN_DIVIDE: begin
+        if (step == 6'd0) begin
+          dividend  <= 64'({fin_sum, 14'd0});
+          remainder <= '0;
+          quotient  <= '0;
+          saturate  <= 1'b0;
+        end else if (step == 6'd1) begin
+          if (dividend[63:32] >= 32'(fin_cnt)) begin
+            saturate <= 1'b1;
+            quotient <= '1;
+          end else begin
+            remainder <= CNT_W'(dividend[63:32]);
+          end
+        end else if (!saturate) begin
+          dividend <= dividend << 1;
+          if (rem_shift >= (CNT_W + 1)'(fin_cnt)) begin
+            remainder <= CNT_W'(rem_shift - (CNT_W + 1)'(fin_cnt));
+            quotient  <= {quotient[Q_W-2:0], 1'b1};
+          end else begin
+            remainder <= CNT_W'(rem_shift);
+            quotient  <= {quotient[Q_W-2:0], 1'b0};
+          end
+        end
+        root <= '0;
+      end
+      FIN_SQRT: begin
+        if (trial_sq <= quotient) begin
+          root <= trial;
+        end
+        if (step == 6'd15) begin
+          exponent <= lead;
+          mant     <= 16'((quotient << (5'd31 - lead)) >> 16);
+          log_frac <= '0;
+        end
+      end
+      FIN_LOG: begin
+        if (mant_sq[31]) begin
+          mant     <= mant_sq[31:16];
+          log_frac <= {log_frac[6:0], 1'b1};
+        end else begin
+          mant     <= mant_sq[30:15];
+          log_frac <= {log_frac[6:0], 1'b0};
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign evm = root;
+
+  always_comb begin
+    if (quotient == '0) begin
+      snr = 16'(SNR_MAX);
+    end else if (snr_wide[31] || snr_wide[31:8] > 24'(SNR_MAX)) begin
+      snr = snr_wide[31] ? 16'sh8000 : 16'(SNR_MAX);
+    end else begin
+      snr = 16'(snr_wide[23:8]);
+    end
+  end
+
+  // report fields
+  always_comb begin
+    report                          = '0;
+    report.tag                      = fin_tag;
+    report.onu                      = fin_onu;
+    report.fmt                      = fin_fmt;
+    report.reseeds                  = fin_reseeds;
+    report.slips                    = fin_slips;
+    report.t_detect                 = fin_acq.t_detect;
+    report.llr_beats                = fin_beats;
+    report.conf_ratio               = fin_acq.conf_ratio;
+    report.freq                     = fin_freq;
+    report.gain                     = fin_acq.gain;
+    report.clk_phase                = fin_acq.clk_phase;
+    report.evm                      = fin_cnt == '0 ? 16'hFFFF : evm;
+    report.snr                      = fin_cnt == '0 ? 16'sd0 : snr;
+    report.pdl                      = fin_acq.pdl;
+    report.dgd                      = '0;
+    report.flags[FLAG_LOCKED]       = fin_locked;
+    report.flags[FLAG_LOW_CONF]     = !fin_acq.confident;
+    report.flags[FLAG_CLK_FBK]      = fin_acq.clk_fallback;
+    report.flags[FLAG_TRUNC]        = fin_trunc;
+    report.flags[FLAG_COLLISION]    = fin_acq.collision;
+    report.flags[FLAG_SYNC_FAIL]    = fin_sync_fail;
+    report.flags[FLAG_SWAP]         = fin_swap;
+    report.flags[FLAG_FREQ_PRI]     = fin_acq.freq_prior_valid;
+    if (fin_sync_fail) begin
+      report.status = ST_SYNC_FAIL;
+    end else if (fin_trunc) begin
+      report.status = ST_TRUNCATED;
+    end else if (fin_acq.collision) begin
+      report.status = ST_COLLISION;
+    end else if (!fin_acq.confident) begin
+      report.status = ST_LOW_CONF;
+    end else begin
+      report.status = ST_OK;
+    end
+  end
+
+  assign rpt.mon_valid  = fin_state == FIN_FILL;
+  assign rpt.mon_slot   = fin_slot;
+  assign rpt.mon_report = report;
+
+  // ---------------------------------------------------------------------------
+  // Context write-back, only after a locked burst
+  // ---------------------------------------------------------------------------
+  assign wb.valid         = fin_state == FIN_WRITE_BACK;
+  assign wb.onu           = fin_onu;
+  assign wb.mask          = 3'b111;
+  assign wb.ctx.valid     = 1'b1;
+  assign wb.ctx.freq      = fin_freq;
+  assign wb.ctx.clk_phase = fin_acq.clk_phase;
+  assign wb.ctx.gain      = fin_acq.gain;
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+  // ---------------------------------------------------------------------------
+  // DGD from the taps and the capture buffer are not built yet, so the taps,
+  // the noise estimate and the control fields are read only to keep lint
+  // quiet about them.
+  logic unused;
+  assign unused = ^{taps.load, taps.re, taps.im, taps.epoch, evt.car_noise_valid,
+                    evt.car_noise, evt.tap_dd, evt.frq_valid, cfg.cfg, hov.sb,
+                    rec_valid, dem.llr_scale, dem.pilot, dem.beat_first, dem.beat_last,
+                    dem.sb.cycle, dem.sb.length, dem.sb.det_sample, dem.sb.epoch,
+                    fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
+                    fin_acq.freq_prior, mant_sq[14:0], snr_wide[7:0]};
+
+endmodule
