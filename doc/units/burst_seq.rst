@@ -1,0 +1,204 @@
+7.2 osd_burst_seq
+-----------------
+
+The burst sequencer keeps the time base, takes the grants, places burst
+starts on the live bus and matches them against the head grant. It owns the
+two acquisition contexts, the handover register, the ONU context table and
+the 160-cycle delay line, and it builds the sideband of the main path. It is
+split into a grant queue, a detector, the contexts, the table, the delay line
+and a queue of reports without data.
+
+Grants are checked in the acceptance cycle, in the order of the validity
+table, against the time base and against the end of the previous valid grant
+(``win_start + win_width + length``). A valid grant enters a 16-entry queue
+with its report slot. The oldest entry is copied into a head register, which
+keeps two counters, the arrival cycle of the live bus minus the window start
+and minus the window end. Both counters step by one per cycle, so the window
+tests of every sub-block position are comparisons of these counters with
+small constants. The window closes when the counter against the window end
+shows that no later start can be placed inside it.
+
+The detector compares each sub-block power with ``DET_ON`` and ``DET_OFF``
+and keeps the length of the current run of each kind across cycles. A run is
+recognised in the cycle of the sub-block that completes it, and the start or
+loss is placed at the first sub-block of the run. Because the start run is at
+most ``NSB + 1`` sub-blocks, a start is always known by the end of cycle
+t0 + 1, and matching, context allocation and the event of the burst are
+decided in that same cycle. The job start for the timing and Stokes units and
+for the front-end gain measurement is a register output in cycle t0 + 2.
+
+7.2.1 Detector states
+~~~~~~~~~~~~~~~~~~~~~
+
+The detector has three states, listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Leaves when
+   * - ``DET_ARMED``
+     - waits for ``det_count`` sub-blocks above ``DET_ON``
+     - a start is placed (to ``DET_HOLD`` if it is matched, else ``DET_TAIL``)
+   * - ``DET_HOLD``
+     - matched burst, L cycles from t0, loss and power step are watched
+     - cycle t0 + L begins
+   * - ``DET_TAIL``
+     - waits for ``loss_count`` sub-blocks below ``DET_OFF``
+     - the loss run is complete (the run may have begun during the hold)
+
+The first loss of a received burst is judged once. It truncates the burst
+when it is placed more than three sub-blocks (24 symbols) before the placed
+start plus L cycles. A sub-block above the measured burst power shifted left
+by ``step_shift`` sets the collision flag of the burst while it is held, from
+the cycle after the front end delivers the gain measurement.
+
+7.2.2 Contexts and handover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A matched start takes a free context and writes an entry into a four-deep
+event queue. The context collects the entry armed for the head grant, the
+gain measurement, the clock phase and the Stokes result. The event holds
+everything the sideband needs (window cycle 0, length, tags, slot,
+``det_sample``) and later receives the truncation and collision of the burst.
+
+When the Stokes result of a context arrives, the context is moved into the
+handover register in the next cycle and freed. If the handover register still
+holds an older burst, the context stays busy until it is free, so the
+handover order always follows the start order. The delay-line output takes
+the handover register when window cycle 0 of the matching event leaves the
+delay line. The gain is chosen at that point, the measured gain unless the
+loss was placed in a cycle up to t0 + 5 or no measurement came, and the
+frequency prior is marked valid when ``freq_prior_enable`` is set and the
+entry was valid.
+
+7.2.3 ONU context table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table is one ``osd_ram_1p`` of 256 words of ``osd_ctx_t`` with a
+written-since-reset bit per entry. A read of an entry that was never written
+does not access the RAM and returns zero. The single port is given each cycle
+to the first of the requests below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Request
+     - Access
+   * - 1
+     - write half of an APB write (the cycle after its read)
+     - merged entry write, ``ack``
+   * - 2
+     - write-back held from the previous cycle
+     - full entry write, valid set
+   * - 3
+     - write-back
+     - full entry write, valid set
+   * - 4
+     - arming read of a new head grant
+     - read, result in the next cycle
+   * - 5
+     - APB read or the read half of an APB write
+     - read, ``ack`` in the next cycle for a read
+
+Every write is broadcast to the head grant, both contexts and the handover
+register. A record of the same ONU takes the fields that it has not consumed.
+The gain is consumed at t0 + 16, the clock phase when the clock result
+arrives or at t0 + 40, and the frequency at handover. An arming read whose
+result returns in the cycle of a write to the same ONU takes the written
+entry.
+
+7.2.4 Delay line
+~~~~~~~~~~~~~~~~
+
+The live bus is stored in four ``osd_ram_1p`` banks (XI, XQ, YI, YQ) of 80
+words of ``4 P FE_W`` bits and a two-bit bank of valid flags. Even cycles are
+held in a register and written together with the following odd cycle. The
+oldest pair is read on even cycles, so no macro sees a read and a write in
+the same cycle. Reads begin once 79 pairs have been written after reset, and
+the bus is not valid before that.
+
+The sideband is prepared one cycle ahead from the head of the event queue. A
+window starts when the live cycle leaving the delay line reaches window cycle
+0 and ends after L + ceil(32 / P) cycles. ``trunc`` is set from the cycle
+holding the placed loss. ``hov.valid`` is asserted with window cycle 0, with
+the sideband of that cycle and the handover register.
+
+7.2.5 Timing
+~~~~~~~~~~~~
+
+The cycle counts of the sequencer are listed in the following table. Live
+cycles are counted from t0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Start confirmed, matched, context and event written
+     - t0 or t0 + 1
+   * - ``acq.start``, ``det.agc_start``
+     - t0 + 2
+   * - ``acq.live_active``
+     - t0 + 2 to t0 + L + ceil(32 / P) - 1
+   * - Truncation update of the event after the loss is confirmed
+     - 2
+   * - Collision update of the event after the sub-block
+     - 1
+   * - Head register loaded after a grant enters an empty queue
+     - 1
+   * - Arming read done after the head register is loaded
+     - 2 when the table is free
+   * - Invalid grant, and EARLY, MISSED or COLLISION on closing or
+       matching, to ``rpt.seq_valid``
+     - 2
+   * - Stokes result to handover register
+     - 1 when the register is free
+   * - Live bus to delay-line output
+     - 160
+   * - APB read to ``ack`` / APB write to ``ack``
+     - 1 / 1 after the table port is granted
+
+7.2.6 Rules decided in the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification leaves the following points open, and the sequencer
+resolves them as stated.
+
+* ``det_count`` above ``NSB + 1`` is taken as ``NSB + 1`` (9 at P = 64 and
+  2 at P = 8), so the job start of t0 + 2 is kept. A count of zero is taken
+  as one, and so is a ``loss_count`` of zero.
+* While ``rx_enable`` is low, no start is placed.
+* A start that consumes no grant (before the head window, with no grant
+  pending, or after the head window in the last cycle before it closes) is
+  counted in ``CNT_UNMATCHED``. Only a start before the head window is
+  remembered for EARLY.
+* After a start that is not matched, the detector does not hold. It waits in
+  ``DET_TAIL`` for the loss, so the early burst hides any start until its
+  power drops.
+* A matched start that finds no free context, or a full event queue, is held
+  for its L cycles like a received burst. Its report has status COLLISION and
+  the COLLISION flag, and the other fields are zero.
+* The gain measurement (``det.agc_done``) belongs to the context of the
+  latest job start.
+* A clock result that has not come by the move to the handover register is
+  replaced by the context phase with ``clk_fallback`` when the entry is
+  valid, and by zero otherwise.
+* A Stokes result that has not come by window cycle 0 is replaced by the
+  identity seed with ``confident`` low, and the context is freed there.
+* A power step reaches the report only when it is seen before window cycle
+  0, because the handover carries the collision flag once. A truncation
+  chooses the context gain only when it is known by then.
+* A truncation confirmed after its loss cycle has left the delay line sets
+  ``trunc`` from the confirmation onward.
+* A window that would run into the next one ends one cycle before it, with
+  ``last`` set. This can only happen below the legal guard.
+* A write-back that meets the write half of an APB write is written one cycle
+  later and wins for every field. The write-back mask is not used, because
+  the table is always written with a full entry.
+* An APB word write to an entry that was never written creates the entry with
+  the other word zero.
+* A grant entering an empty queue becomes the head one cycle later. A start
+  placed in that cycle is treated as having no grant pending.
