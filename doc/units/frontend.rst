@@ -1,0 +1,170 @@
+7.1 osd_frontend
+----------------
+
+The front end registers the four ADC lanes, removes the DC offset of each
+lane, corrects the fractional skew of each lane and orthogonalizes I and Q of
+each polarization. Its output is the live bus, which is exactly 8 cycles
+(``LAT_FE``) behind the ADC ports, saturated to the front-end format. The unit
+also measures the sub-block power for burst detection and the burst gain that
+the timing unit applies at the delay-line output. ``live.valid`` rises 8
+cycles after reset and stays high, and ``live.sb`` is always zero.
+
+Formats
+~~~~~~~
+
+The formats inside the unit are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Format
+   * - Front-end sample
+     - 10
+     - signed, 4 codes per ADC LSB
+   * - DC estimate
+     - 27
+     - signed, FE LSB with 16 fractional bits
+   * - Skew and interpolation weights
+     - 16
+     - signed Q1.14
+   * - IQ coefficients beta and gamma
+     - 27
+     - signed, 24 fractional bits, the top 16 bits (Q1.14) are applied
+   * - Sub-block power
+     - 24
+     - unsigned, FE LSB squared, saturated
+   * - Burst gain
+     - 16
+     - unsigned U5.11, 1.0 = 2048
+
+Pipeline
+~~~~~~~~
+
+The main path has the stages below. The cycle count is the register at which
+each step ends, counted from the ADC ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 1
+     - input register
+   * - 2
+     - DC subtraction (ADC code times 4 minus the rounded estimate), saturation
+   * - 3
+     - hold of the cycle, so that the next cycle's first samples are known
+   * - 4
+     - four skew products per sample
+   * - 5
+     - sum, rounding and saturation
+   * - 6
+     - IQ products beta Q and gamma I
+   * - 7
+     - corrected Q = beta Q - gamma I, rounding and saturation
+   * - 8
+     - live-bus register
+
+DC removal
+~~~~~~~~~~
+
+Each lane keeps a first-order estimate of its mean. The raw ADC samples of a
+cycle are summed in a tree, and the estimate moves by the difference between
+the cycle mean and the estimate times 2^-dc_shift every cycle. The loop sees
+the mean 5 cycles late, so shifts below 4 are raised to 4. The estimate is
+rounded to the FE LSB before it is subtracted. Clearing ``dc_enable`` clears
+the estimate.
+
+Skew correction
+~~~~~~~~~~~~~~~
+
+Output sample k of a lane is the lane interpolated at position k + d, where d
+is the lane's ``DESKEW`` value in samples (Q0.15, from -1 to just below 1). A
+lane whose sample k holds the signal of instant k - d is therefore corrected
+by programming d. The interpolator is a four-tap cubic Lagrange filter. For d
+of zero or more it uses samples k - 1 to k + 2 with fraction d, and for a
+negative d it uses samples k - 2 to k + 1 with fraction d + 1. The window
+reaches two samples into the previous and the next cycle. The weights are
+computed from the register in a three-stage pipeline, and a value of zero
+passes the lane unchanged.
+
+IQ orthogonalization
+~~~~~~~~~~~~~~~~~~~~
+
+Each polarization passes I unchanged and replaces Q by beta Q - gamma I.
+Gamma removes the I component from Q and beta equalizes the Q power to the I
+power, which is the Gram-Schmidt procedure without a divide. Both
+coefficients adapt every cycle from 16 output samples per polarization (every
+P/8-th sample at P = 64). Gamma moves by 2^-iq_shift in the direction of the
+sign of the I-Q correlation, and beta in the direction of the sign of the I
+power minus the Q power. Because only signs are used, the convergence rate
+does not depend on the burst power. The dither in the locked state is one
+step. Shifts below 4 are raised to 4, beta is held in [0.5, 2) and gamma in
+[-1, 1). Clearing ``iq_enable`` resets beta to 1 and gamma to 0.
+
+Detector power
+~~~~~~~~~~~~~~
+
+Sub-block s of a cycle covers samples 16 s to 16 s + 15 (8 symbols) of both
+polarizations. Its power is the sum of the squares of the four lanes, taken
+after DC removal and ahead of skew and IQ correction. That tap leaves enough
+cycles for the squares and a three-stage tree within the 8 cycles, and the
+two corrections change the power only by the residual IQ imbalance.
+``det.sub_power`` and ``det.pwr_valid`` belong to the cycle on the live bus in
+the same clock cycle.
+
+Burst gain
+~~~~~~~~~~
+
+``det.agc_start`` comes with live cycle t0 + 2. The sub-block powers of live
+cycles t0 + 2 to t0 + 5 (4 cycles) are summed to the total T, and the gain is
+
+  g = AGC_TARGET * sqrt(2 / P_s), P_s = T / (64 P),
+
+where P_s is the mean of abs(x)^2 + abs(y)^2 per sample in FE LSB squared.
+After the gain (SMP LSB = FE code times g) the RMS per polarization equals
+``AGC_TARGET`` in SMP LSB. T is normalized to a mantissa in [1, 4) by an even
+shift, a 256-entry table gives the reciprocal square root within 0.4 percent,
+and one Newton step brings it within 3e-5. The result is rounded and
+saturated to U5.11. ``det.agc_done`` is asserted for one cycle at t0 + 15 at
+P = 64 (t0 + 14 at P = 8), with ``det.agc_gain`` and ``det.agc_power`` (T / (4 P
+/ 8), the mean sub-block power), which hold until the next result. A zero
+power gives the largest gain.
+
+The gain code spans 1/2048 to 32. With ``AGC_TARGET`` at its reset value of
+512, it saturates below a per-polarization RMS of 16 FE LSB (4 ADC LSB), and
+clipping of the ADC sets the upper end near 90 ADC LSB per polarization, so
+the usable range is about 27 dB.
+
+Registers
+~~~~~~~~~
+
+The unit reads the registers below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register field
+     - Use
+   * - ``CTRL.dc_enable``
+     - DC loop on, or estimate cleared
+   * - ``CTRL.iq_enable``
+     - IQ loop on, or identity
+   * - ``FE_CFG.dc_shift``
+     - DC loop step 2^-dc_shift per cycle, 4 to 15
+   * - ``FE_CFG.iq_shift``
+     - IQ coefficient step 2^-iq_shift per cycle, 4 to 15
+   * - ``DESKEW_X``, ``DESKEW_Y``
+     - lane delay d in samples, Q0.15
+   * - ``AGC_TARGET``
+     - RMS per polarization after gain, SMP LSB
+
+Verification status
+~~~~~~~~~~~~~~~~~~~
+
+A scratch testbench at P = 8 checked the 8-cycle latency with every
+correction off, the sub-block power against a direct sum and the burst gain
+against the formula above (exact to the LSB for one case). The DC and IQ
+loops and the skew interpolator have not yet been run in simulation.

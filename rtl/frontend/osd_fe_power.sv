@@ -1,0 +1,58 @@
+// =============================================================================
+// osd_fe_power.sv : sub-block power for burst detection
+// =============================================================================
+
+module osd_fe_power #(
+    parameter int P = 64
+) (
+    input  logic                                                                       clk,
+    input  logic [                         3:0][           2*P-1:0][osd_pkg::FE_W-1:0] lanes,
+    output logic [P/osd_pkg::SUBBLOCK_SYMS-1:0][osd_pkg::PWR_W-1:0]                    sub_power
+);
+  import osd_pkg::*;
+
+  localparam int NSB = P / SUBBLOCK_SYMS;
+  localparam int SUB_SMP = 2 * SUBBLOCK_SYMS;
+  localparam int NTERM = 4 * SUB_SMP;
+  localparam int SQ_W = 2 * FE_W;
+  localparam int SUM_W = SQ_W + $clog2(NTERM);
+  localparam int PWR_MAX = (1 << PWR_W) - 1;
+
+  for (genvar s = 0; s < NSB; s++) begin : g_sub
+    logic [NTERM-1:0][SQ_W-1:0] square;
+    logic signed [SUM_W-1:0]    total;
+
+    // -------------------------------------------------------------------------
+    // Squares of the four lanes
+    // -------------------------------------------------------------------------
+    for (genvar l = 0; l < 4; l++) begin : g_lane
+      for (genvar k = 0; k < SUB_SMP; k++) begin : g_smp
+        always_ff @(posedge clk) begin
+          square[l*SUB_SMP+k] <= $signed(lanes[l][s*SUB_SMP+k]) * $signed(lanes[l][s*SUB_SMP+k]);
+        end
+      end
+    end
+
+    osd_tree_sum #(
+        .N (NTERM),
+        .IW(SQ_W),
+        .OW(SUM_W)
+    ) u_tree (
+        .clk  (clk),
+        .terms(square),
+        .sum  (total)
+    );
+
+    // -------------------------------------------------------------------------
+    // Saturation
+    // -------------------------------------------------------------------------
+    always_ff @(posedge clk) begin
+      if (|total[SUM_W-1:PWR_W]) begin
+        sub_power[s] <= PWR_W'(PWR_MAX);
+      end else begin
+        sub_power[s] <= total[PWR_W-1:0];
+      end
+    end
+  end
+
+endmodule

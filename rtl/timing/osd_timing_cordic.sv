@@ -1,0 +1,77 @@
+// =============================================================================
+// osd_timing_cordic.sv : vectoring CORDIC, angle in turns
+// =============================================================================
+
+module osd_timing_cordic #(
+    parameter int W      = 32,
+    parameter int STAGES = 3
+) (
+    input  logic                            clk,
+    input  logic signed [     W-1:0]        x_in,
+    input  logic signed [     W-1:0]        y_in,
+    output logic signed [STAGES-1:0][W-1:0] x_out,
+    output logic        [STAGES-1:0][ 15:0] angle
+);
+
+  // Two iterations per stage. The first stage folds the left half plane by
+  // half a turn with a one's complement, which is one LSB off and costs no
+  // adder. angle[s] is the angle after 2 (s + 1) iterations, in 1/65536 turn.
+  localparam int ITER = 2 * STAGES;
+
+  localparam logic [7:0][15:0] ATAN = {
+    16'd81, 16'd163, 16'd326, 16'd651, 16'd1297, 16'd2555, 16'd4836, 16'd8192
+  };
+
+  logic signed [W-1:0] x_fold;
+  logic signed [W-1:0] y_fold;
+  logic        [ 15:0] z_fold;
+
+  assign x_fold = x_in[W-1] ? ~x_in : x_in;
+  assign y_fold = x_in[W-1] ? ~y_in : y_in;
+  assign z_fold = x_in[W-1] ? 16'h8000 : 16'h0000;
+
+  for (genvar i = 0; i < ITER; i++) begin : g_iter
+    logic signed [W-1:0] x_src;
+    logic signed [W-1:0] y_src;
+    logic        [ 15:0] z_src;
+    logic signed [W-1:0] x_next;
+    logic signed [W-1:0] y_next;
+    logic        [ 15:0] z_next;
+    logic signed [W-1:0] x_node;
+    logic signed [W-1:0] y_node;
+    logic        [ 15:0] z_node;
+
+    if (i == 0) begin : g_first
+      assign x_src = x_fold;
+      assign y_src = y_fold;
+      assign z_src = z_fold;
+    end else begin : g_chain
+      assign x_src = g_iter[i-1].x_node;
+      assign y_src = g_iter[i-1].y_node;
+      assign z_src = g_iter[i-1].z_node;
+    end
+
+    assign x_next = y_src[W-1] ? x_src - (y_src >>> i) : x_src + (y_src >>> i);
+    assign y_next = y_src[W-1] ? y_src + (x_src >>> i) : y_src - (x_src >>> i);
+    assign z_next = y_src[W-1] ? z_src - ATAN[i] : z_src + ATAN[i];
+
+    if (i % 2 == 1) begin : g_reg
+      always_ff @(posedge clk) begin
+        x_node <= x_next;
+        y_node <= y_next;
+        z_node <= z_next;
+      end
+      assign x_out[i/2] = x_node;
+      assign angle[i/2] = z_node;
+    end else begin : g_comb
+      assign x_node = x_next;
+      assign y_node = y_next;
+      assign z_node = z_next;
+    end
+  end
+
+  logic unused_residue;
+
+  assign unused_residue = ^g_iter[ITER-1].y_node;
+
+endmodule

@@ -1,0 +1,150 @@
+// =============================================================================
+// osd_timing_farrow.sv : burst gain and cubic interpolation of the main path
+// =============================================================================
+
+module osd_timing_farrow #(
+    parameter int P = 64
+) (
+    input  logic                                                           clk,
+    input  logic                                                           rst,
+    input  logic        [                3:0][2*P-1:0][ osd_pkg::FE_W-1:0] in_lanes,
+    input  logic                                                           hov_valid,
+    input  logic        [osd_pkg::GAIN_W-1:0]                              hov_gain,
+    input  logic signed [               18:0]                              offset,
+    output logic        [                3:0][2*P-1:0][osd_pkg::SMP_W-1:0] out_lanes
+);
+  import osd_pkg::*;
+
+  localparam int NS = 2 * P;
+  localparam int PROD_W = FE_W + GAIN_W + 1;
+  localparam int COEF_FRAC = 14;
+  localparam int TERM_W = SMP_W + 16;
+  localparam int SUM_W = TERM_W + 2;
+  localparam int BACK = 3;  // window samples from the previous cycle
+  localparam int AHEAD = 5;  // window samples from the next cycle
+  localparam int WIN = NS + BACK + AHEAD;
+  localparam int OFF_MIN = -2;
+  localparam int OFF_SPAN = 6;
+
+  function automatic logic [SMP_W-1:0] clip_gain(input logic signed [PROD_W-1:0] value);
+    if (&value[PROD_W-1:SMP_W-1] || ~|value[PROD_W-1:SMP_W-1]) begin
+      return value[SMP_W-1:0];
+    end
+    return value[PROD_W-1] ? {1'b1, {(SMP_W - 1) {1'b0}}} : {1'b0, {(SMP_W - 1) {1'b1}}};
+  endfunction
+
+  function automatic logic [SMP_W-1:0] clip_sum(input logic signed [SUM_W-1:0] value);
+    if (&value[SUM_W-1:SMP_W-1] || ~|value[SUM_W-1:SMP_W-1]) begin
+      return value[SMP_W-1:0];
+    end
+    return value[SUM_W-1] ? {1'b1, {(SMP_W - 1) {1'b0}}} : {1'b0, {(SMP_W - 1) {1'b1}}};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Interpolation weights, three cycles from the offset
+  // ---------------------------------------------------------------------------
+  logic signed [3:0][15:0] coef;
+  logic signed [2:0]       whole;
+
+  osd_lagrange_coef #(
+      .MU_W (16),
+      .TAG_W(3)
+  ) u_coef (
+      .clk    (clk),
+      .mu     (offset[15:0]),
+      .tag_in (offset[18:16]),
+      .coef   (coef),
+      .tag_out(whole)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input register and burst gain
+  // ---------------------------------------------------------------------------
+  // The gain of a burst applies from its window cycle 0, which is on the input
+  // in the cycle of the handover.
+  logic [       3:0][NS-1:0][ FE_W-1:0] in_reg;
+  logic [GAIN_W-1:0]                    gain;
+  logic [       3:0][NS-1:0][SMP_W-1:0] gained;
+
+  always_ff @(posedge clk) begin
+    in_reg <= in_lanes;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gain <= GAIN_W'(1 << GAIN_FRAC);
+    end else if (hov_valid) begin
+      gain <= hov_gain;
+    end
+  end
+
+  for (genvar l = 0; l < 4; l++) begin : g_gain_lane
+    for (genvar k = 0; k < NS; k++) begin : g_gain_smp
+      always_ff @(posedge clk) begin
+        gained[l][k] <= clip_gain(
+            ($signed(
+                in_reg[l][k]
+            ) * $signed(
+                {1'b0, gain}) + PROD_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC
+        );
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window across the cycle boundary
+  // ---------------------------------------------------------------------------
+  logic [3:0][  NS-1:0][SMP_W-1:0] hold;
+  logic [3:0][BACK-1:0][SMP_W-1:0] tail;
+
+  always_ff @(posedge clk) begin
+    hold <= gained;
+    for (int l = 0; l < 4; l++) begin
+      tail[l] <= hold[l][NS-1-:BACK];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products and sums
+  // ---------------------------------------------------------------------------
+  // Output m is the input at position m + offset, base sample m + whole and
+  // taps at base - 1 to base + 2. whole runs from -2 to 3.
+  logic [2:0] select;
+
+  assign select = whole - 3'(OFF_MIN);
+
+  for (genvar l = 0; l < 4; l++) begin : g_lane
+    logic [WIN-1:0][SMP_W-1:0] window;
+
+    assign window = {gained[l][AHEAD-1:0], hold[l], tail[l]};
+
+    for (genvar m = 0; m < NS; m++) begin : g_out
+      logic signed [TERM_W-1:0] product[4];
+
+      for (genvar j = 0; j < 4; j++) begin : g_tap
+        logic        [OFF_SPAN-1:0][SMP_W-1:0] choice;
+        logic signed [   SMP_W-1:0]            sample;
+
+        for (genvar d = 0; d < OFF_SPAN; d++) begin : g_choice
+          assign choice[d] = window[m+d+j];
+        end
+
+        assign sample = (select < 3'(OFF_SPAN)) ? $signed(choice[select]) : $signed(choice[0]);
+
+        always_ff @(posedge clk) begin
+          if (j == 0) begin
+            product[j] <= $signed(coef[j]) * sample + TERM_W'(1 << (COEF_FRAC - 1));
+          end else begin
+            product[j] <= $signed(coef[j]) * sample;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        out_lanes[l][m] <= clip_sum(((SUM_W'(product[0]) + SUM_W'(product[1]))
+                                     + (SUM_W'(product[2]) + SUM_W'(product[3]))) >>> COEF_FRAC);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,187 @@
+// =============================================================================
+// osd_timing_track.sv : interpolator offset and slow clock tracking
+// =============================================================================
+
+module osd_timing_track #(
+    parameter int P = 64
+) (
+    input  logic                                                            clk,
+    input  logic                                                            rst,
+    input  logic                                                            enable,
+    input  logic        [                 3:0]                              shift,
+    input  logic                                                            hov_valid,
+    input  logic        [osd_pkg::PHASE_W-1:0]                              hov_phase,
+    input  logic                                                            burst_tag,
+    input  logic        [                 3:0][2*P-1:0][osd_pkg::SMP_W-1:0] interp,
+    input  logic                                                            interp_active,
+    input  logic                                                            interp_tag,
+    output logic signed [                18:0]                              offset
+);
+  import osd_pkg::*;
+
+  localparam int NS = 2 * P;
+  localparam int NG = (P < 16) ? P : 16;
+  localparam int STRIDE = P / NG;
+  localparam int NTERM = 4 * NG;
+  localparam int DIFF_W = SMP_W + 1;
+  localparam int PROD_W = SMP_W + DIFF_W;
+  localparam int SUM_W = PROD_W + $clog2(NTERM);
+  localparam int TREE_REGS = $clog2(NTERM) / 2;
+  localparam int OFF_W = 19;
+  localparam int OFF_FRAC = 16;
+  localparam int GAIN_BASE = 2 + $clog2(NTERM);
+
+  localparam logic signed [OFF_W-1:0] OFF_MIN = -(OFF_W'(2) <<< OFF_FRAC);
+  localparam logic signed [OFF_W-1:0] OFF_MAX = (OFF_W'(4) <<< OFF_FRAC) - 1;
+
+  // ---------------------------------------------------------------------------
+  // Offset state
+  // ---------------------------------------------------------------------------
+  // The interpolator reads position m + offset for output m, in samples with
+  // 16 fractional bits. A handover loads twice the clock phase, which puts the
+  // symbol centres on the even outputs, and restarts tracking.
+  logic signed [OFF_W-1:0] offset_reg;
+  logic signed [OFF_W-1:0] handover_offset;
+
+  assign handover_offset = OFF_W'({hov_phase, 1'b0});
+  assign offset          = hov_valid ? handover_offset : offset_reg;
+
+  // ---------------------------------------------------------------------------
+  // Gardner detector on a symbol subset of both polarizations
+  // ---------------------------------------------------------------------------
+  // Symbol m = g * STRIDE of the previous cycle uses outputs 2m, 2m + 1 and
+  // 2m + 2, the last of which can be output 0 of the current cycle.
+  logic [3:0][NG-1:0][SMP_W-1:0] prev_early;
+  logic [3:0][NG-1:0][SMP_W-1:0] prev_mid;
+  logic [3:0][NG-1:0][SMP_W-1:0] prev_late;
+  logic                          prev_active;
+  logic                          prev_tag;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      for (int g = 0; g < NG; g++) begin
+        prev_early[l][g] <= interp[l][2*g*STRIDE];
+        prev_mid[l][g]   <= interp[l][2*g*STRIDE+1];
+        if (2 * g * STRIDE + 2 < NS) begin
+          prev_late[l][g] <= interp[l][(2*g*STRIDE+2)%NS];
+        end else begin
+          prev_late[l][g] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      prev_active <= 1'b0;
+      prev_tag    <= 1'b0;
+    end else begin
+      prev_active <= interp_active;
+      prev_tag    <= interp_tag;
+    end
+  end
+
+  logic [3:0][NG-1:0][DIFF_W-1:0] swing;
+  logic [3:0][NG-1:0][ SMP_W-1:0] middle;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      for (int g = 0; g < NG; g++) begin
+        if (2 * g * STRIDE + 2 < NS) begin
+          swing[l][g] <= DIFF_W'($signed(prev_late[l][g])) - DIFF_W'($signed(prev_early[l][g]));
+        end else begin
+          swing[l][g] <= DIFF_W'($signed(interp[l][0])) - DIFF_W'($signed(prev_early[l][g]));
+        end
+        middle[l][g] <= prev_mid[l][g];
+      end
+    end
+  end
+
+  logic [NTERM-1:0][PROD_W-1:0] ted_term;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      for (int g = 0; g < NG; g++) begin
+        ted_term[l*NG+g] <= $signed(middle[l][g]) * $signed(swing[l][g]);
+      end
+    end
+  end
+
+  logic signed [SUM_W-1:0] ted_sum;
+  logic signed [SUM_W-1:0] ted_hold;
+
+  osd_tree_sum #(
+      .N (NTERM),
+      .IW(PROD_W),
+      .OW(SUM_W)
+  ) u_tree (
+      .clk  (clk),
+      .terms(ted_term),
+      .sum  (ted_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    ted_hold <= ted_sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag pipeline
+  // ---------------------------------------------------------------------------
+  // A detector value counts only if its cycle was inside a burst window and
+  // belongs to the burst now in the interpolator, so values in flight at a
+  // handover are dropped.
+  localparam int TAG_DELAY = 3 + TREE_REGS;
+
+  logic [TAG_DELAY-1:0] use_pipe;
+  logic [TAG_DELAY-1:0] tag_pipe;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      use_pipe <= '0;
+      tag_pipe <= '0;
+    end else begin
+      use_pipe <= {use_pipe[TAG_DELAY-2:0], prev_active};
+      tag_pipe <= {tag_pipe[TAG_DELAY-2:0], prev_tag};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop update
+  // ---------------------------------------------------------------------------
+  // A positive Gardner value means the outputs sit late, so the offset moves
+  // down by mean(e) * 2^-shift samples.
+  logic                    apply;
+  logic signed [SUM_W-1:0] step;
+  logic signed [OFF_W+1:0] moved;
+  logic signed [OFF_W+1:0] step_limited;
+
+  // A step larger than the offset range is cut to a value just beyond it
+  always_comb begin
+    if (&step[SUM_W-1:OFF_W] || ~|step[SUM_W-1:OFF_W]) begin
+      step_limited = (OFF_W + 2)'(step);
+    end else begin
+      step_limited = step[SUM_W-1] ? -((OFF_W + 2)'(1) <<< OFF_W) : ((OFF_W + 2)'(1) <<< OFF_W);
+    end
+  end
+
+  assign apply = enable && use_pipe[TAG_DELAY-1] && (tag_pipe[TAG_DELAY-1] == burst_tag);
+  assign step  = ted_hold >>> (GAIN_BASE + 32'(shift));
+  assign moved = (OFF_W + 2)'(offset_reg) - step_limited;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      offset_reg <= '0;
+    end else if (hov_valid) begin
+      offset_reg <= handover_offset;
+    end else if (apply) begin
+      if (moved > (OFF_W + 2)'(OFF_MAX)) begin
+        offset_reg <= OFF_MAX;
+      end else if (moved < (OFF_W + 2)'(OFF_MIN)) begin
+        offset_reg <= OFF_MIN;
+      end else begin
+        offset_reg <= OFF_W'(moved);
+      end
+    end
+  end
+
+endmodule
