@@ -1,0 +1,368 @@
+// =============================================================================
+// osd_stokes_accum.sv : Stokes mapping and moment accumulation
+// =============================================================================
+
+module osd_stokes_accum
+  import osd_pkg::*;
+#(
+    parameter int P      = 64,
+    parameter int META_W = 19
+) (
+    input  logic                        clk,
+    input  logic                        rst,
+    input  logic [   2*P-1:0][FE_W-1:0] x_re,
+    input  logic [   2*P-1:0][FE_W-1:0] x_im,
+    input  logic [   2*P-1:0][FE_W-1:0] y_re,
+    input  logic [   2*P-1:0][FE_W-1:0] y_im,
+    input  logic                        sample_en,
+    input  logic                        first,
+    input  logic                        last,
+    input  logic [META_W-1:0]           meta,
+    output logic                        mom_valid,
+    output logic [META_W-1:0]           mom_meta,
+    output logic [       3:0][    15:0] mean,
+    output logic [       5:0][    31:0] cov
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and formats
+  // ---------------------------------------------------------------------------
+  localparam int NPAIR = P / 2;
+  localparam int LOG_NPAIR = $clog2(NPAIR);
+  localparam int STOKES_W = 16;
+  localparam int POW_W = 2 * FE_W + 2;
+  localparam int PROD_SHIFT = 5;
+  localparam int PROD_W = 2 * STOKES_W - PROD_SHIFT;
+  localparam int TREE_SHIFT = (LOG_NPAIR > 1) ? LOG_NPAIR - 1 : 1;
+  localparam int TREE_BIAS = NPAIR / 2 + (1 << (TREE_SHIFT - 1));
+  localparam int TREE_STAGES = (LOG_NPAIR + 1) / 2;
+  localparam int SUM_W = STOKES_W + 1 + LOG_NPAIR;
+  localparam int SQ_W = PROD_W + LOG_NPAIR;
+  localparam int ACC_S_W = SUM_W + 4;
+  localparam int ACC_Q_W = 32;
+  localparam int FLAG_DELAY = 3 + TREE_STAGES;
+
+  // ---------------------------------------------------------------------------
+  // Field products of the sampled pairs
+  // ---------------------------------------------------------------------------
+  // Pair j uses sample 4 j + (j & 1), so both sample phases of a symbol are
+  // represented equally.
+  logic signed [POW_W-1:0] xr_sq[NPAIR], xi_sq[NPAIR], yr_sq[NPAIR], yi_sq[NPAIR];
+  logic signed [POW_W-1:0] xr_yr[NPAIR], xi_yi[NPAIR], xr_yi[NPAIR], xi_yr[NPAIR];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NPAIR; j++) begin
+      xr_sq[j] <= POW_W'($signed(x_re[4*j+(j%2)]) * $signed(x_re[4*j+(j%2)]));
+      xi_sq[j] <= POW_W'($signed(x_im[4*j+(j%2)]) * $signed(x_im[4*j+(j%2)]));
+      yr_sq[j] <= POW_W'($signed(y_re[4*j+(j%2)]) * $signed(y_re[4*j+(j%2)]));
+      yi_sq[j] <= POW_W'($signed(y_im[4*j+(j%2)]) * $signed(y_im[4*j+(j%2)]));
+      xr_yr[j] <= POW_W'($signed(x_re[4*j+(j%2)]) * $signed(y_re[4*j+(j%2)]));
+      xi_yi[j] <= POW_W'($signed(x_im[4*j+(j%2)]) * $signed(y_im[4*j+(j%2)]));
+      xr_yi[j] <= POW_W'($signed(x_re[4*j+(j%2)]) * $signed(y_im[4*j+(j%2)]));
+      xi_yr[j] <= POW_W'($signed(x_im[4*j+(j%2)]) * $signed(y_re[4*j+(j%2)]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stokes vectors, truncated to 16 bits
+  // ---------------------------------------------------------------------------
+  // s0 = |x|^2 + |y|^2, s1 = |x|^2 - |y|^2, s2 = 2 Re(x conj(y)),
+  // s3 = -2 Im(x conj(y)), all in units of 32 front-end LSB^2.
+  localparam logic signed [POW_W-1:0] S2_MAX = POW_W'((1 << (STOKES_W - 1 + 4)) - 16);
+
+  logic [STOKES_W-1:0] stokes_0[NPAIR];
+  logic signed [STOKES_W-1:0] stokes_1[NPAIR], stokes_2[NPAIR], stokes_3[NPAIR];
+  logic signed [POW_W-1:0] power_x[NPAIR], power_y[NPAIR], cross_re[NPAIR], cross_im[NPAIR];
+
+  always_comb begin
+    for (int j = 0; j < NPAIR; j++) begin
+      power_x[j]  = xr_sq[j] + xi_sq[j];
+      power_y[j]  = yr_sq[j] + yi_sq[j];
+      cross_re[j] = xr_yr[j] + xi_yi[j];
+      cross_im[j] = xr_yi[j] - xi_yr[j];
+    end
+  end
+
+  // s2 saturates only when all four fields sit at the negative full scale
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NPAIR; j++) begin
+      stokes_0[j] <= STOKES_W'((power_x[j] + power_y[j]) >>> 5);
+      stokes_1[j] <= STOKES_W'((power_x[j] - power_y[j]) >>> 5);
+      stokes_2[j] <= (cross_re[j] > S2_MAX) ? STOKES_W'(16'sh7FFF) : STOKES_W'(cross_re[j] >>> 4);
+      stokes_3[j] <= STOKES_W'(cross_im[j] >>> 4);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Second-moment products
+  // ---------------------------------------------------------------------------
+  // Products are floored by 2^5 to keep every tree and accumulator adder
+  // within 32 bits. The floor bias is returned as TREE_BIAS.
+  logic [NPAIR-1:0][PROD_W-1:0] prod_11, prod_22, prod_33, prod_12, prod_13, prod_23;
+  logic [NPAIR-1:0][STOKES_W:0] lane_0;
+  logic [NPAIR-1:0][STOKES_W-1:0] lane_1, lane_2, lane_3;
+
+  function automatic logic [PROD_W-1:0] product(logic signed [STOKES_W-1:0] a,
+                                                logic signed [STOKES_W-1:0] b);
+    logic signed [2*STOKES_W-1:0] full;
+    full = a * b;
+    return PROD_W'(full >>> PROD_SHIFT);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NPAIR; j++) begin
+      prod_11[j] <= product(stokes_1[j], stokes_1[j]);
+      prod_22[j] <= product(stokes_2[j], stokes_2[j]);
+      prod_33[j] <= product(stokes_3[j], stokes_3[j]);
+      prod_12[j] <= product(stokes_1[j], stokes_2[j]);
+      prod_13[j] <= product(stokes_1[j], stokes_3[j]);
+      prod_23[j] <= product(stokes_2[j], stokes_3[j]);
+      lane_0[j]  <= {1'b0, stokes_0[j]};
+      lane_1[j]  <= stokes_1[j];
+      lane_2[j]  <= stokes_2[j];
+      lane_3[j]  <= stokes_3[j];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane trees
+  // ---------------------------------------------------------------------------
+  logic signed [SUM_W-1:0] sum_0;
+  logic signed [SUM_W-2:0] sum_1, sum_2, sum_3;
+  logic signed [SQ_W-1:0] sum_11, sum_22, sum_33, sum_12, sum_13, sum_23;
+
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(STOKES_W + 1)
+  ) u_tree_0 (
+      .clk  (clk),
+      .lanes(lane_0),
+      .sum  (sum_0)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(STOKES_W)
+  ) u_tree_1 (
+      .clk  (clk),
+      .lanes(lane_1),
+      .sum  (sum_1)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(STOKES_W)
+  ) u_tree_2 (
+      .clk  (clk),
+      .lanes(lane_2),
+      .sum  (sum_2)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(STOKES_W)
+  ) u_tree_3 (
+      .clk  (clk),
+      .lanes(lane_3),
+      .sum  (sum_3)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(PROD_W)
+  ) u_tree_11 (
+      .clk  (clk),
+      .lanes(prod_11),
+      .sum  (sum_11)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(PROD_W)
+  ) u_tree_22 (
+      .clk  (clk),
+      .lanes(prod_22),
+      .sum  (sum_22)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(PROD_W)
+  ) u_tree_33 (
+      .clk  (clk),
+      .lanes(prod_33),
+      .sum  (sum_33)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(PROD_W)
+  ) u_tree_12 (
+      .clk  (clk),
+      .lanes(prod_12),
+      .sum  (sum_12)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(PROD_W)
+  ) u_tree_13 (
+      .clk  (clk),
+      .lanes(prod_13),
+      .sum  (sum_13)
+  );
+  osd_stokes_tree #(
+      .N(NPAIR),
+      .W(PROD_W)
+  ) u_tree_23 (
+      .clk  (clk),
+      .lanes(prod_23),
+      .sum  (sum_23)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window flags, delayed with the data
+  // ---------------------------------------------------------------------------
+  logic [FLAG_DELAY-1:0] en_pipe, first_pipe, last_pipe;
+  logic [META_W-1:0] meta_pipe[FLAG_DELAY];
+  logic acc_en, acc_first, acc_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      en_pipe    <= '0;
+      first_pipe <= '0;
+      last_pipe  <= '0;
+    end else begin
+      en_pipe    <= {en_pipe[FLAG_DELAY-2:0], sample_en};
+      first_pipe <= {first_pipe[FLAG_DELAY-2:0], first};
+      last_pipe  <= {last_pipe[FLAG_DELAY-2:0], last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    meta_pipe[0] <= meta;
+    for (int k = 1; k < FLAG_DELAY; k++) begin
+      meta_pipe[k] <= meta_pipe[k-1];
+    end
+  end
+
+  assign acc_en    = en_pipe[FLAG_DELAY-1];
+  assign acc_first = first_pipe[FLAG_DELAY-1];
+  assign acc_last  = last_pipe[FLAG_DELAY-1];
+
+  // ---------------------------------------------------------------------------
+  // Window accumulators
+  // ---------------------------------------------------------------------------
+  logic signed [ACC_S_W-1:0] acc_s[4];
+  logic signed [ACC_Q_W-1:0] acc_q[6];
+  logic signed [ACC_S_W-1:0] in_s [4];
+  logic signed [ACC_Q_W-1:0] in_q [6];
+
+  function automatic logic signed [ACC_Q_W-1:0] scale_tree(logic signed [SQ_W-1:0] value);
+    logic signed [ACC_Q_W:0] biased;
+    biased = (ACC_Q_W + 1)'(value) + (ACC_Q_W + 1)'(TREE_BIAS);
+    return ACC_Q_W'(biased >>> TREE_SHIFT);
+  endfunction
+
+  always_comb begin
+    in_s[0] = ACC_S_W'(sum_0);
+    in_s[1] = ACC_S_W'(sum_1);
+    in_s[2] = ACC_S_W'(sum_2);
+    in_s[3] = ACC_S_W'(sum_3);
+    in_q[0] = scale_tree(sum_11);
+    in_q[1] = scale_tree(sum_22);
+    in_q[2] = scale_tree(sum_33);
+    in_q[3] = scale_tree(sum_12);
+    in_q[4] = scale_tree(sum_13);
+    in_q[5] = scale_tree(sum_23);
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_first) begin
+      for (int k = 0; k < 4; k++) begin
+        acc_s[k] <= acc_en ? in_s[k] : '0;
+      end
+      for (int k = 0; k < 6; k++) begin
+        acc_q[k] <= acc_en ? in_q[k] : '0;
+      end
+    end else if (acc_en) begin
+      for (int k = 0; k < 4; k++) begin
+        acc_s[k] <= acc_s[k] + in_s[k];
+      end
+      for (int k = 0; k < 6; k++) begin
+        acc_q[k] <= acc_q[k] + in_q[k];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Close: means and covariance about the mean
+  // ---------------------------------------------------------------------------
+  // The window holds N = 15 NPAIR pairs. Division by 15 is the series
+  // 16/15 = 1 + 2^-4 + 2^-8 + 2^-12, which leaves a relative error of 2^-16.
+  logic [2:0] close_pipe;
+  logic [META_W-1:0] close_meta[3];
+  logic signed [ACC_S_W-1:0] mean_x16[4];
+  logic signed [ACC_Q_W-1:0] moment[6];
+  logic signed [ACC_Q_W-1:0] moment_hold[6];
+  logic signed [2*STOKES_W-1:0] mean_prod[6];
+  logic [STOKES_W-1:0] mean_val[4];
+  logic signed [ACC_Q_W:0] cov_full[6];
+
+  function automatic logic signed [ACC_S_W-1:0] sixteen_fifteenths_s(logic signed [ACC_S_W-1:0] v);
+    return v + (v >>> 4) + (v >>> 8) + (v >>> 12);
+  endfunction
+
+  function automatic logic signed [ACC_Q_W-1:0] sixteen_fifteenths_q(logic signed [ACC_Q_W-1:0] v);
+    return v + (v >>> 4) + (v >>> 8) + (v >>> 12);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      close_pipe <= '0;
+    end else begin
+      close_pipe <= {close_pipe[1:0], acc_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    close_meta[0] <= meta_pipe[FLAG_DELAY-1];
+    close_meta[1] <= close_meta[0];
+    close_meta[2] <= close_meta[1];
+
+    for (int k = 0; k < 4; k++) begin
+      mean_x16[k] <= sixteen_fifteenths_s(acc_s[k] >>> LOG_NPAIR);
+    end
+    for (int k = 0; k < 6; k++) begin
+      moment[k] <= sixteen_fifteenths_q(acc_q[k]);
+    end
+
+    for (int k = 0; k < 6; k++) begin
+      moment_hold[k] <= moment[k];
+    end
+    mean_prod[0] <= $signed(mean_val[1]) * $signed(mean_val[1]);
+    mean_prod[1] <= $signed(mean_val[2]) * $signed(mean_val[2]);
+    mean_prod[2] <= $signed(mean_val[3]) * $signed(mean_val[3]);
+    mean_prod[3] <= $signed(mean_val[1]) * $signed(mean_val[2]);
+    mean_prod[4] <= $signed(mean_val[1]) * $signed(mean_val[3]);
+    mean_prod[5] <= $signed(mean_val[2]) * $signed(mean_val[3]);
+    for (int k = 0; k < 4; k++) begin
+      mean[k] <= mean_val[k];
+    end
+  end
+
+  function automatic logic [31:0] saturate(logic signed [ACC_Q_W:0] value);
+    if (value > (ACC_Q_W + 1)'(33'sh0_7FFF_FFFF)) begin
+      return 32'h7FFF_FFFF;
+    end else if (value < -(ACC_Q_W + 1)'(33'sh0_7FFF_FFFF)) begin
+      return 32'h8000_0001;
+    end
+    return value[31:0];
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      mean_val[k] = STOKES_W'(mean_x16[k] >>> 4);
+    end
+    for (int k = 0; k < 6; k++) begin
+      cov_full[k] = (ACC_Q_W + 1)'(moment_hold[k]) - (ACC_Q_W + 1)'(mean_prod[k]);
+      cov[k] = saturate(cov_full[k]);
+    end
+  end
+
+  assign mom_valid = close_pipe[2];
+  assign mom_meta  = close_meta[2];
+
+endmodule
