@@ -1,0 +1,332 @@
+7.7 Tap update
+--------------
+
+``osd_tap_update`` owns the 36 complex taps of the butterfly (4 filters of 9
+taps) and the seed epoch. At each handover it loads a seed built from the
+Stokes estimate and the pre-compensation taps. Over the preamble it runs a
+delayed block CMA on the equalizer output, and over the payload a
+decision-directed LMS on the errors returned by carrier recovery. It watches
+the taps for singularity and divergence and re-seeds from the newest
+confident payload Stokes estimate of the burst, matched in row order and
+phase to the last healthy DC response.
+
+Every tap write replaces the whole set. ``taps.load`` is high for one cycle
+in the cycle in which a new set is first presented on ``taps.re``,
+``taps.im`` and ``taps.epoch``, and the three hold their values otherwise.
+The epoch advances by one at every seed load (handover or re-seed) and never
+at a gradient step.
+
+7.7.1 Ports
+~~~~~~~~~~~
+
+The unit's ports and the signals it uses are listed in the following table.
+Signals of an interface that are not listed are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Signals used
+     - Use
+   * - ``cfg`` (unit)
+     - ``precomp``, ``cma_shift``, ``dd_shift``, ``dd_enable``,
+       ``reseed_enable``, ``singular_min``, ``diverge_max``
+     - seed filter, steps, modes and limits, read every cycle
+   * - ``hov`` (snk)
+     - ``valid``, ``acq.a_re``, ``acq.a_im``, ``acq.b_re``, ``acq.b_im``,
+       ``acq.confident``, ``sb.epoch``
+     - seed and live epoch of the burst (7.7.6)
+   * - ``in`` (snk, ``osd_samp_if #(P, SMP_W)``)
+     - ``valid``, ``x_re``, ``x_im``, ``y_re``, ``y_im``, ``sb.active``,
+       ``sb.cycle``
+     - equalizer input, kept for the gradient
+   * - ``eq`` (snk, ``osd_sym_if #(P, SYM_W)``)
+     - ``valid``, lanes ``g * P / NG`` of ``x_*`` and ``y_*``,
+       ``sb.active``, ``sb.trunc``, ``sb.last``, ``sb.cycle``,
+       ``sb.epoch``
+     - CMA source and end of burst
+   * - ``err`` (snk)
+     - all
+     - decision-directed errors ``d - y`` at the equalizer output
+   * - ``reseed`` (snk)
+     - all but ``cycle``
+     - payload Stokes estimates
+   * - ``taps`` (src)
+     - all
+     - tap set, load strobe and epoch
+   * - ``evt`` (tap)
+     - ``tap_reseed``, ``tap_dd``
+     - re-seed pulse and decision-directed mode
+
+The gradient uses NG = min(P, 16) lanes per polarization, the lanes
+``l = g * P / NG`` for g = 0 to NG - 1. The sizes that follow from P are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - NG
+     - Lane step
+     - Input samples kept per cycle and polarization
+     - Sample RAM (osd_ram_1r1w)
+   * - 64
+     - 16
+     - 4
+     - 129 (samples -4 to 124)
+     - 64 words of 4128 bits
+   * - 8
+     - 8
+     - 1
+     - 23 (samples -4 to 18)
+     - 64 words of 736 bits
+
+7.7.2 Seeding
+~~~~~~~~~~~~~
+
+With ``hov.acq.confident`` high the seed matrix is
+M = [[a, b], [-conj(b), conj(a)]] from ``hov.acq``, and otherwise the
+identity (a = 1, b = 0). Filter f = 2 r + c (0 xx, 1 xy, 2 yx, 3 yy) gets
+``h_f[k] = M[r][c] * precomp[k]``. With M in the Jones format (1.0 = 16384)
+and ``precomp`` in the tap format (1.0 = 8192), each part is
+
+``tap = floor((M * precomp)_part / 2^14)``, saturated to 16 bits.
+
+The seed is loaded 4 cycles after ``hov.valid``, so ``taps.load`` is high in
+cycle t + 4 for a handover in cycle t, together with the incremented epoch.
+Window cycle 0 reaches the equalizer input at t + ``LAT_TIMING`` = t + 9, so
+the whole window runs on the new taps. Gradients of the previous burst that
+are still in flight carry the old epoch and are dropped.
+
+7.7.3 Gradient
+~~~~~~~~~~~~~~
+
+The input samples of every active window cycle are truncated to 8 bits
+(``floor(x / 16)``, 1.0 = 32) and written, two cycles after ``in``, into a
+64-word RAM at the address ``sb.cycle mod 64``. A word holds samples -4 to
+2 l_max + 4 of its cycle for both polarizations, the negative ones from the
+previous bus cycle and those past 2P - 1 from the next.
+
+A gradient is built from at most one source per cycle, and no source is
+accepted before the first handover after reset. A decision-directed source
+is accepted when ``err.valid`` and ``dd_enable`` are high and ``err.epoch``
+equals the current epoch. Otherwise a CMA source is accepted when
+``eq.valid`` and ``eq.sb.active`` are high, ``eq.sb.trunc`` is low,
+``eq.sb.epoch`` equals the current epoch, and either ``dd_enable`` is low or
+``eq.sb.cycle`` is below ``T_PAYLOAD`` (32).
+
+The RAM word of the source's window cycle must also have been written since
+reset. Errors must arrive within 53 cycles of their equalizer output, or
+their word has been overwritten.
+
+For CMA the error of lane g is computed in integer codes (y in the symbol
+format, 1.0 = 512) as
+
+``q = 2^18 - (y_re^2 + y_im^2)``, ``r = floor(max(q, -2^19) / 16)``,
+``e = sat12(floor(y * r / 2^14))``.
+
+This is y (1 - |y|^2) with unit radius, with 1 - |y|^2 clamped at -2.
+For decision-directed mode e is ``err`` as delivered (d - y, symbol format).
+The block sum of filter f = 2 a + b and tap k is
+
+``S_f[k] = sum over g of e_a[g] * conj(x_b[2 l_g + 4 - k])``,
+
+with e in symbol codes and x in 8-bit codes, real and imaginary parts
+separately. The increment is
+
+``D_f[k] = sat25(floor(S_f[k] * 2^(L - shift)))``, with
+L = 9 - log2(NG) and ``shift = cma_shift`` for CMA, or L = 10 - log2(NG) and
+``shift = dd_shift`` for decision-directed mode.
+
+Each tap part is held in a 24-bit accumulator A (1.0 = 2^21), updated as
+``A = sat24(A + D)``, and the tap is ``floor(A / 2^8)``. A seed sets A to
+``sat24(floor((M * precomp)_part / 2^6))``. In real terms the step is
+
+``h_f[k] += mu * mean over g of e_a[g] * conj(x_b[2 l_g + 4 - k])``,
+``mu = 2^(2 - cma_shift)`` for CMA and ``mu = 2^(3 - dd_shift)`` for
+decision-directed mode.
+
+Averaging over the NG lanes makes the gain per cycle the same at every P.
+The factors 4 and 8 place both register reset values (8 and 9) at
+mu = 2^-6. A source accepted at the port in cycle t changes the taps in
+cycle t + 11, and a step is written only if its epoch still equals the
+current epoch then. A seed load in the same cycle wins and the step is
+dropped.
+
+7.7.4 Loop gain, delay and tracking lag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a unit-power input (the AGC target) and an equalizer near its solution,
+each error mode of the taps obeys the delayed first-order loop
+``eps[n+1] = eps[n] - g eps[n-D] + w``, where w is the change of the ideal
+taps per cycle, D is the loop delay and g = mu lambda. The mode gain lambda is
+1 for a polarization rotation between the rows (both CMA and
+decision-directed), 2 for the output radius under CMA, and up to about 2
+for the low-pass mode of a half-symbol-spaced input. The loop is stable for
+``g < 2 sin(pi / (2 (2D + 1)))``, its time constant is 1/g cycles, and a
+constant rotation rate leaves the steady error ``w / g``, whatever D.
+
+The loop delay runs from a tap change through the equalizer (9 cycles), the
+error path and the 11 cycles of this unit. For CMA it is D = 20. For
+decision-directed mode it adds the NCO (5 cycles) and the time carrier
+recovery takes to return an error, at most 24 cycles, so D is at most 49.
+
+A rotation of the state of polarization at 1 Mrad/s on the Poincare sphere
+is 0.5 Mrad/s in Jones space, or w = 1.25e-3 rad per 2.5 ns cycle. The
+resulting figures at the reset values are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Step
+     - mu
+     - D (cycles)
+     - Stability limit of g
+     - g (rotation, radius or low-pass mode)
+     - Lag at 1 Mrad/s
+   * - CMA
+     - ``cma_shift`` = 8
+     - 2^-6
+     - 20
+     - 0.077
+     - 0.016, 0.031
+     - 0.08 rad Jones, 0.16 rad sphere
+   * - Decision-directed
+     - ``dd_shift`` = 9
+     - 2^-6
+     - at most 49
+     - 0.032
+     - 0.016, 0.031
+     - 0.08 rad Jones, 0.16 rad sphere
+
+The lag of 0.08 rad leaves a crosstalk of sin^2(0.08), or -21.9 dB. The time
+constant is 64 cycles (160 ns) for a rotation. The decision-directed loop at
+the reset step has a margin of a factor 2 at the largest delay, so
+``dd_shift`` must not be set below 9, and ``cma_shift`` must not be set below
+7. Larger shifts are stable and slower. The accumulator LSB is 2^-21, so at the
+largest shifts small gradients are lost to the floor.
+
+From the seed the residual error decays with the 64-cycle time constant.
+From the identity (low confidence) the CMA converges to a separating
+solution in either output order, which takes several hundred cycles and can
+exceed the preamble. With ``dd_enable`` low the CMA runs over the whole
+burst, which is the mode for checking convergence from the identity.
+
+7.7.5 Singularity and divergence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks run every cycle on the current taps and deliver their result 9
+cycles later, tagged with the epoch of those taps. The DC response of filter
+f is D_f = sum over k of h_f[k], a 2 x 2 matrix with rows X and Y.
+Singularity is judged from
+
+``rho = 2 |det D| / ||D||_F^2``,
+
+which is 1 for a scaled unitary response and 0 when both rows see the same
+polarization. Divergence is judged from the tap energy
+E = sum of |h_f[k]|^2 over all 36 taps (2.0 for the identity seed). The
+rules are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rule
+     - Reset threshold
+   * - singular
+     - rho^2 < ``singular_min`` / 2^16
+     - rho < 0.25
+   * - divergent
+     - E > ``diverge_max`` / 2^12 (``diverge_max`` is U4.12)
+     - E > 12.0
+   * - healthy
+     - rho^2 >= 4 ``singular_min`` / 2^16 and not divergent
+     - rho >= 0.5
+
+In codes, d_f = sat16(floor(D_f / 4)) with 1.0 = 2^11,
+det = sat16(floor((d_xx d_yy - d_xy d_yx) / 2^10)) with 1.0 = 2^12,
+F = min(floor(sum |d_f|^2 / 2^10), 65535), q = floor(F * singular_min / 2^16),
+singular when 4 |det|^2 < F q and healthy when |det|^2 >= F q. E is summed
+from ``floor(h / 16)`` squared, against ``diverge_max * 64``. The checks
+assume DC responses within +/-16, beyond which d saturates.
+
+Each healthy result of the current epoch during a burst stores d as the last
+healthy DC response. The store is cleared at each handover.
+
+7.7.6 Re-seeding
+~~~~~~~~~~~~~~~~
+
+A re-seed starts when a check result of the current epoch is singular or
+divergent, ``reseed_enable`` is set, the burst is in the equalizer (from its
+handover seed load until ``eq`` shows the window's last cycle), no re-seed is
+in progress, and at least 64 cycles have passed since the last seed load.
+The new seed is loaded 21 cycles after the result, with ``evt.tap_reseed``
+high in the cycle of ``taps.load``.
+
+The source matrix is the newest confident payload estimate of the burst,
+built as M = [[a, b], [-conj(b), conj(a)]] from ``reseed``, or the handover
+seed of the burst when there is none. Estimates with ``confident`` low are
+ignored. Because the live stream leads the equalizer, an estimate can name a
+burst that has not reached the equalizer yet. An estimate belongs to the
+burst whose ``hov.sb.epoch`` equals its ``reseed.epoch``. One estimate for a
+later burst is held and becomes the burst's estimate at that burst's
+handover.
+
+When a healthy DC response H is stored, the source M is matched to it before
+loading. The correlations ``c_ij = sum over b of H[i][b] conj(M[j][b])`` are
+formed, the rows are exchanged when
+``|c_01|^2 + |c_10|^2 > |c_00|^2 + |c_11|^2``, and row i of the result is the
+matched row of M times ``exp(j arg(c_i,matched * conj(P0)))``, where P0 is
+the sum of the nine ``precomp`` taps. The phase is taken by a 12-iteration
+CORDIC whose slave vector follows the master's rotations, so no angle table
+is needed (accuracy about 0.03 degrees). The result keeps the order and the
+phase of each equalizer output, so carrier recovery and the pilots see no
+exchange. Without a stored response M is loaded as it is.
+
+7.7.7 Events and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+``evt.tap_reseed`` pulses once per re-seed. ``evt.tap_dd`` is set by the
+first decision-directed tap write of a burst and cleared by the next
+handover seed load.
+
+Reset clears the epoch to zero, the handover flag, the burst and mode flags,
+both estimate slots, the healthy response, the hold-off, the re-seed
+sequence and the valid bits of every pipeline. The tap accumulators and the
+sample RAM are not cleared. ``taps.load`` stays low until the first handover,
+and until then ``taps.re`` and ``taps.im`` are undefined. No gradient is
+accepted before that handover, and no RAM word is read that was not written
+since reset.
+
+7.7.8 Assertions
+~~~~~~~~~~~~~~~~
+
+The checker ``osd_tap_update_sva`` holds the properties in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_no_stale_write``
+     - a tap write that keeps the epoch comes from an accepted error or
+       equalizer cycle 11 cycles earlier that carried that same epoch
+   * - ``a_seed_after_handover``
+     - ``hov.valid`` is followed 4 cycles later by a load with the next epoch
+   * - ``a_epoch_with_load``
+     - the epoch changes only with ``taps.load``
+   * - ``a_reseed_loads``
+     - ``evt.tap_reseed`` comes with a load and a new epoch
+   * - ``a_dd_on_write``
+     - ``evt.tap_dd`` rises only with a tap write
+
+7.7.9 Limits
+~~~~~~~~~~~~
+
+The estimate-to-burst rule of 7.7.6 needs the burst's live epoch in
+``hov.sb.epoch``, the value that the Stokes estimator sends on
+``reseed.epoch``. If the handover carries another value, no payload estimate
+is used and every re-seed falls back to the handover seed. The stability
+and lag figures of 7.7.4 are derived, not measured by the project's tests.

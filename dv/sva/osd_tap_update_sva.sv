@@ -1,0 +1,102 @@
+// =============================================================================
+// osd_tap_update_sva.sv : tap update checker, bound to osd_tap_update
+// =============================================================================
+
+module osd_tap_update_sva #(
+    // kept so that the bind passes the unit's own parameter list
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int P = 64
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic               clk,
+    input logic               rst,
+          osd_cfg_if.unit     cfg,
+          osd_handover_if.snk hov,
+          osd_samp_if.snk     in,
+          osd_sym_if.snk      eq,
+          osd_err_if.snk      err,
+          osd_reseed_if.snk   reseed,
+          osd_tap_if.src      taps,
+          osd_evt_if.tap      evt
+);
+
+  import osd_pkg::*;
+
+  localparam int GRAD_LAT = 11;  // source at the port to tap write
+  localparam int SEED_LAT = 4;  // handover to seed load
+
+  // ---------------------------------------------------------------------------
+  // Gradient sources seen at the ports, delayed to their tap write
+  // ---------------------------------------------------------------------------
+  logic                             step_write;
+  logic [ EPOCH_W-1:0]              epoch_prev;
+  logic [GRAD_LAT-1:0]              dd_source;
+  logic [GRAD_LAT-1:0]              cma_source;
+  logic [GRAD_LAT-1:0][EPOCH_W-1:0] dd_epoch;
+  logic [GRAD_LAT-1:0][EPOCH_W-1:0] cma_epoch;
+
+  always_ff @(posedge clk) begin
+    epoch_prev <= taps.epoch;
+    dd_source  <= {dd_source[GRAD_LAT-2:0], err.valid && cfg.cfg.dd_enable};
+    cma_source <= {cma_source[GRAD_LAT-2:0], eq.valid && eq.sb.active};
+    dd_epoch   <= {dd_epoch[GRAD_LAT-2:0], err.epoch};
+    cma_epoch  <= {cma_epoch[GRAD_LAT-2:0], eq.sb.epoch};
+  end
+
+  assign step_write = taps.load && taps.epoch == epoch_prev;
+
+  // ---------------------------------------------------------------------------
+  // Epoch rules
+  // ---------------------------------------------------------------------------
+  // A gradient write keeps the epoch, and its source carried that epoch.
+  a_no_stale_write :
+  assert property (@(posedge clk) disable iff (rst)
+    step_write |-> (dd_source[GRAD_LAT-1] && dd_epoch[GRAD_LAT-1] == taps.epoch)
+                   || (cma_source[GRAD_LAT-1] && cma_epoch[GRAD_LAT-1] == taps.epoch));
+
+  a_seed_after_handover :
+  assert property (@(posedge clk) disable iff (rst)
+    hov.valid |-> ##SEED_LAT taps.load && taps.epoch == $past(
+      taps.epoch
+  ) + EPOCH_W'(1));
+
+  a_epoch_with_load :
+  assert property (@(posedge clk) disable iff (rst) taps.epoch != $past(taps.epoch) |-> taps.load);
+
+  a_reseed_loads :
+  assert property (@(posedge clk) disable iff (rst)
+    evt.tap_reseed |-> taps.load && taps.epoch != $past(
+      taps.epoch
+  ));
+
+  a_dd_on_write :
+  assert property (@(posedge clk) disable iff (rst) $rose(evt.tap_dd) |-> step_write);
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_reseed :
+  cover property (@(posedge clk) disable iff (rst) evt.tap_reseed);
+
+  c_dd_write :
+  cover property (@(posedge clk) disable iff (rst) step_write && dd_source[GRAD_LAT-1]);
+
+  c_stale_error :
+  cover property (@(posedge clk) disable iff (rst) err.valid && err.epoch != taps.epoch);
+
+  // ---------------------------------------------------------------------------
+  // Inputs that no property reads
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The checker takes every port of the unit, with the unit's own modports
+  // because a bind cannot change them, and most of them carry data that these
+  // properties do not look at. The checker drives nothing.
+  logic unused;
+  assign unused = ^{in.valid, in.x_re, in.x_im, in.y_re, in.y_im, in.sb, eq.x_re, eq.x_im,
+                    eq.y_re, eq.y_im, eq.sb, err.cycle, err.x_re, err.x_im, err.y_re,
+                    err.y_im, reseed.valid, reseed.epoch, reseed.cycle, reseed.a_re,
+                    reseed.a_im, reseed.b_re, reseed.b_im, reseed.confident, hov.sb, hov.acq,
+                    taps.re, taps.im, cfg.cfg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,464 @@
+// =============================================================================
+// osd_tap_update.sv : butterfly tap seeding, adaptation and re-seeding
+// =============================================================================
+
+module osd_tap_update #(
+    parameter int P = 64
+) (
+    input logic               clk,
+    input logic               rst,
+          osd_cfg_if.unit     cfg,
+          osd_handover_if.snk hov,
+          osd_samp_if.snk     in,
+          osd_sym_if.snk      eq,
+          osd_err_if.snk      err,
+          osd_reseed_if.snk   reseed,
+          osd_tap_if.src      taps,
+          osd_evt_if.tap      evt
+);
+
+  import osd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int NG = (P < 16) ? P : 16;
+  localparam int LSTEP = P / NG;
+  localparam int NSPAN = 2 * (NG - 1) * LSTEP + 9;
+  localparam int WORD_W = 4 * NSPAN * 8;
+  localparam int ACC_W = 24;  // tap accumulator, 1.0 = 2**21
+  localparam int DELTA_W = 25;
+  localparam int HOLD = 64;  // cycles without re-seed after a load
+  localparam int HOLD_W = $clog2(HOLD + 1);
+
+  typedef logic signed [JONES_W-1:0] jones_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef jones_t [1:0][1:0][1:0] matrix_t;  // [row][column][re, im]
+
+  function automatic jones_t neg_sat(jones_t value);
+    return (value == jones_t'(-(1 << (JONES_W - 1)))) ? jones_t'((1 << (JONES_W - 1)) - 1) : -value;
+  endfunction
+
+  // [[a, b], [-conj(b), conj(a)]]
+  function automatic matrix_t seed_matrix(jones_t a_re, jones_t a_im, jones_t b_re, jones_t b_im);
+    matrix_t m;
+    m[0][0][0] = a_re;
+    m[0][0][1] = a_im;
+    m[0][1][0] = b_re;
+    m[0][1][1] = b_im;
+    m[1][0][0] = neg_sat(b_re);
+    m[1][0][1] = b_im;
+    m[1][1][0] = a_re;
+    m[1][1][1] = neg_sat(a_im);
+    return m;
+  endfunction
+
+  localparam jones_t ONE = jones_t'(1 << JONES_FRAC);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic                                  live_q;
+  logic                                  in_burst_q;
+  logic                                  dd_mode_q;
+  logic    [EPOCH_W-1:0]                 epoch_q;
+  logic    [ HOLD_W-1:0]                 hold_q;
+  logic                                  load_q;
+  logic                                  reseed_pulse_q;
+  acc_t    [  NFILT-1:0][NTAPS-1:0][1:0] acc_q;
+
+  // ---------------------------------------------------------------------------
+  // Handover and payload estimates
+  // ---------------------------------------------------------------------------
+  logic                                  hov_valid_q;
+  logic    [EPOCH_W-1:0]                 hov_epoch_q;
+  matrix_t                               hov_seed_q;
+  matrix_t                               seed0_q;
+  logic                                  rs_valid_q;
+  logic    [EPOCH_W-1:0]                 rs_epoch_q;
+  matrix_t                               rs_seed_q;
+  logic                                  burst_known_q;
+  logic    [EPOCH_W-1:0]                 burst_epoch_q;
+  logic                                  est_valid_q;
+  matrix_t                               est_seed_q;
+  logic                                  next_valid_q;
+  logic    [EPOCH_W-1:0]                 next_epoch_q;
+  matrix_t                               next_seed_q;
+
+  always_ff @(posedge clk) begin
+    if (hov.acq.confident) begin
+      hov_seed_q <= seed_matrix(hov.acq.a_re, hov.acq.a_im, hov.acq.b_re, hov.acq.b_im);
+    end else begin
+      hov_seed_q <= seed_matrix(ONE, '0, '0, '0);
+    end
+    hov_epoch_q <= hov.sb.epoch;
+    rs_seed_q   <= seed_matrix(reseed.a_re, reseed.a_im, reseed.b_re, reseed.b_im);
+    rs_epoch_q  <= reseed.epoch;
+    if (hov_valid_q) begin
+      seed0_q <= hov_seed_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hov_valid_q <= 1'b0;
+      rs_valid_q  <= 1'b0;
+    end else begin
+      hov_valid_q <= hov.valid;
+      rs_valid_q  <= reseed.valid && reseed.confident;
+    end
+  end
+
+  // An estimate that names a burst not yet in the equalizer waits in the
+  // next slot, because the live stream leads the equalizer by the delay line.
+  logic [EPOCH_W-1:0] cur_epoch;
+  logic               cur_known;
+
+  assign cur_epoch = hov_valid_q ? hov_epoch_q : burst_epoch_q;
+  assign cur_known = hov_valid_q || burst_known_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      burst_known_q <= 1'b0;
+      est_valid_q   <= 1'b0;
+      next_valid_q  <= 1'b0;
+    end else begin
+      if (hov_valid_q) begin
+        burst_known_q <= 1'b1;
+        burst_epoch_q <= hov_epoch_q;
+        if (next_valid_q && next_epoch_q == hov_epoch_q) begin
+          est_valid_q  <= 1'b1;
+          est_seed_q   <= next_seed_q;
+          next_valid_q <= 1'b0;
+        end else begin
+          est_valid_q <= 1'b0;
+        end
+      end
+      if (rs_valid_q) begin
+        if (cur_known && rs_epoch_q == cur_epoch) begin
+          est_valid_q <= 1'b1;
+          est_seed_q  <= rs_seed_q;
+        end else begin
+          next_valid_q <= 1'b1;
+          next_epoch_q <= rs_epoch_q;
+          next_seed_q  <= rs_seed_q;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gradient sources, decision-directed errors first
+  // ---------------------------------------------------------------------------
+  logic        [       63:0]                         written;
+  logic                                              cma_ok;
+  logic                                              dd_ok;
+  logic                                              src_valid_q;
+  logic                                              src_dd_q;
+  logic        [EPOCH_W-1:0]                         src_epoch_q;
+  logic        [        5:0]                         src_addr_q;
+  logic signed [        1:0][NG-1:0][1:0][SYM_W-1:0] src_y_q;
+  logic signed [        1:0][NG-1:0][1:0][SYM_W-1:0] src_err_q;
+
+  assign cma_ok = live_q && eq.valid && eq.sb.active && !eq.sb.trunc
+                  && eq.sb.epoch == epoch_q && written[eq.sb.cycle[5:0]]
+                  && (!cfg.cfg.dd_enable || eq.sb.cycle < CYC_W'(T_PAYLOAD));
+  assign dd_ok  = live_q && err.valid && cfg.cfg.dd_enable && err.epoch == epoch_q
+                  && written[err.cycle[5:0]];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      src_valid_q <= 1'b0;
+    end else begin
+      src_valid_q <= cma_ok || dd_ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    src_dd_q    <= dd_ok;
+    src_epoch_q <= epoch_q;
+    src_addr_q  <= dd_ok ? err.cycle[5:0] : eq.sb.cycle[5:0];
+    for (int g = 0; g < NG; g++) begin
+      src_y_q[0][g][0]   <= eq.x_re[g*LSTEP];
+      src_y_q[0][g][1]   <= eq.x_im[g*LSTEP];
+      src_y_q[1][g][0]   <= eq.y_re[g*LSTEP];
+      src_y_q[1][g][1]   <= eq.y_im[g*LSTEP];
+      src_err_q[0][g][0] <= err.x_re[g];
+      src_err_q[0][g][1] <= err.x_im[g];
+      src_err_q[1][g][0] <= err.y_re[g];
+      src_err_q[1][g][1] <= err.y_im[g];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input samples and gradient
+  // ---------------------------------------------------------------------------
+  logic                                                   rd_en;
+  logic        [        5:0]                              rd_addr;
+  logic        [ WORD_W-1:0]                              rd_data;
+  logic                                                   delta_valid;
+  logic                                                   delta_dd;
+  logic        [EPOCH_W-1:0]                              delta_epoch;
+  logic signed [  NFILT-1:0][NTAPS-1:0][1:0][DELTA_W-1:0] delta;
+
+  osd_tap_regress #(
+      .P(P)
+  ) u_regress (
+      .clk     (clk),
+      .rst     (rst),
+      .in_valid(in.valid && in.sb.active),
+      .in_cycle(in.sb.cycle[5:0]),
+      .in_x_re (in.x_re),
+      .in_x_im (in.x_im),
+      .in_y_re (in.y_re),
+      .in_y_im (in.y_im),
+      .rd_en   (rd_en),
+      .rd_addr (rd_addr),
+      .written (written),
+      .rd_data (rd_data)
+  );
+
+  osd_tap_grad #(
+      .P(P)
+  ) u_grad (
+      .clk        (clk),
+      .rst        (rst),
+      .src_valid  (src_valid_q),
+      .src_dd     (src_dd_q),
+      .src_epoch  (src_epoch_q),
+      .src_addr   (src_addr_q),
+      .src_y      (src_y_q),
+      .src_err    (src_err_q),
+      .cma_shift  (cfg.cfg.cma_shift),
+      .dd_shift   (cfg.cfg.dd_shift),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rd_data    (rd_data),
+      .delta_valid(delta_valid),
+      .delta_dd   (delta_dd),
+      .delta_epoch(delta_epoch),
+      .delta      (delta)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Health checks and the last healthy DC response
+  // ---------------------------------------------------------------------------
+  logic signed [  NFILT-1:0][NTAPS-1:0][ 1:0][TAP_W-1:0] tap_now;
+  logic                                                  chk_valid;
+  logic        [EPOCH_W-1:0]                             chk_epoch;
+  logic                                                  chk_singular;
+  logic                                                  chk_diverge;
+  logic                                                  chk_healthy;
+  logic signed [  NFILT-1:0][      1:0][15:0]            chk_dc;
+  logic signed [  NFILT-1:0][      1:0][15:0]            dc_healthy_q;
+  logic                                                  dc_valid_q;
+  logic                                                  chk_current;
+
+  always_comb begin
+    for (int f = 0; f < NFILT; f++) begin
+      for (int k = 0; k < NTAPS; k++) begin
+        for (int c = 0; c < 2; c++) begin
+          tap_now[f][k][c] = acc_q[f][k][c][ACC_W-1-:TAP_W];
+        end
+      end
+    end
+  end
+
+  osd_tap_health u_health (
+      .clk         (clk),
+      .rst         (rst),
+      .tap_valid   (live_q),
+      .tap_epoch   (epoch_q),
+      .taps        (tap_now),
+      .singular_min(cfg.cfg.singular_min),
+      .diverge_max (cfg.cfg.diverge_max),
+      .chk_valid   (chk_valid),
+      .chk_epoch   (chk_epoch),
+      .chk_singular(chk_singular),
+      .chk_diverge (chk_diverge),
+      .chk_healthy (chk_healthy),
+      .chk_dc      (chk_dc)
+  );
+
+  assign chk_current = chk_valid && chk_epoch == epoch_q && in_burst_q;
+
+  // ---------------------------------------------------------------------------
+  // Re-seed trigger, matching and seeding
+  // ---------------------------------------------------------------------------
+  logic    match_busy;
+  logic    match_done;
+  matrix_t match_out;
+  logic    trigger;
+  logic    seed_start;
+  logic    seed_start_reseed;
+  matrix_t seed_jones;
+  logic    seed_done;
+  logic    seed_done_reseed;
+  logic [1:0] seed_flight_q;
+  logic signed [NFILT-1:0][NTAPS-1:0][1:0][ACC_W-1:0] seed_taps;
+
+  assign trigger = chk_current && (chk_singular || chk_diverge) && cfg.cfg.reseed_enable
+                   && hold_q == '0 && !match_busy && !match_done && seed_flight_q == '0
+                   && !hov_valid_q;
+
+  osd_tap_match u_match (
+      .clk       (clk),
+      .rst       (rst),
+      .start     (trigger),
+      .abort     (hov_valid_q),
+      .jones_in  (est_valid_q ? est_seed_q : seed0_q),
+      .dc_healthy(dc_healthy_q),
+      .dc_valid  (dc_valid_q),
+      .precomp   (cfg.cfg.precomp),
+      .busy      (match_busy),
+      .done      (match_done),
+      .jones_out (match_out)
+  );
+
+  // handover wins over a re-seed finishing in the same cycle
+  assign seed_start        = hov_valid_q || match_done;
+  assign seed_start_reseed = !hov_valid_q;
+  assign seed_jones        = hov_valid_q ? hov_seed_q : match_out;
+
+  osd_tap_seed #(
+      .ACC_W(ACC_W)
+  ) u_seed (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (seed_start),
+      .start_reseed(seed_start_reseed),
+      .jones       (seed_jones),
+      .precomp     (cfg.cfg.precomp),
+      .done        (seed_done),
+      .done_reseed (seed_done_reseed),
+      .seed        (seed_taps)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seed_flight_q <= '0;
+    end else begin
+      seed_flight_q <= {seed_flight_q[0], seed_start};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tap accumulators, seed load or gradient step
+  // ---------------------------------------------------------------------------
+  localparam logic signed [ACC_W+1:0] ACC_MAX = (ACC_W + 2)'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [ACC_W+1:0] ACC_MIN = -(ACC_W + 2)'(1 << (ACC_W - 1));
+
+  logic grad_write;
+  acc_t [NFILT-1:0][NTAPS-1:0][1:0] acc_step;
+  delta_t [NFILT-1:0][NTAPS-1:0][1:0] delta_s;
+
+  assign grad_write = delta_valid && delta_epoch == epoch_q && !seed_done;
+  assign delta_s    = delta;
+
+  always_comb begin
+    for (int f = 0; f < NFILT; f++) begin
+      for (int k = 0; k < NTAPS; k++) begin
+        for (int c = 0; c < 2; c++) begin
+          logic signed [ACC_W+1:0] sum;
+          sum = (ACC_W + 2)'(acc_q[f][k][c]) + (ACC_W + 2)'(delta_s[f][k][c]);
+          if (sum > ACC_MAX) begin
+            acc_step[f][k][c] = ACC_MAX[ACC_W-1:0];
+          end else if (sum < ACC_MIN) begin
+            acc_step[f][k][c] = ACC_MIN[ACC_W-1:0];
+          end else begin
+            acc_step[f][k][c] = sum[ACC_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seed_done) begin
+      acc_q <= seed_taps;
+    end else if (grad_write) begin
+      acc_q <= acc_step;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Epoch, burst and mode state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_q         <= 1'b0;
+      in_burst_q     <= 1'b0;
+      dd_mode_q      <= 1'b0;
+      epoch_q        <= '0;
+      hold_q         <= '0;
+      load_q         <= 1'b0;
+      reseed_pulse_q <= 1'b0;
+      dc_valid_q     <= 1'b0;
+    end else begin
+      load_q         <= seed_done || grad_write;
+      reseed_pulse_q <= seed_done && seed_done_reseed;
+
+      if (hold_q != '0) begin
+        hold_q <= hold_q - HOLD_W'(1);
+      end
+
+      if (eq.valid && eq.sb.active && eq.sb.last) begin
+        in_burst_q <= 1'b0;
+      end
+
+      if (grad_write && delta_dd) begin
+        dd_mode_q <= 1'b1;
+      end
+
+      if (chk_current && chk_healthy && !match_busy) begin
+        dc_valid_q <= 1'b1;
+      end
+
+      if (seed_done) begin
+        epoch_q <= epoch_q + EPOCH_W'(1);
+        hold_q  <= HOLD_W'(HOLD);
+        if (!seed_done_reseed) begin
+          live_q     <= 1'b1;
+          in_burst_q <= 1'b1;
+          dd_mode_q  <= 1'b0;
+          dc_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chk_current && chk_healthy && !match_busy) begin
+      dc_healthy_q <= chk_dc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int f = 0; f < NFILT; f++) begin
+      for (int k = 0; k < NTAPS; k++) begin
+        taps.re[f][k] = tap_now[f][k][0];
+        taps.im[f][k] = tap_now[f][k][1];
+      end
+    end
+  end
+
+  assign taps.load      = load_q;
+  assign taps.epoch     = epoch_q;
+  assign evt.tap_reseed = reseed_pulse_q;
+  assign evt.tap_dd     = dd_mode_q;
+
+  // ---------------------------------------------------------------------------
+  // Inputs without a use here
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sideband, most handover results and most control fields serve other
+  // units and are gathered here only for lint.
+  logic unused;
+  assign unused = ^{in.sb, eq.sb, hov.sb, hov.acq, reseed.cycle, err.cycle[CYC_W-1:6], cfg.cfg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
