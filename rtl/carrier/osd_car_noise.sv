@@ -1,0 +1,283 @@
+// =============================================================================
+// osd_car_noise.sv : data-aided noise power and LLR scale
+// =============================================================================
+
+module osd_car_noise
+  import osd_pkg::*;
+  import osd_car_pkg::*;
+  import osd_car_tables_pkg::*;
+#(
+    parameter int P = 64
+) (
+    input  logic                    clk,
+    input  logic                    rst,
+    input  logic [P-1:0][SYM_W-1:0] x_re,
+    input  logic [P-1:0][SYM_W-1:0] x_im,
+    input  logic [P-1:0][SYM_W-1:0] y_re,
+    input  logic [P-1:0][SYM_W-1:0] y_im,
+    input  logic [P-1:0][      1:0] known_x,
+    input  logic [P-1:0][      1:0] known_y,
+    input  logic [P-1:0]            known_valid,
+    input  logic                    window,
+    input  logic                    clear,
+    input  logic                    finish,
+    output logic [ 15:0]            noise,
+    output logic [ 15:0]            scale
+);
+
+  localparam int NB = P / SUB_SYMS;
+  localparam int CORR_W = SYM_W + 3;
+  localparam int SQ_W = 2 * SYM_W + 3;
+  localparam int EB_W = SQ_W - 6 + 1;
+  localparam int TL = tree_lat(2 * NB);
+  localparam int TOTAL_W = EB_W + $clog2(2 * NB) + 3;
+  localparam int T_EB = 4;
+  localparam int T_ACC = T_EB + TL + 1;
+  localparam int T_SIGMA = T_ACC + 3;
+  localparam int T_SCALE = T_SIGMA + 6;
+  localparam int AVG_SH = $clog2(P) + 3;
+  localparam int FOUR_3RD = 21845;  // 4/3, 1.0 = 2^14
+  localparam int TWO_RT2 = 46341;  // 2 sqrt(2), 1.0 = 2^14
+
+  // ---------------------------------------------------------------------------
+  // Control delays
+  // ---------------------------------------------------------------------------
+  logic [   T_EB-1:1] window_d;
+  logic [  T_ACC-1:1] clear_d;
+  logic [T_SCALE-1:1] finish_d;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_d <= '0;
+      clear_d  <= '0;
+      finish_d <= '0;
+    end else begin
+      window_d <= {window_d[T_EB-2:1], window && (&known_valid)};
+      clear_d  <= {clear_d[T_ACC-2:1], clear};
+      finish_d <= {finish_d[T_SCALE-2:1], finish};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per sub-block residual power, sum |z|^2 - |sum z conj(p)|^2 / 4
+  // ---------------------------------------------------------------------------
+  // Each sub-block fits its own phase, which leaves three of its four noise
+  // dimensions, so the expected sum is 3 sigma^2 per sub-block.
+  logic signed [ SYM_W-1:0]           sym_re   [2][   P];
+  logic signed [ SYM_W-1:0]           sym_im   [2][   P];
+  logic        [       1:0]           sym_known[2][   P];
+  logic signed [CORR_W-1:0]           corr_re  [2][   P];
+  logic signed [CORR_W-1:0]           corr_im  [2][   P];
+  logic signed [CORR_W-1:0]           half_re  [2][2*NB];
+  logic signed [CORR_W-1:0]           half_im  [2][2*NB];
+  logic signed [  SQ_W-1:0]           pow_rr   [2][   P];
+  logic signed [  SQ_W-1:0]           pow_ii   [2][   P];
+  logic signed [  SQ_W-1:0]           pow_pair [2][2*NB];
+  logic signed [CORR_W-1:0]           blk_re   [2][  NB];
+  logic signed [CORR_W-1:0]           blk_im   [2][  NB];
+  logic signed [  SQ_W-1:0]           blk_pow  [2][  NB];
+  logic signed [  SQ_W-1:0]           blk_rr   [2][  NB];
+  logic signed [  SQ_W-1:0]           blk_ii   [2][  NB];
+  logic signed [  SQ_W-1:0]           blk_sum  [2][  NB];
+  logic        [  2*NB-1:0][EB_W-1:0] residual;
+
+  always_comb begin
+    for (int k = 0; k < P; k++) begin
+      sym_re[0][k]    = x_re[k];
+      sym_im[0][k]    = x_im[k];
+      sym_re[1][k]    = y_re[k];
+      sym_im[1][k]    = y_im[k];
+      sym_known[0][k] = known_x[k];
+      sym_known[1][k] = known_y[k];
+    end
+    // z (a - jb) for p = (a + jb) / sqrt(2)
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < P; k++) begin
+        logic signed [CORR_W-1:0] re;
+        logic signed [CORR_W-1:0] im;
+        re = CORR_W'(sym_re[p][k]);
+        im = CORR_W'(sym_im[p][k]);
+        case ({
+          sym_known[p][k][1], sym_known[p][k][0]
+        })
+          2'b00: begin
+            corr_re[p][k] = re + im;
+            corr_im[p][k] = im - re;
+          end
+          2'b01: begin
+            corr_re[p][k] = im - re;
+            corr_im[p][k] = -im - re;
+          end
+          2'b10: begin
+            corr_re[p][k] = re - im;
+            corr_im[p][k] = im + re;
+          end
+          default: begin
+            corr_re[p][k] = -re - im;
+            corr_im[p][k] = re - im;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < 2 * NB; i++) begin
+        half_re[p][i] <= corr_re[p][2*i] + corr_re[p][2*i+1];
+        half_im[p][i] <= corr_im[p][2*i] + corr_im[p][2*i+1];
+      end
+      for (int k = 0; k < P; k++) begin
+        pow_rr[p][k] <= SQ_W'(sym_re[p][k] * sym_re[p][k]);
+        pow_ii[p][k] <= SQ_W'(sym_im[p][k] * sym_im[p][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < 2 * NB; i++) begin
+        pow_pair[p][i] <= pow_rr[p][2*i] + pow_ii[p][2*i] + pow_rr[p][2*i+1] + pow_ii[p][2*i+1];
+      end
+      for (int b = 0; b < NB; b++) begin
+        blk_re[p][b] <= half_re[p][2*b] + half_re[p][2*b+1];
+        blk_im[p][b] <= half_im[p][2*b] + half_im[p][2*b+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        blk_rr[p][b]  <= SQ_W'(blk_re[p][b] * blk_re[p][b]);
+        blk_ii[p][b]  <= SQ_W'(blk_im[p][b] * blk_im[p][b]);
+        blk_pow[p][b] <= pow_pair[p][2*b] + pow_pair[p][2*b+1];
+      end
+    end
+  end
+
+  // z conj(p) carries a factor sqrt(2), so the square is divided by 8
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        blk_sum[p][b] = blk_pow[p][b] - ((blk_rr[p][b] + blk_ii[p][b]) >>> 3);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        residual[p*NB+b] <= window_d[T_EB-1] ? EB_W'(blk_sum[p][b] >>> 6) : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sum over the window
+  // ---------------------------------------------------------------------------
+  logic signed [TOTAL_W-1:0] cycle_sum;
+  logic signed [TOTAL_W-1:0] total;
+
+  osd_car_tree #(
+      .N    (2 * NB),
+      .WIDTH(EB_W),
+      .SUM_W(TOTAL_W)
+  ) u_tree (
+      .clk(clk),
+      .din(residual),
+      .sum(cycle_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    if (clear_d[T_ACC-1]) begin
+      total <= cycle_sum;
+    end else begin
+      total <= total + cycle_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Noise power per complex symbol, U4.12
+  // ---------------------------------------------------------------------------
+  // The window holds 2P sub-blocks, so sigma^2 = total / (6P), taken as
+  // (total / 8P) * 4/3.
+  logic [15:0] average;
+  logic [31:0] average_scaled;
+  logic [15:0] sigma;
+
+  always_ff @(posedge clk) begin
+    if (total < 0) begin
+      average <= '0;
+    end else if ((total >>> AVG_SH) > 65535) begin
+      average <= 16'hFFFF;
+    end else begin
+      average <= 16'(total >>> AVG_SH);
+    end
+    average_scaled <= 32'(average) * 32'(FOUR_3RD);
+    sigma          <= ((average_scaled >> 14) > 65535) ? 16'hFFFF : 16'(average_scaled >> 14);
+  end
+
+  // ---------------------------------------------------------------------------
+  // LLR scale 2 sqrt(2) / sigma^2, U8.8
+  // ---------------------------------------------------------------------------
+  // The reciprocal comes from a 256-step table with linear interpolation.
+  logic [ 3:0] lead       [T_SCALE-1:T_SIGMA+1];
+  logic [14:0] mantissa;
+  logic        sigma_zero [T_SCALE-1:T_SIGMA+1];
+  logic [15:0] recip_low;
+  logic [15:0] recip_high;
+  logic [ 6:0] fraction;
+  logic [22:0] slope;
+  logic [15:0] recip;
+  logic [31:0] product;
+  logic [ 3:0] zeros;
+
+  always_comb begin
+    zeros = 4'd15;
+    for (int i = 0; i < 16; i++) begin
+      if (sigma[i]) begin
+        zeros = 4'(15 - i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lead[T_SIGMA+1]       <= zeros;
+    sigma_zero[T_SIGMA+1] <= (sigma == 0);
+    mantissa              <= 15'(sigma << zeros);
+    for (int t = T_SIGMA + 2; t < T_SCALE; t++) begin
+      lead[t]       <= lead[t-1];
+      sigma_zero[t] <= sigma_zero[t-1];
+    end
+    recip_low  <= RECIP[mantissa[14:7]];
+    recip_high <= RECIP[{1'b0, mantissa[14:7]}+9'd1];
+    fraction   <= mantissa[6:0];
+    slope      <= 23'(recip_low - recip_high) * 23'(fraction);
+    recip      <= recip_low - 16'(slope >> 7);
+    product    <= 32'(recip) * 32'(TWO_RT2);
+  end
+
+  logic [31:0] shifted;
+
+  assign shifted = product >> (5'd24 - 5'(lead[T_SCALE-1]));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      noise <= '0;
+      scale <= '0;
+    end else begin
+      if (finish_d[T_SIGMA]) begin
+        noise <= sigma;
+      end
+      if (finish_d[T_SCALE-1]) begin
+        if (sigma_zero[T_SCALE-1] || shifted > 65535) begin
+          scale <= 16'hFFFF;
+        end else begin
+          scale <= 16'(shifted);
+        end
+      end
+    end
+  end
+
+endmodule

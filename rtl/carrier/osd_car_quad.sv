@@ -1,0 +1,240 @@
+// =============================================================================
+// osd_car_quad.sv : quadrant per polarization from the derotated preamble
+// =============================================================================
+
+module osd_car_quad
+  import osd_pkg::*;
+  import osd_car_pkg::*;
+#(
+    parameter int P = 64
+) (
+    input  logic                             clk,
+    input  logic                             rst,
+    input  logic [         P-1:0][SYM_W-1:0] x_re,
+    input  logic [         P-1:0][SYM_W-1:0] x_im,
+    input  logic [         P-1:0][SYM_W-1:0] y_re,
+    input  logic [         P-1:0][SYM_W-1:0] y_im,
+    input  logic [         P-1:0][      1:0] known_x,
+    input  logic [         P-1:0][      1:0] known_y,
+    input  logic                             window,
+    input  logic                             clear,
+    input  logic                             finish,
+    input  logic [P/SUB_SYMS-1:0][COS_W-1:0] cos_x,
+    input  logic [P/SUB_SYMS-1:0][COS_W-1:0] sin_x,
+    input  logic [P/SUB_SYMS-1:0][COS_W-1:0] cos_y,
+    input  logic [P/SUB_SYMS-1:0][COS_W-1:0] sin_y,
+    output logic                             done,
+    output logic [           1:0]            quadrant_x,
+    output logic [           1:0]            quadrant_y
+);
+
+  localparam int NB = P / SUB_SYMS;
+  localparam int CORR_W = SYM_W + 3;
+  localparam int PROD_W = CORR_W + COS_W;
+  localparam int AB_W = CORR_W + 2;
+  localparam int TL = tree_lat(NB);
+  localparam int SUM_W = AB_W + $clog2(NB) + 1;
+  localparam int ACC_W = SUM_W + 3;
+  localparam int T_AB = 4;
+  localparam int T_ACC = T_AB + TL + 1;
+
+  // ---------------------------------------------------------------------------
+  // Control delays
+  // ---------------------------------------------------------------------------
+  logic [ T_AB-1:1] window_d;
+  logic [T_ACC-1:1] clear_d;
+  logic [  T_ACC:1] finish_d;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_d <= '0;
+      clear_d  <= '0;
+      finish_d <= '0;
+    end else begin
+      window_d <= {window_d[T_AB-2:1], window};
+      clear_d  <= {clear_d[T_ACC-2:1], clear};
+      finish_d <= {finish_d[T_ACC-1:1], finish};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sub-block correlation with the known symbols, z (a - jb)
+  // ---------------------------------------------------------------------------
+  logic signed [ SYM_W-1:0] sym_re   [2][   P];
+  logic signed [ SYM_W-1:0] sym_im   [2][   P];
+  logic        [       1:0] sym_known[2][   P];
+  logic signed [CORR_W-1:0] corr_re  [2][   P];
+  logic signed [CORR_W-1:0] corr_im  [2][   P];
+  logic signed [CORR_W-1:0] half_re  [2][2*NB];
+  logic signed [CORR_W-1:0] half_im  [2][2*NB];
+  logic signed [CORR_W-1:0] blk_re   [2][  NB];
+  logic signed [CORR_W-1:0] blk_im   [2][  NB];
+  logic signed [ COS_W-1:0] rot_cos  [2][  NB];
+  logic signed [ COS_W-1:0] rot_sin  [2][  NB];
+
+  always_comb begin
+    for (int k = 0; k < P; k++) begin
+      sym_re[0][k]    = x_re[k];
+      sym_im[0][k]    = x_im[k];
+      sym_re[1][k]    = y_re[k];
+      sym_im[1][k]    = y_im[k];
+      sym_known[0][k] = known_x[k];
+      sym_known[1][k] = known_y[k];
+    end
+    for (int b = 0; b < NB; b++) begin
+      rot_cos[0][b] = cos_x[b];
+      rot_sin[0][b] = sin_x[b];
+      rot_cos[1][b] = cos_y[b];
+      rot_sin[1][b] = sin_y[b];
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < P; k++) begin
+        logic signed [CORR_W-1:0] re;
+        logic signed [CORR_W-1:0] im;
+        re = CORR_W'(sym_re[p][k]);
+        im = CORR_W'(sym_im[p][k]);
+        case ({
+          sym_known[p][k][1], sym_known[p][k][0]
+        })
+          2'b00: begin
+            corr_re[p][k] = re + im;
+            corr_im[p][k] = im - re;
+          end
+          2'b01: begin
+            corr_re[p][k] = im - re;
+            corr_im[p][k] = -im - re;
+          end
+          2'b10: begin
+            corr_re[p][k] = re - im;
+            corr_im[p][k] = im + re;
+          end
+          default: begin
+            corr_re[p][k] = -re - im;
+            corr_im[p][k] = re - im;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < 2 * NB; i++) begin
+        half_re[p][i] <= corr_re[p][2*i] + corr_re[p][2*i+1];
+        half_im[p][i] <= corr_im[p][2*i] + corr_im[p][2*i+1];
+      end
+      for (int b = 0; b < NB; b++) begin
+        blk_re[p][b] <= half_re[p][2*b] + half_re[p][2*b+1];
+        blk_im[p][b] <= half_im[p][2*b] + half_im[p][2*b+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Derotation by the carrier phase of each sub-block
+  // ---------------------------------------------------------------------------
+  logic signed [PROD_W-1:0]           prod_rc[2] [NB];
+  logic signed [PROD_W-1:0]           prod_is[2] [NB];
+  logic signed [PROD_W-1:0]           prod_ic[2] [NB];
+  logic signed [PROD_W-1:0]           prod_rs[2] [NB];
+  logic        [    NB-1:0][AB_W-1:0] rot_re [2];
+  logic        [    NB-1:0][AB_W-1:0] rot_im [2];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        prod_rc[p][b] <= blk_re[p][b] * rot_cos[p][b];
+        prod_is[p][b] <= blk_im[p][b] * rot_sin[p][b];
+        prod_ic[p][b] <= blk_im[p][b] * rot_cos[p][b];
+        prod_rs[p][b] <= blk_re[p][b] * rot_sin[p][b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        if (window_d[T_AB-1]) begin
+          rot_re[p][b] <= AB_W'((prod_rc[p][b] + prod_is[p][b]) >>> COS_FRAC);
+          rot_im[p][b] <= AB_W'((prod_ic[p][b] - prod_rs[p][b]) >>> COS_FRAC);
+        end else begin
+          rot_re[p][b] <= '0;
+          rot_im[p][b] <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sums and decision
+  // ---------------------------------------------------------------------------
+  logic signed [SUM_W-1:0] cycle_re[2];
+  logic signed [SUM_W-1:0] cycle_im[2];
+  logic signed [ACC_W-1:0] acc_re  [2];
+  logic signed [ACC_W-1:0] acc_im  [2];
+  logic        [      1:0] decided [2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_pol
+    osd_car_tree #(
+        .N    (NB),
+        .WIDTH(AB_W),
+        .SUM_W(SUM_W)
+    ) u_tree_re (
+        .clk(clk),
+        .din(rot_re[p]),
+        .sum(cycle_re[p])
+    );
+
+    osd_car_tree #(
+        .N    (NB),
+        .WIDTH(AB_W),
+        .SUM_W(SUM_W)
+    ) u_tree_im (
+        .clk(clk),
+        .din(rot_im[p]),
+        .sum(cycle_im[p])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (clear_d[T_ACC-1]) begin
+        acc_re[p] <= ACC_W'(cycle_re[p]);
+        acc_im[p] <= ACC_W'(cycle_im[p]);
+      end else begin
+        acc_re[p] <= acc_re[p] + ACC_W'(cycle_re[p]);
+        acc_im[p] <= acc_im[p] + ACC_W'(cycle_im[p]);
+      end
+    end
+  end
+
+  // u conj(p) points along j^k when the symbols sit a quadrant k away
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [ACC_W-1:0] mag_re;
+      logic [ACC_W-1:0] mag_im;
+      mag_re = (acc_re[p] < 0) ? ACC_W'(-acc_re[p]) : ACC_W'(acc_re[p]);
+      mag_im = (acc_im[p] < 0) ? ACC_W'(-acc_im[p]) : ACC_W'(acc_im[p]);
+      if (mag_re >= mag_im) begin
+        decided[p] = (acc_re[p] < 0) ? 2'd2 : 2'd0;
+      end else begin
+        decided[p] = (acc_im[p] < 0) ? 2'd3 : 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done       <= 1'b0;
+      quadrant_x <= '0;
+      quadrant_y <= '0;
+    end else begin
+      done <= finish_d[T_ACC];
+      if (finish_d[T_ACC]) begin
+        quadrant_x <= decided[0];
+        quadrant_y <= decided[1];
+      end
+    end
+  end
+
+endmodule
