@@ -5,27 +5,27 @@
 module osd_regfile_sva
   import osd_pkg::*;
 (
-  input logic                  clk,
-  input logic                  rst,
-  input logic                  psel,
-  input logic                  penable,
-  input logic                  pready,
-  input logic                  rsv_valid,
-  input logic                  rsv_ready,
-  input logic [RPT_SLOT_W-1:0] rsv_slot,
-  input logic                  seq_valid,
-  input logic [RPT_SLOT_W-1:0] seq_slot,
-  input logic                  mon_valid,
-  input logic [RPT_SLOT_W-1:0] mon_slot,
-  input logic                  tvalid,
-  input logic                  tready,
-  input logic [63:0]           tdata,
-  input logic                  tlast
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pready,
+    input logic                  rsv_valid,
+    input logic                  rsv_ready,
+    input logic [RPT_SLOT_W-1:0] rsv_slot,
+    input logic                  seq_valid,
+    input logic [RPT_SLOT_W-1:0] seq_slot,
+    input logic                  mon_valid,
+    input logic [RPT_SLOT_W-1:0] mon_slot,
+    input logic                  tvalid,
+    input logic                  tready,
+    input logic [          63:0] tdata,
+    input logic                  tlast
 );
 
   // shadow of reserved and filled slots
-  logic [RPT_SLOTS-1:0] reserved;
-  logic [RPT_SLOTS-1:0] filled;
+  logic [ RPT_SLOTS-1:0] reserved;
+  logic [ RPT_SLOTS-1:0] filled;
   logic [RPT_SLOT_W-1:0] head;
 
   always_ff @(posedge clk) begin
@@ -52,23 +52,30 @@ module osd_regfile_sva
   end
 
   // fills land in reserved, unfilled slots
-  a_seq_fill_reserved: assert property (@(posedge clk) disable iff (rst)
+  a_seq_fill_reserved :
+  assert property (@(posedge clk) disable iff (rst)
     seq_valid |-> reserved[seq_slot] && !filled[seq_slot]);
-  a_mon_fill_reserved: assert property (@(posedge clk) disable iff (rst)
+  a_mon_fill_reserved :
+  assert property (@(posedge clk) disable iff (rst)
     mon_valid |-> reserved[mon_slot] && !filled[mon_slot]);
-  a_fill_distinct: assert property (@(posedge clk) disable iff (rst)
+  a_fill_distinct :
+  assert property (@(posedge clk) disable iff (rst)
     seq_valid && mon_valid |-> seq_slot != mon_slot);
 
   // only filled reports leave, and the stream holds while stalled
-  a_send_filled: assert property (@(posedge clk) disable iff (rst)
-    tvalid |-> filled[head]);
-  a_hold_valid: assert property (@(posedge clk) disable iff (rst)
-    tvalid && !tready |=> tvalid && $stable(tdata) && $stable(tlast));
+  a_send_filled :
+  assert property (@(posedge clk) disable iff (rst) tvalid |-> filled[head]);
+  a_hold_valid :
+  assert property (@(posedge clk) disable iff (rst) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ));
 
   // no transfer completes in reset
-  a_reset_idle: assert property (@(posedge clk)
-    rst |-> !pready && !tvalid && !rsv_ready);
-  a_apb_ready_in_access: assert property (@(posedge clk) disable iff (rst)
-    pready |-> psel && penable);
+  a_reset_idle :
+  assert property (@(posedge clk) rst |-> !pready && !tvalid && !rsv_ready);
+  a_apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (rst) pready |-> psel && penable);
 
 endmodule

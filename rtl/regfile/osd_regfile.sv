@@ -55,11 +55,11 @@ module osd_regfile
   localparam logic [31:0] RST_DET_OFF     = 32'h0000_8000;
   localparam logic [31:0] RST_DET_CFG     = 32'h0002_1002;
   localparam logic [31:0] RST_TIM_CFG     = 32'h0008_0400;
-  localparam logic [31:0] RST_STK_CFG     = 32'h0000_8000;
+  localparam logic [31:0] RST_STK_CFG     = 32'h0000_F333;
   localparam logic [31:0] RST_FRQ_CFG     = 32'h0000_000A;
   localparam logic [31:0] RST_TAP_CFG     = 32'h0000_0098;
   localparam logic [31:0] RST_TAP_LIMITS  = 32'hC000_1000;
-  localparam logic [31:0] RST_CAR_CFG     = 32'h02A4_4000;
+  localparam logic [31:0] RST_CAR_CFG     = 32'h02A8_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
 
   localparam int NRW      = 17 + NTAPS;  // read-write registers
