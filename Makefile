@@ -52,7 +52,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@for p in $(BUILDS_P); do \
 	  echo "yosys elab P=$$p"; \
-	  OSD_P=$$p OSD_FLIST=$(RTL_F) yosys -q -l $(BUILD)/elab/elab_p$$p.log -c syn/elab.tcl > /dev/null \
+	  OSD_P=$$p OSD_FLIST=$(RTL_F) OSD_STAT=$(BUILD)/elab/stat_p$$p.txt yosys -q -l $(BUILD)/elab/elab_p$$p.log -c syn/elab.tcl > /dev/null \
 	    || { tail -20 $(BUILD)/elab/elab_p$$p.log; exit 1; }; \
 	done
 

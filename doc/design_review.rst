@@ -145,7 +145,6 @@ The findings are listed in the following table.
      - high
      - The pre-compensation taps hold the matched filter convolved with the
        dispersion compensation, so the estimate runs at the full SNR. The
-       single spectral-peak search that was also suggested was not taken,
-       because the frequency estimator section shows the unwrap failure rate
-       with the matched filter to be small; the model statistics measure it.
+       single spectral-peak search that was also suggested was not taken.
+       The model statistics count the lag-unwrap failures that remain.
      - ``make model-stats`` (lag-unwrap failures counted)

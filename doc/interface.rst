@@ -692,7 +692,7 @@ hexadecimal.
    * - 0x02C
      - STK_CFG
      - RW
-     - 00008000
+     - 0000F333
      - 15:0 conf_min, U0.16
    * - 0x030
      - FRQ_CFG
@@ -712,7 +712,7 @@ hexadecimal.
    * - 0x03C
      - CAR_CFG
      - RW
-     - 02A44000
+     - 02A84000
      - 15:0 sync_min, 19:16 vv_half, 23:20 freq_fb_shift, 26:24 slip_pilots
    * - 0x040
      - LLR_CFG
@@ -756,6 +756,10 @@ hexadecimal.
      - 19:0 frequency, 31 valid
 
 Counters wrap at 2^32.
+
+A lane's DESKEW value d moves the lane in time: front-end sample k of the
+lane is the lane's input interpolated at sample position k + d. A lane whose
+ADC samples at time k + s instead of k is therefore aligned by d = -s.
 
 10.3 Pre-compensation taps
 --------------------------

@@ -83,9 +83,11 @@ from window cycle 0 on the main path.
 
 The burst window on the main path begins with the cycle that holds the
 sample 32 samples (16 symbols) before the placed start, so the true first
-symbol always lies inside the window. The window lasts L + ceil(32 / P)
-cycles for a grant of L cycles, which covers the preamble and payload at
-either placement limit. ``det_sample`` gives the placed start in samples from
+symbol always lies inside the window. The window lasts L + 1 + ceil(34 / P)
+cycles for a grant of L cycles (L + 2 at P = 64, L + 6 at P = 8). That covers
+the preamble and payload of a burst placed 16 symbols early in the last
+sub-block of a cycle, with two symbols of margin for the Farrow's integer
+offset. ``det_sample`` gives the placed start in samples from
 sample 0 of window cycle 0.
 
 The sideband ``osd_sb_t`` travels with the data through every stage and is
@@ -145,7 +147,7 @@ cycle by which its result is ready. The names are the constants of
      - before window cycle 24
    * - Quadrant and noise estimate
      - carrier
-     - window cycles 24 to 31
+     - window cycles 24 to 27
      - before the payload
    * - Decision-directed tracking
      - tap_update, carrier
