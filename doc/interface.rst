@@ -24,9 +24,9 @@ parameter ``P``.
 ==================
 
 The block has one clock domain. ``rst`` is synchronous and active high. While
-``rst`` is asserted, and in the cycle in which it is sampled high, every port
-is idle: ``grant_tready``, ``pready``, ``llr_tvalid`` and ``rpt_tvalid`` are
-low. The first cycle after ``rst`` is sampled low is a normal cycle in which
+``rst`` is high every port is idle: ``grant_tready``, ``pready``,
+``llr_tvalid`` and ``rpt_tvalid`` are low, whatever state the flip-flops
+came up in. The first cycle after ``rst`` is sampled low is a normal cycle in which
 every port accepts transfers.
 
 Reset clears the grant queue, both acquisition contexts, the handover
@@ -672,12 +672,12 @@ hexadecimal.
    * - 0x01C
      - DET_ON
      - RW
-     - 00010000
+     - 00002000
      - 23:0 sub-block power that starts a burst
    * - 0x020
      - DET_OFF
      - RW
-     - 00008000
+     - 00001000
      - 23:0 sub-block power below which power is lost
    * - 0x024
      - DET_CFG
@@ -692,8 +692,10 @@ hexadecimal.
    * - 0x02C
      - STK_CFG
      - RW
-     - 0000F333
-     - 15:0 conf_min, U0.16
+     - 6000C800
+     - 15:0 conf_min, least middle over largest eigenvalue, U0.16;
+       31:16 conf_power_min, least largest eigenvalue over mean s0 squared,
+       U0.16
    * - 0x030
      - FRQ_CFG
      - RW

@@ -3,9 +3,8 @@
 
 The Stokes estimator finds the polarization state of each burst from its live
 preamble, following "Polarization demultiplexing in Stokes space", sections
-3.2 and 4. Every cycle it maps a fixed subset of the front-end samples to
-Stokes vectors and accumulates their mean and second moments over a window of
-15 live cycles. A shared solver turns the moments into the normal of the
+3.2 and 4. Every cycle it maps all 2P front-end samples to Stokes vectors and
+accumulates their mean and second moments over a window of 15 live cycles. A shared solver turns the moments into the normal of the
 Stokes cloud by a cyclic Jacobi eigen-solve, converts the normal into the seed
 a, b of the matrix M = [[a, b], [-conj(b), conj(a)]] by CORDIC angles, and
 adds a confidence flag, the eigenvalue ratio and the PDL. Preamble results go
@@ -26,10 +25,9 @@ The convention is that of the reference, with x and y the received fields:
   s2 = 2 Re(x conj(y)), s3 = -2 Im(x conj(y)).
 
 A pure state (cos A, sin A exp(j D)) therefore maps to
-(cos 2A, sin 2A cos D, sin 2A sin D). Pair j of a cycle (j = 0 to P/2 - 1)
-takes sample 4 j + (j mod 2) of the live bus, so both sample phases of a
-symbol appear equally. With xr, xi, yr and yi the signed 10-bit samples, the
-Stokes vector is computed exactly as
+(cos 2A, sin 2A cos D, sin 2A sin D). Every sample j of the live bus
+(j = 0 to 2P - 1) is used. With xr, xi, yr and yi the signed 10-bit samples,
+the Stokes vector is computed exactly as
 
   s0 = floor((xr^2 + xi^2 + yr^2 + yi^2) / 32),
   s1 = floor((xr^2 + xi^2 - yr^2 - yi^2) / 32),
@@ -59,25 +57,29 @@ Moments
 ~~~~~~~
 
 The accumulator sums, per window, the four components and the six products
-of (s1, s2, s3). Products are floored by 2^5 before the lane trees, and the
+of (s1, s2, s3). Products are floored by 2^7 before the lane trees, and the
 tree sum of each cycle is scaled by 2^-h before the window sum, which keeps
-every adder within 32 bits. With h = max(log2(P/2) - 1, 1) and
-B = P/4 + 2^(h-1), the window sums are
+every adder within 32 bits at 2P lanes. With h = log2(2P) - 3 and
+B = P + 2^(h-1), the window sums are
 
-  S_k = sum over cycles and pairs of s_k (k = 0 to 3),
+  S_k = sum over cycles and samples of s_k (k = 0 to 3),
   Q_ab = sum over cycles of floor((T_ab + B) / 2^h),
-  T_ab = sum over pairs of floor(s_a s_b / 32).
+  T_ab = sum over samples of floor(s_a s_b / 128).
 
-The window holds N = 15 P/2 pairs. Division by 15 uses
+The window holds N = 30 P samples. Division by 15 uses
 f(v) = v + floor(v / 16) + floor(v / 256) + floor(v / 4096), which is
 16 v / 15 within a relative 2^-16. The solver input is then
 
-  mean_k = floor(f(floor(S_k / (P/2))) / 16),
+  mean_k = floor(f(floor(S_k / (2P))) / 16),
   cov_ab = f(Q_ab) - mean_a mean_b, saturated to 32 bits.
 
 mean_k is the window mean of s_k and cov_ab the covariance of s_a and s_b
-about the mean, both in Stokes units. The moments reach the solver 7 cycles
-after the last window cycle at P = 8 and 9 cycles after it at P = 64.
+about the mean, both in Stokes units. The moments reach the solver 8 cycles
+after the last window cycle at P = 8 and 10 cycles after it at P = 64.
+
+The mapping needs 8 multipliers of 10 x 10 bits per sample and the moments 6
+of 16 x 16 bits, so the unit holds 2P times 14 multipliers (1,792 at
+P = 64).
 
 Solver ports
 ~~~~~~~~~~~~
@@ -124,7 +126,13 @@ listed in the following table. All inputs are sampled in the cycle of
    * - ``conf_min``
      - in
      - 16
-     - confidence threshold, U0.16, sampled when the seed stage starts
+     - least lambda_mid / lambda_max of a lens, U0.16, sampled when the seed
+       stage starts
+   * - ``power_min``
+     - in
+     - 16
+     - least lambda_max / mean_0^2 of a lens, U0.16, sampled with
+       ``conf_min``
    * - ``idle``
      - out
      - 1
@@ -160,7 +168,7 @@ listed in the following table. All inputs are sampled in the cycle of
        1.0 = 16384
 
 Indices 1 to 3 of the covariance refer to s1 to s3. The solver only needs
-the covariance up to scale, except for the point test, which relates it to
+the covariance up to scale, except for the power test, which relates it to
 mean_0 squared. Any symmetric positive semi-definite matrix with diagonal
 entries below 2^31 is accepted.
 
@@ -210,9 +218,14 @@ Eigen-solve
 ~~~~~~~~~~~
 
 The covariance is shifted so that the leading one of c11 | c22 | c33 lies at
-bit 12, and the off-diagonals are then limited to +/-2^14. The matrix enters
-the engines with 16 integer and 8 fraction bits, and the eigenvector matrix V
-starts as the identity with 1.0 = 2^22.
+bit 12 of the integer part, and the off-diagonals are then limited to
++/-2^14. The matrix enters the engines with 16 integer and 8 fraction bits,
+and the fraction bits are taken from the covariance wherever it has them, so
+a large covariance keeps 21 significant bits. The eigenvector matrix V starts
+as the identity with 1.0 = 2^22. The smallest eigenvector of a thick cloud
+(lambda_min close to lambda_mid) moves by the input error over the gap
+lambda_mid - lambda_min, and with 13 significant bits it tilted by up to 4
+degrees at lambda_min / lambda_mid = 0.99.
 
 The sweeps are cyclic Jacobi over the pairs (1, 2), (1, 3), (2, 3). Sweeps 1
 and 2 use CORDICs of 6 iterations (shifts 1 to 6), and sweep 3 uses 12
@@ -276,21 +289,89 @@ Confidence and PDL
 ~~~~~~~~~~~~~~~~~~
 
 With lambda_min <= lambda_mid <= lambda_max the eigenvalues of the
-covariance, the result is confident when both of these hold:
+covariance, the result is confident when all of these hold:
 
-* ``conf_ratio`` = floor(65536 lambda_min / lambda_mid) < ``conf_min``
-  (0xFFFF when lambda_min >= lambda_mid or lambda_mid <= 0), so the cloud is
-  flat, not a line or a ball;
-* 4 lambda_mid >= mean_0^2, so the cloud is not a point.
+* floor(65536 lambda_mid / lambda_max) >= ``conf_min`` (0xFFFF when
+  lambda_mid >= lambda_max or lambda_max <= 0), so the cloud is not a line;
+* 65536 lambda_max >= ``power_min`` mean_0^2, so the cloud is not a point;
+* ``conf_ratio`` < 0xFFBE (lambda_min / lambda_mid below 0.999), so the
+  cloud is not a ball.
 
-A lens from two independent signals of equal power has lambda_mid near
-mean_0^2 / 2, and a PDL of 6 dB lowers it to about 0.32 mean_0^2. A point
-has only noise in lambda_mid and stays below 0.28 mean_0^2 down to
-Es/N0 = 7 dB. A line has lambda_min close to lambda_mid, because both come
-from noise. A result that is not confident carries the identity seed
-(a = 1, b = 0) and ``confident`` low, and keeps its ``conf_ratio`` and PDL.
-The ratio comes from a two-bit-per-cycle restoring divider on the solver's
-own eigenvalues.
+A lens from two independent signals of equal power has lambda_mid and
+lambda_max both near mean_0^2 / 2. A line has most of its spread along one
+axis, and a point has only noise, which keeps lambda_max below
+0.29 mean_0^2 at Es/N0 = 7 dB. The smallest eigenvalue is only used to
+reject a ball, whose normal the moments do not define. Noise and dispersion
+lift it towards lambda_mid in a lens as much as in a line or a point, and a
+lens at 7 dB with half a symbol of DGD reaches lambda_min / lambda_mid =
+0.996, so no lower limit on the ratio separates the cases. The limit 0xFFBE
+is fixed, because the accuracy of the normal is only specified below it.
+
+``conf_ratio`` = floor(65536 lambda_min / lambda_mid) is still reported
+(0xFFFF when lambda_min >= lambda_mid or lambda_mid <= 0). Both ratios come
+from two-bit-per-cycle restoring dividers on the solver's own eigenvalues.
+The product power_min mean_0^2 is formed from the two 16-bit halves of
+mean_0^2, and the low product is truncated by 2^16, so the threshold is low
+by less than one unit. A result that is not confident carries the identity
+seed (a = 1, b = 0) and ``confident`` low, and keeps its ``conf_ratio`` and
+PDL.
+
+The reset values are 0xC800 (0.781) for ``conf_min`` and 0x6000 (0.375) for
+``power_min``. Their effect is listed in the following table, measured with a
+floating-point model of the window at P = 64 on bursts of the reference
+model (340 ps/nm, DGD uniform up to half a symbol, 15 dB power spread,
++/-2 GHz). The line and point modes are those of the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cloud
+     - Es/N0
+     - Bursts
+     - Confident
+   * - lens
+     - 7 dB
+     - 1,000
+     - 100 %
+   * - lens, DGD half a symbol, even split
+     - 7 dB
+     - 500
+     - 100 %
+   * - lens, PDL 3 dB
+     - 7 dB
+     - 500
+     - 100 %
+   * - lens, PDL 4 dB
+     - 7 dB
+     - 500
+     - 98 %
+   * - lens, PDL 6 dB
+     - 7 dB
+     - 500
+     - 57 %
+   * - lens, PDL 4 dB
+     - 20 dB
+     - 300
+     - 63 %
+   * - line
+     - 7 dB
+     - 1,500
+     - 9 %
+   * - line
+     - 14 dB
+     - 300
+     - 0 %
+   * - point
+     - 5, 7, 14 dB
+     - 1,800
+     - 0 %
+
+PDL lowers lambda_mid / lambda_max, and less so in noise, which fills the
+cloud towards a ball. Where PDL of 4 dB or more is expected, ``conf_min`` can
+be lowered to 0xA666 (0.65), which accepts 99.7 % of the lenses with 4 dB of
+PDL at 20 dB but also 83 % of the lines at 7 dB. At P = 8 the window holds a
+quarter of the samples, and only 74 % of the lenses at 7 dB pass the reset
+value.
 
 The PDL is taken from the offset of the cloud. With
 r = sqrt(mean_1^2 + mean_2^2 + mean_3^2) / mean_0, it is
@@ -310,11 +391,14 @@ Accuracy
 ~~~~~~~~
 
 The bounds below apply to every confident result, and the verification of
-the solver checks against them. The worst cases measured come from four sets
-of 3,034 moment sets compared with NumPy's eigh. Each set holds the poles,
-+/-s2, +/-s3 and the seam and 3,000 random normals at scales from 2^8 to
-2^29, with lambda_min / lambda_mid up to 0.55 and lambda_mid / lambda_max
-down to 0.05 (0.85 in one lens-shaped set).
+the solver checks against them. The worst cases measured come from 2,097
+moment sets compared with NumPy's eigh, with both thresholds at zero so that
+every result is confident. They are the 597 non-degenerate sets of the
+solver testbench (poles, +/-s2, +/-s3, the seam, sweeps and random normals
+at scales from 2^8 to 2^29) and 1,500 thick clouds, of which 1,200 are
+random normals with lambda_min / lambda_mid from 0.55 to 0.999 and
+lambda_mid / lambda_max from 0.78 to 1, and 300 are QPSK clouds at Es/N0 of
+3 to 9 dB.
 
 .. list-table::
    :header-rows: 1
@@ -322,89 +406,112 @@ down to 0.05 (0.85 in one lens-shaped set).
    * - Quantity
      - Bound
      - Worst measured
-   * - ``out_normal`` against the eigenvector of the smallest eigenvalue
+   * - ``out_normal`` against the eigenvector of the smallest eigenvalue,
+       lambda_min / lambda_mid below 0.99
      - 0.5 degrees
-     - 0.097 degrees
+     - 0.106 degrees
+   * - the same, lambda_min / lambda_mid from 0.99 to 0.999
+     - 0.5 degrees
+     - 0.465 degrees
    * - Stokes vector of (conj(a), conj(b)) against the same eigenvector
      - 0.5 degrees
-     - 0.095 degrees
+     - 0.480 degrees (0.125 below 0.99)
    * - abs(a)^2 + abs(b)^2 - 1 (and so the determinant of M)
      - 8 LSB of 2^-14
-     - 2.6 LSB
+     - 2.5 LSB
    * - ``conf_ratio`` against lambda_min / lambda_mid
      - 0.004
-     - 0.0024
+     - 0.0013
    * - PDL against the formula on the input means
      - 0.02 dB
      - 0.006 dB
 
-Near ``conf_min`` the confidence flag follows the hardware ratio, so a
-reference within the ratio bound of the threshold may differ.
+Closer to a ratio of one the normal is not defined by the moments, and the
+ball limit of the confidence rule keeps such results out of the bound.
+
+Near ``conf_min`` the confidence flag follows the hardware ratio
+lambda_mid / lambda_max, so a reference within the ratio bound of the
+threshold may differ. The same holds within 1 % of mean_0^2 of the power
+threshold.
 
 Estimates in noise
 ~~~~~~~~~~~~~~~~~~
 
-The figures below come from a floating-point model of the window (P = 64,
-480 pairs, QPSK with root-raised-cosine pulses of roll-off 0.5, random
-polarization, noise over the full sampled band). The crosstalk is the power
-that the seed leaves in the wrong output at DC, and the ratio is
-lambda_min / lambda_mid. Each row holds 200 bursts.
+The window uses every sample of the live bus. These are half-symbol samples
+before timing recovery and dispersion compensation, so dispersion thickens
+the lens, and the smallest eigenvector is only as good as the number of
+samples allows. The figures below compare the normal error against the
+channel's true normal for this window and for one of P/2 samples per cycle
+(sample 4 j + (j mod 2)). They come from the same floating-point model as
+the confidence table, at P = 64 with 340 ps/nm unless stated otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - Dispersion
-     - DGD (symbols)
-     - Crosstalk median
-     - Crosstalk 99 %
-     - Ratio median
-     - Ratio max
+     - Channel
+     - Bursts
+     - Error rms, P/2 samples
+     - Error 99 %, P/2 samples
+     - Error rms, 2P samples
+     - Error 99 %, 2P samples
    * - noiseless
-     - none
-     - 0
-     - -41 dB
-     - -33 dB
-     - 0.15
-     - 0.19
+     - no dispersion, no DGD
+     - 300
+     - 1.0 degrees
+     - 2.0 degrees
+     - 0.4 degrees
+     - 0.9 degrees
+   * - noiseless
+     - no DGD
+     - 300
+     - 5.2 degrees
+     - 9.9 degrees
+     - 2.4 degrees
+     - 3.8 degrees
    * - 7 dB
-     - none
-     - 0
-     - -25 dB
-     - -17 dB
-     - 0.56
-     - 0.75
+     - no dispersion, no DGD
+     - 500
+     - 7.0 degrees
+     - 14.5 degrees
+     - 3.4 degrees
+     - 7.4 degrees
    * - 7 dB
-     - 340 ps/nm
-     - 0
-     - -19 dB
-     - -4.5 dB
-     - 0.78
-     - 0.99
+     - no DGD
+     - 500
+     - 17.5 degrees
+     - 46.4 degrees
+     - 8.1 degrees
+     - 16.7 degrees
    * - 7 dB
-     - 340 ps/nm
-     - 0.5, even split
-     - -9.7 dB
-     - -3.2 dB
-     - 0.88
-     - 0.99
+     - DGD uniform up to half a symbol
+     - 1,000
+     - 23.5 degrees
+     - 72.2 degrees
+     - 11.9 degrees
+     - 32.0 degrees
+   * - 7 dB
+     - DGD half a symbol, even split
+     - 500
+     - 41.7 degrees
+     - 88.4 degrees
+     - 25.0 degrees
+     - 62.7 degrees
 
-Noise and dispersion both fill the cloud towards a ball, so the ratio of a
-lens at the acquisition point lies well above the reset value of
-``conf_min`` (0.5). With that value every line and point in the model is
-rejected at 7, 14 and 100 dB, and so are most lenses at 7 dB, which then
-start from the identity seed. With ``conf_min`` at 0.95 all lenses are
-accepted, and so are most lines at 7 dB and about 30 % of the points there.
+With 2P samples lambda_mid / lambda_max of a lens at 7 dB stays at or above
+0.79, where P/2 samples reach down to 0.68. Noise lifts the smallest
+eigenvalue, so lambda_min / lambda_mid of such a lens still lies between
+0.69 and 0.98, and 0.52 to 0.57 without noise at 340 ps/nm.
 
 Unit timing
 ~~~~~~~~~~~
 
 The preamble result leaves on ``acq`` as a one-cycle ``stk_valid`` with
-``stk_ctx`` and all fields, at t0 + 141 at P = 8 and t0 + 143 at P = 64, so
-the deadline of t0 + 150 holds with a margin of 7 cycles. A payload result
+``stk_ctx`` and all fields, at t0 + 142 at P = 8 and t0 + 144 at P = 64, so
+the deadline of t0 + 150 holds with a margin of 6 cycles. A payload result
 leaves on ``reseed`` as a one-cycle ``valid`` with ``confident``, the seed,
-``epoch`` and ``cycle`` (the live cycle of the last window cycle), 125
-cycles after that cycle at P = 8 and 127 at P = 64. The first engine holds
+``epoch`` and ``cycle`` (the live cycle of the last window cycle), 126
+cycles after that cycle at P = 8 and 128 at P = 64. The first engine holds
 the preamble job until about live cycle 75, so the first two payload windows
 of a burst are dropped, and later one window in four is solved.
 

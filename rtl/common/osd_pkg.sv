@@ -248,7 +248,8 @@ package osd_pkg;
     logic [15:0]              clk_line_min;  // weak-line threshold
     logic [3:0]               clk_track_shift;
     // Stokes estimator
-    logic [15:0]              conf_min;      // confidence threshold, U0.16
+    logic [15:0]              conf_min;      // least middle / largest eigenvalue, U0.16
+    logic [15:0]              conf_power_min; // least largest eigenvalue / mean s0^2, U0.16
     logic                     payload_stokes_enable;
     // frequency estimator and NCO
     logic                     freq_track_enable;

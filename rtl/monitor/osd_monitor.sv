@@ -35,7 +35,6 @@ module osd_monitor
     FIN_IDLE,
     FIN_DIVIDE,
     FIN_SQRT,
-    FIN_LOG,
     FIN_FILL,
     FIN_WRITE_BACK
   } fin_state_e;
@@ -90,15 +89,24 @@ module osd_monitor
 
   assign meas = dem.valid && dem.sb.active && !dem.zero;
 
-  always_ff @(posedge clk) begin
+  logic signed [NSYM-1:0][SYM_W-1:0] pick_re;
+  logic signed [NSYM-1:0][SYM_W-1:0] pick_im;
+
+  always_comb begin
     for (int g = 0; g < NE; g++) begin
-      for (int pol = 0; pol < 2; pol++) begin
-        automatic int s = pol * NE + g;
-        automatic logic signed [SYM_W-1:0] re = pol == 0 ? dem.x_re[g*STRIDE] : dem.y_re[g*STRIDE];
-        automatic logic signed [SYM_W-1:0] im = pol == 0 ? dem.x_im[g*STRIDE] : dem.y_im[g*STRIDE];
-        err_re[s] <= ERR_W'(re) - (re[SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
-        err_im[s] <= ERR_W'(im) - (im[SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
-      end
+      pick_re[g]      = dem.x_re[g*STRIDE];
+      pick_im[g]      = dem.x_im[g*STRIDE];
+      pick_re[NE + g] = dem.y_re[g*STRIDE];
+      pick_im[NE + g] = dem.y_im[g*STRIDE];
+    end
+  end
+
+  // Elements of a packed array are unsigned, so every arithmetic use below
+  // goes through $signed.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NSYM; s++) begin
+      err_re[s] <= ERR_W'($signed(pick_re[s])) - (pick_re[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
+      err_im[s] <= ERR_W'($signed(pick_im[s])) - (pick_im[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
     end
   end
 
@@ -120,8 +128,8 @@ module osd_monitor
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NSYM; s++) begin
-      sq_re[s] <= SQ_W'(err_re[s] * err_re[s]);
-      sq_im[s] <= SQ_W'(err_im[s] * err_im[s]);
+      sq_re[s] <= SQ_W'($signed(err_re[s]) * $signed(err_re[s]));
+      sq_im[s] <= SQ_W'($signed(err_im[s]) * $signed(err_im[s]));
     end
   end
 
@@ -300,34 +308,66 @@ module osd_monitor
   // ---------------------------------------------------------------------------
   // EVM, SNR and report
   // ---------------------------------------------------------------------------
-  // EVM^2 in U0.32 is sum / count * 2^14 / 512^2 * 2^32 / 2^14, computed by a
-  // restoring divider, then a bitwise square root and a log by squaring.
+  // EVM^2 in U0.32 is sum * 2^14 / count, because the symbol format has
+  // 1.0 = 2^9. A restoring divider gives two quotient bits per cycle, then a
+  // shift-subtract square root (two bits per cycle) and log2 by repeated
+  // squaring (one bit per cycle) run side by side. The whole sequence must
+  // end within the shortest window, about 48 cycles, because windows that
+  // close closer than that would otherwise queue.
   fin_state_e         fin_state;
-  logic [5:0]         step;
+  logic [4:0]         step;
   logic [63:0]        dividend;
   logic [CNT_W-1:0]   remainder;
   logic [Q_W-1:0]     quotient;
   logic               saturate;
+  logic [Q_W-1:0]     radicand;
+  logic [17:0]        root_rem;
   logic [15:0]        root;
   logic [15:0]        mant;
   logic [4:0]         exponent;
   logic [7:0]         log_frac;
   logic [15:0]        evm;
   logic signed [15:0] snr;
-  logic [CNT_W:0]     rem_shift;
-  logic [15:0]        trial;
-  logic [31:0]        trial_sq;
+  logic [CNT_W:0]     div_shift_1;
+  logic [CNT_W-1:0]   div_rem_1;
+  logic               div_bit_1;
+  logic [CNT_W:0]     div_shift_2;
+  logic [CNT_W-1:0]   div_rem_2;
+  logic               div_bit_2;
+  logic [19:0]        sqrt_shift_1;
+  logic [19:0]        sqrt_trial_1;
+  logic [17:0]        sqrt_rem_1;
+  logic [15:0]        sqrt_root_1;
+  logic [19:0]        sqrt_shift_2;
+  logic [19:0]        sqrt_trial_2;
+  logic [17:0]        sqrt_rem_2;
+  logic [15:0]        sqrt_root_2;
   logic [31:0]        mant_sq;
   logic [15:0]        log2_q88;
   logic [31:0]        snr_wide;
   logic [4:0]         lead;
 
-  assign rem_shift = {remainder, dividend[31]};
-  assign trial     = root | (16'd1 << (4'd15 - step[3:0]));
-  assign trial_sq  = trial * trial;
-  assign mant_sq   = mant * mant;
-  assign log2_q88  = {3'd0, exponent, log_frac};
-  assign snr_wide  = (32'd8192 - 32'(log2_q88)) * DB_PER_LOG2;
+  // divider, two bits
+  assign div_shift_1 = {remainder, dividend[31]};
+  assign div_bit_1   = div_shift_1 >= (CNT_W + 1)'(fin_cnt);
+  assign div_rem_1   = CNT_W'(div_bit_1 ? div_shift_1 - (CNT_W + 1)'(fin_cnt) : div_shift_1);
+  assign div_shift_2 = {div_rem_1, dividend[30]};
+  assign div_bit_2   = div_shift_2 >= (CNT_W + 1)'(fin_cnt);
+  assign div_rem_2   = CNT_W'(div_bit_2 ? div_shift_2 - (CNT_W + 1)'(fin_cnt) : div_shift_2);
+
+  // square root, two bits
+  assign sqrt_shift_1 = {root_rem, radicand[31:30]};
+  assign sqrt_trial_1 = {2'b00, root, 2'b01};
+  assign sqrt_rem_1   = 18'(sqrt_shift_1 >= sqrt_trial_1 ? sqrt_shift_1 - sqrt_trial_1 : sqrt_shift_1);
+  assign sqrt_root_1  = {root[14:0], sqrt_shift_1 >= sqrt_trial_1};
+  assign sqrt_shift_2 = {sqrt_rem_1, radicand[29:28]};
+  assign sqrt_trial_2 = {2'b00, sqrt_root_1, 2'b01};
+  assign sqrt_rem_2   = 18'(sqrt_shift_2 >= sqrt_trial_2 ? sqrt_shift_2 - sqrt_trial_2 : sqrt_shift_2);
+  assign sqrt_root_2  = {sqrt_root_1[14:0], sqrt_shift_2 >= sqrt_trial_2};
+
+  assign mant_sq  = mant * mant;
+  assign log2_q88 = {3'd0, exponent, log_frac};
+  assign snr_wide = (32'd8192 - 32'(log2_q88)) * DB_PER_LOG2;
 
   always_comb begin
     lead = '0;
@@ -352,21 +392,14 @@ module osd_monitor
         end
         FIN_DIVIDE: begin
           step <= step + 1'b1;
-          if (step == 6'(Q_W + 1)) begin
+          if (step == 5'(Q_W / 2 + 1)) begin
             fin_state <= FIN_SQRT;
             step      <= '0;
           end
         end
         FIN_SQRT: begin
           step <= step + 1'b1;
-          if (step == 6'd15) begin
-            fin_state <= FIN_LOG;
-            step      <= '0;
-          end
-        end
-        FIN_LOG: begin
-          step <= step + 1'b1;
-          if (step == 6'd7) begin
+          if (step == 5'd8) begin
             fin_state <= FIN_FILL;
           end
         end
@@ -383,17 +416,15 @@ module osd_monitor
     end
   end
 
-  // Restoring division, one quotient bit per cycle after a load and a range
-  // check, then one root bit and one log bit per cycle.
   always_ff @(posedge clk) begin
     unique case (fin_state)
       FIN_DIVIDE: begin
-        if (step == 6'd0) begin
+        if (step == 5'd0) begin
           dividend  <= 64'({fin_sum, 14'd0});
           remainder <= '0;
           quotient  <= '0;
           saturate  <= 1'b0;
-        end else if (step == 6'd1) begin
+        end else if (step == 5'd1) begin
           if (dividend[63:32] >= 32'(fin_cnt)) begin
             saturate <= 1'b1;
             quotient <= '1;
@@ -401,34 +432,30 @@ module osd_monitor
             remainder <= CNT_W'(dividend[63:32]);
           end
         end else if (!saturate) begin
-          dividend <= dividend << 1;
-          if (rem_shift >= (CNT_W + 1)'(fin_cnt)) begin
-            remainder <= CNT_W'(rem_shift - (CNT_W + 1)'(fin_cnt));
-            quotient  <= {quotient[Q_W-2:0], 1'b1};
-          end else begin
-            remainder <= CNT_W'(rem_shift);
-            quotient  <= {quotient[Q_W-2:0], 1'b0};
-          end
+          dividend  <= dividend << 2;
+          remainder <= div_rem_2;
+          quotient  <= {quotient[Q_W-3:0], div_bit_1, div_bit_2};
         end
-        root <= '0;
+        root     <= '0;
+        root_rem <= '0;
       end
       FIN_SQRT: begin
-        if (trial_sq <= quotient) begin
-          root <= trial;
-        end
-        if (step == 6'd15) begin
+        if (step == 5'd0) begin
+          radicand <= quotient;
           exponent <= lead;
           mant     <= 16'((quotient << (5'd31 - lead)) >> 16);
           log_frac <= '0;
-        end
-      end
-      FIN_LOG: begin
-        if (mant_sq[31]) begin
-          mant     <= mant_sq[31:16];
-          log_frac <= {log_frac[6:0], 1'b1};
         end else begin
-          mant     <= mant_sq[30:15];
-          log_frac <= {log_frac[6:0], 1'b0};
+          radicand <= radicand << 4;
+          root_rem <= sqrt_rem_2;
+          root     <= sqrt_root_2;
+          if (mant_sq[31]) begin
+            mant     <= mant_sq[31:16];
+            log_frac <= {log_frac[6:0], 1'b1};
+          end else begin
+            mant     <= mant_sq[30:15];
+            log_frac <= {log_frac[6:0], 1'b0};
+          end
         end
       end
       default: begin
@@ -514,6 +541,6 @@ module osd_monitor
                     rec_valid, dem.llr_scale, dem.pilot, dem.beat_first, dem.beat_last,
                     dem.sb.cycle, dem.sb.length, dem.sb.det_sample, dem.sb.epoch,
                     fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
-                    fin_acq.freq_prior, mant_sq[14:0], snr_wide[7:0]};
+                    fin_acq.freq_prior, mant_sq[14:0], snr_wide[7:0], saturate};
 
 endmodule

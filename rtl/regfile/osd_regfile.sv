@@ -51,11 +51,11 @@ module osd_regfile
   localparam logic [31:0] RST_CTRL        = 32'h0000_01DF;
   localparam logic [31:0] RST_FE_CFG      = 32'h0000_00CC;
   localparam logic [31:0] RST_AGC_TARGET  = 32'h0000_0200;
-  localparam logic [31:0] RST_DET_ON      = 32'h0001_0000;
-  localparam logic [31:0] RST_DET_OFF     = 32'h0000_8000;
+  localparam logic [31:0] RST_DET_ON      = 32'h0000_2000;
+  localparam logic [31:0] RST_DET_OFF     = 32'h0000_1000;
   localparam logic [31:0] RST_DET_CFG     = 32'h0002_1002;
   localparam logic [31:0] RST_TIM_CFG     = 32'h0008_0400;
-  localparam logic [31:0] RST_STK_CFG     = 32'h0000_F333;
+  localparam logic [31:0] RST_STK_CFG     = 32'h6000_C800;
   localparam logic [31:0] RST_FRQ_CFG     = 32'h0000_000A;
   localparam logic [31:0] RST_TAP_CFG     = 32'h0000_0098;
   localparam logic [31:0] RST_TAP_LIMITS  = 32'hC000_1000;
@@ -303,6 +303,7 @@ module osd_regfile
     cfg.cfg.clk_line_min          = rw_reg[R_TIM_CFG][15:0];
     cfg.cfg.clk_track_shift       = rw_reg[R_TIM_CFG][19:16];
     cfg.cfg.conf_min              = rw_reg[R_STK_CFG][15:0];
+    cfg.cfg.conf_power_min        = rw_reg[R_STK_CFG][31:16];
     cfg.cfg.freq_track_shift      = rw_reg[R_FRQ_CFG][3:0];
     cfg.cfg.cma_shift             = rw_reg[R_TAP_CFG][3:0];
     cfg.cfg.dd_shift              = rw_reg[R_TAP_CFG][7:4];
@@ -395,7 +396,7 @@ module osd_regfile
   end
 
   assign out_status      = out_report[19:16];
-  assign rpt_out.tvalid  = sending;
+  assign rpt_out.tvalid  = sending && !rst;
   assign rpt_out.tdata   = out_report[64*beat+:64];
   assign rpt_out.tuser   = 1'b0;
   assign rpt_out.tlast   = beat == 2'(RPT_BEATS - 1);

@@ -159,6 +159,7 @@ module osd_stokes
       .in_mean       (mom_mean),
       .in_cov        (mom_cov),
       .conf_min      (cfg.cfg.conf_min),
+      .power_min     (cfg.cfg.conf_power_min),
       .idle          (solver_idle),
       .out_valid     (out_valid),
       .out_ctx       (out_ctx),

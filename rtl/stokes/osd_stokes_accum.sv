@@ -27,39 +27,37 @@ module osd_stokes_accum
   // ---------------------------------------------------------------------------
   // Sizes and formats
   // ---------------------------------------------------------------------------
-  localparam int NPAIR = P / 2;
-  localparam int LOG_NPAIR = $clog2(NPAIR);
+  localparam int NSAMP = 2 * P;
+  localparam int LOG_NSAMP = $clog2(NSAMP);
   localparam int STOKES_W = 16;
   localparam int POW_W = 2 * FE_W + 2;
-  localparam int PROD_SHIFT = 5;
+  localparam int PROD_SHIFT = 7;
   localparam int PROD_W = 2 * STOKES_W - PROD_SHIFT;
-  localparam int TREE_SHIFT = (LOG_NPAIR > 1) ? LOG_NPAIR - 1 : 1;
-  localparam int TREE_BIAS = NPAIR / 2 + (1 << (TREE_SHIFT - 1));
-  localparam int TREE_STAGES = (LOG_NPAIR + 1) / 2;
-  localparam int SUM_W = STOKES_W + 1 + LOG_NPAIR;
-  localparam int SQ_W = PROD_W + LOG_NPAIR;
+  localparam int TREE_SHIFT = LOG_NSAMP + 4 - PROD_SHIFT;
+  localparam int TREE_BIAS = NSAMP / 2 + (1 << (TREE_SHIFT - 1));
+  localparam int TREE_STAGES = (LOG_NSAMP + 1) / 2;
+  localparam int SUM_W = STOKES_W + 1 + LOG_NSAMP;
+  localparam int SQ_W = PROD_W + LOG_NSAMP;
   localparam int ACC_S_W = SUM_W + 4;
   localparam int ACC_Q_W = 32;
   localparam int FLAG_DELAY = 3 + TREE_STAGES;
 
   // ---------------------------------------------------------------------------
-  // Field products of the sampled pairs
+  // Field products of every sample
   // ---------------------------------------------------------------------------
-  // Pair j uses sample 4 j + (j & 1), so both sample phases of a symbol are
-  // represented equally.
-  logic signed [POW_W-1:0] xr_sq[NPAIR], xi_sq[NPAIR], yr_sq[NPAIR], yi_sq[NPAIR];
-  logic signed [POW_W-1:0] xr_yr[NPAIR], xi_yi[NPAIR], xr_yi[NPAIR], xi_yr[NPAIR];
+  logic signed [POW_W-1:0] xr_sq[NSAMP], xi_sq[NSAMP], yr_sq[NSAMP], yi_sq[NSAMP];
+  logic signed [POW_W-1:0] xr_yr[NSAMP], xi_yi[NSAMP], xr_yi[NSAMP], xi_yr[NSAMP];
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < NPAIR; j++) begin
-      xr_sq[j] <= POW_W'($signed(x_re[4*j+(j%2)]) * $signed(x_re[4*j+(j%2)]));
-      xi_sq[j] <= POW_W'($signed(x_im[4*j+(j%2)]) * $signed(x_im[4*j+(j%2)]));
-      yr_sq[j] <= POW_W'($signed(y_re[4*j+(j%2)]) * $signed(y_re[4*j+(j%2)]));
-      yi_sq[j] <= POW_W'($signed(y_im[4*j+(j%2)]) * $signed(y_im[4*j+(j%2)]));
-      xr_yr[j] <= POW_W'($signed(x_re[4*j+(j%2)]) * $signed(y_re[4*j+(j%2)]));
-      xi_yi[j] <= POW_W'($signed(x_im[4*j+(j%2)]) * $signed(y_im[4*j+(j%2)]));
-      xr_yi[j] <= POW_W'($signed(x_re[4*j+(j%2)]) * $signed(y_im[4*j+(j%2)]));
-      xi_yr[j] <= POW_W'($signed(x_im[4*j+(j%2)]) * $signed(y_re[4*j+(j%2)]));
+    for (int j = 0; j < NSAMP; j++) begin
+      xr_sq[j] <= POW_W'($signed(x_re[j]) * $signed(x_re[j]));
+      xi_sq[j] <= POW_W'($signed(x_im[j]) * $signed(x_im[j]));
+      yr_sq[j] <= POW_W'($signed(y_re[j]) * $signed(y_re[j]));
+      yi_sq[j] <= POW_W'($signed(y_im[j]) * $signed(y_im[j]));
+      xr_yr[j] <= POW_W'($signed(x_re[j]) * $signed(y_re[j]));
+      xi_yi[j] <= POW_W'($signed(x_im[j]) * $signed(y_im[j]));
+      xr_yi[j] <= POW_W'($signed(x_re[j]) * $signed(y_im[j]));
+      xi_yr[j] <= POW_W'($signed(x_im[j]) * $signed(y_re[j]));
     end
   end
 
@@ -70,12 +68,12 @@ module osd_stokes_accum
   // s3 = -2 Im(x conj(y)), all in units of 32 front-end LSB^2.
   localparam logic signed [POW_W-1:0] S2_MAX = POW_W'((1 << (STOKES_W - 1 + 4)) - 16);
 
-  logic [STOKES_W-1:0] stokes_0[NPAIR];
-  logic signed [STOKES_W-1:0] stokes_1[NPAIR], stokes_2[NPAIR], stokes_3[NPAIR];
-  logic signed [POW_W-1:0] power_x[NPAIR], power_y[NPAIR], cross_re[NPAIR], cross_im[NPAIR];
+  logic [STOKES_W-1:0] stokes_0[NSAMP];
+  logic signed [STOKES_W-1:0] stokes_1[NSAMP], stokes_2[NSAMP], stokes_3[NSAMP];
+  logic signed [POW_W-1:0] power_x[NSAMP], power_y[NSAMP], cross_re[NSAMP], cross_im[NSAMP];
 
   always_comb begin
-    for (int j = 0; j < NPAIR; j++) begin
+    for (int j = 0; j < NSAMP; j++) begin
       power_x[j]  = xr_sq[j] + xi_sq[j];
       power_y[j]  = yr_sq[j] + yi_sq[j];
       cross_re[j] = xr_yr[j] + xi_yi[j];
@@ -85,7 +83,7 @@ module osd_stokes_accum
 
   // s2 saturates only when all four fields sit at the negative full scale
   always_ff @(posedge clk) begin
-    for (int j = 0; j < NPAIR; j++) begin
+    for (int j = 0; j < NSAMP; j++) begin
       stokes_0[j] <= STOKES_W'((power_x[j] + power_y[j]) >>> 5);
       stokes_1[j] <= STOKES_W'((power_x[j] - power_y[j]) >>> 5);
       stokes_2[j] <= (cross_re[j] > S2_MAX) ? STOKES_W'(16'sh7FFF) : STOKES_W'(cross_re[j] >>> 4);
@@ -96,11 +94,11 @@ module osd_stokes_accum
   // ---------------------------------------------------------------------------
   // Second-moment products
   // ---------------------------------------------------------------------------
-  // Products are floored by 2^5 to keep every tree and accumulator adder
-  // within 32 bits. The floor bias is returned as TREE_BIAS.
-  logic [NPAIR-1:0][PROD_W-1:0] prod_11, prod_22, prod_33, prod_12, prod_13, prod_23;
-  logic [NPAIR-1:0][STOKES_W:0] lane_0;
-  logic [NPAIR-1:0][STOKES_W-1:0] lane_1, lane_2, lane_3;
+  // Products are floored by 2^7 to keep every tree and accumulator adder
+  // within 32 bits at 2P lanes. The floor bias is returned as TREE_BIAS.
+  logic [NSAMP-1:0][PROD_W-1:0] prod_11, prod_22, prod_33, prod_12, prod_13, prod_23;
+  logic [NSAMP-1:0][STOKES_W:0] lane_0;
+  logic [NSAMP-1:0][STOKES_W-1:0] lane_1, lane_2, lane_3;
 
   function automatic logic [PROD_W-1:0] product(logic signed [STOKES_W-1:0] a,
                                                 logic signed [STOKES_W-1:0] b);
@@ -110,7 +108,7 @@ module osd_stokes_accum
   endfunction
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < NPAIR; j++) begin
+    for (int j = 0; j < NSAMP; j++) begin
       prod_11[j] <= product(stokes_1[j], stokes_1[j]);
       prod_22[j] <= product(stokes_2[j], stokes_2[j]);
       prod_33[j] <= product(stokes_3[j], stokes_3[j]);
@@ -132,7 +130,7 @@ module osd_stokes_accum
   logic signed [SQ_W-1:0] sum_11, sum_22, sum_33, sum_12, sum_13, sum_23;
 
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(STOKES_W + 1)
   ) u_tree_0 (
       .clk  (clk),
@@ -140,7 +138,7 @@ module osd_stokes_accum
       .sum  (sum_0)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(STOKES_W)
   ) u_tree_1 (
       .clk  (clk),
@@ -148,7 +146,7 @@ module osd_stokes_accum
       .sum  (sum_1)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(STOKES_W)
   ) u_tree_2 (
       .clk  (clk),
@@ -156,7 +154,7 @@ module osd_stokes_accum
       .sum  (sum_2)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(STOKES_W)
   ) u_tree_3 (
       .clk  (clk),
@@ -164,7 +162,7 @@ module osd_stokes_accum
       .sum  (sum_3)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(PROD_W)
   ) u_tree_11 (
       .clk  (clk),
@@ -172,7 +170,7 @@ module osd_stokes_accum
       .sum  (sum_11)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(PROD_W)
   ) u_tree_22 (
       .clk  (clk),
@@ -180,7 +178,7 @@ module osd_stokes_accum
       .sum  (sum_22)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(PROD_W)
   ) u_tree_33 (
       .clk  (clk),
@@ -188,7 +186,7 @@ module osd_stokes_accum
       .sum  (sum_33)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(PROD_W)
   ) u_tree_12 (
       .clk  (clk),
@@ -196,7 +194,7 @@ module osd_stokes_accum
       .sum  (sum_12)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(PROD_W)
   ) u_tree_13 (
       .clk  (clk),
@@ -204,7 +202,7 @@ module osd_stokes_accum
       .sum  (sum_13)
   );
   osd_stokes_tree #(
-      .N(NPAIR),
+      .N(NSAMP),
       .W(PROD_W)
   ) u_tree_23 (
       .clk  (clk),
@@ -290,7 +288,7 @@ module osd_stokes_accum
   // ---------------------------------------------------------------------------
   // Close: means and covariance about the mean
   // ---------------------------------------------------------------------------
-  // The window holds N = 15 NPAIR pairs. Division by 15 is the series
+  // The window holds N = 15 NSAMP samples. Division by 15 is the series
   // 16/15 = 1 + 2^-4 + 2^-8 + 2^-12, which leaves a relative error of 2^-16.
   logic [2:0] close_pipe;
   logic [META_W-1:0] close_meta[3];
@@ -323,7 +321,7 @@ module osd_stokes_accum
     close_meta[2] <= close_meta[1];
 
     for (int k = 0; k < 4; k++) begin
-      mean_x16[k] <= sixteen_fifteenths_s(acc_s[k] >>> LOG_NPAIR);
+      mean_x16[k] <= sixteen_fifteenths_s(acc_s[k] >>> LOG_NSAMP);
     end
     for (int k = 0; k < 6; k++) begin
       moment[k] <= sixteen_fifteenths_q(acc_q[k]);

@@ -16,6 +16,7 @@ module osd_stokes_seed
     input  logic signed [        5:0]        shift,
     input  logic        [       31:0]        mean0_sq,
     input  logic        [       15:0]        conf_min,
+    input  logic        [       15:0]        power_min,
     output logic                             done,
     output logic signed [JONES_W-1:0]        a_re,
     output logic signed [JONES_W-1:0]        a_im,
@@ -101,7 +102,7 @@ module osd_stokes_seed
   end
 
   // ---------------------------------------------------------------------------
-  // Smallest and middle eigenvalue
+  // Eigenvalue order
   // ---------------------------------------------------------------------------
   logic signed [W-1:0] diag[3];
   logic lt_01, lt_02, lt_12;
@@ -138,11 +139,12 @@ module osd_stokes_seed
   // choice runs through +/-s2, away from the poles and from +/-s3, and across
   // it the seed changes only by a row swap and row phases.
   logic signed [W-1:0] norm_vec[3];
-  logic [W-1:0] lam_min, lam_mid;
+  logic [W-1:0] lam_min, lam_mid, lam_max;
   logic signed [W:0] hemi_sum;
   logic signed [5:0] job_shift;
   logic [31:0] job_mean0_sq;
   logic [15:0] job_conf_min;
+  logic [15:0] job_power_min;
 
   assign hemi_sum = (W + 1)'(norm_vec[0]) + (W + 1)'(norm_vec[2]);
 
@@ -151,11 +153,13 @@ module osd_stokes_seed
       for (int k = 0; k < 3; k++) begin
         norm_vec[k] <= vec[3*k+int'(idx_min)];
       end
-      lam_min      <= diag[idx_min][W-1] ? '0 : diag[idx_min];
-      lam_mid      <= diag[idx_mid][W-1] ? '0 : diag[idx_mid];
-      job_shift    <= shift;
-      job_mean0_sq <= mean0_sq;
-      job_conf_min <= conf_min;
+      lam_min       <= diag[idx_min][W-1] ? '0 : diag[idx_min];
+      lam_mid       <= diag[idx_mid][W-1] ? '0 : diag[idx_mid];
+      lam_max       <= diag[idx_max][W-1] ? '0 : diag[idx_max];
+      job_shift     <= shift;
+      job_mean0_sq  <= mean0_sq;
+      job_conf_min  <= conf_min;
+      job_power_min <= power_min;
     end else if (state == ST_FLIP && hemi_sum[W]) begin
       for (int k = 0; k < 3; k++) begin
         norm_vec[k] <= -norm_vec[k];
@@ -164,22 +168,15 @@ module osd_stokes_seed
   end
 
   // ---------------------------------------------------------------------------
-  // Eigenvalue ratio and point test
+  // Eigenvalue ratios
   // ---------------------------------------------------------------------------
-  // The cloud is a point when 4 lambda_mid < mean(s0)^2 in covariance units.
-  // A lens sits near 1/2 and a point at Es/N0 = 7 dB below 0.28. lam_mid
-  // carries FRAC fraction bits, so 4 lambda_mid is
-  // lam_mid * 2^(shift + 2 - FRAC). The ratio is read at ST_OUT, long after
-  // the divider finishes.
+  // Both dividers start at ST_FLIP and are read at ST_OUT, long after they
+  // finish.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic ratio_done;
+  logic ratio_done, spread_done;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] ratio;
-  logic [47:0] mid_scaled;
-  logic signed [6:0] point_shift;
-  logic not_point;
-
-  assign point_shift = 7'(job_shift) + 7'(2 - FRAC);
+  logic [15:0] spread;
 
   osd_stokes_div #(
       .W(W)
@@ -193,17 +190,53 @@ module osd_stokes_seed
       .ratio(ratio)
   );
 
+  osd_stokes_div #(
+      .W(W)
+  ) u_spread (
+      .clk  (clk),
+      .rst  (rst),
+      .start(state == ST_FLIP),
+      .num  (lam_mid),
+      .den  (lam_max),
+      .done (spread_done),
+      .ratio(spread)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Power test
+  // ---------------------------------------------------------------------------
+  // The cloud is not a point when lambda_max >= power_min mean(s0)^2 / 2^16 in
+  // covariance units. lam_max carries FRAC fraction bits, so lambda_max is
+  // lam_max * 2^(shift - FRAC). The threshold product is split into two
+  // 16 x 16 halves, and the low half keeps only its top 16 bits.
+  logic [47:0] max_scaled;
+  logic signed [6:0] power_shift;
+  logic [31:0] power_hi;
+  // Bits 15:0 of the low product lie below the LSB of the threshold.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] power_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] power_limit;
+  logic not_point;
+
+  assign power_shift = 7'(job_shift) - 7'(FRAC);
+
   always_ff @(posedge clk) begin
     if (state == ST_FLIP) begin
-      if (point_shift[6]) begin
-        mid_scaled <= 48'(lam_mid) >> (-point_shift);
+      if (power_shift[6]) begin
+        max_scaled <= 48'(lam_max) >> (-power_shift);
       end else begin
-        mid_scaled <= 48'(lam_mid) << point_shift;
+        max_scaled <= 48'(lam_max) << power_shift;
       end
+      power_hi <= job_mean0_sq[31:16] * job_power_min;
+      power_lo <= job_mean0_sq[15:0] * job_power_min;
+    end
+    if (state == ST_PRE) begin
+      power_limit <= power_hi + 32'(power_lo[31:16]);
     end
   end
 
-  assign not_point = (mid_scaled >= 48'(job_mean0_sq));
+  assign not_point = (max_scaled >= 48'(power_limit));
 
   // ---------------------------------------------------------------------------
   // Angle chain
@@ -325,9 +358,12 @@ module osd_stokes_seed
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // A ratio of 0.999 or more is a ball, whose normal the moments do not fix.
+  localparam logic [15:0] BALL_RATIO = 16'hFFBE;
+
   logic confident_next;
 
-  assign confident_next = not_point && (ratio < job_conf_min);
+  assign confident_next = not_point && (spread >= job_conf_min) && (ratio < BALL_RATIO);
 
   always_ff @(posedge clk) begin
     if (state == ST_OUT) begin

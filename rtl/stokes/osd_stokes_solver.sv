@@ -18,6 +18,7 @@ module osd_stokes_solver
     input  logic [          3:0][15:0] in_mean,
     input  logic [          5:0][31:0] in_cov,
     input  logic [         15:0]       conf_min,
+    input  logic [         15:0]       power_min,
     output logic                       idle,
 
     // seed out
@@ -44,7 +45,7 @@ module osd_stokes_solver
   localparam int LEAD_TARGET = 12;
   localparam logic KIND_PRE = 1'b0;
   localparam logic KIND_PAY = 1'b1;
-  localparam logic signed [COV_W-1:0] OFF_LIMIT = COV_W'(1 << 14);
+  localparam logic signed [COV_W-1:0] OFF_LIMIT = COV_W'(1 << (14 + FRAC));
 
   typedef struct packed {
     logic                 valid;
@@ -122,23 +123,29 @@ module osd_stokes_solver
   // ---------------------------------------------------------------------------
   // Front: block-floating shift into the first engine
   // ---------------------------------------------------------------------------
+  // The fraction bits are filled from the covariance, not with zeros. A thick
+  // cloud has a small gap between its two smallest eigenvalues, and 13
+  // significant bits tilted its normal by up to 4 degrees.
   logic [5:0][W-1:0] mat_start;
   logic [8:0][W-1:0] vec_start;
   logic signed [COV_W-1:0] scaled[6];
+  logic signed [5:0] frac_shift;
+
+  assign frac_shift = shift_reg - 6'(FRAC);
 
   always_comb begin
     for (int k = 0; k < 6; k++) begin
-      if (shift_reg[5]) begin
-        scaled[k] = cov_reg[k] <<< (-shift_reg);
+      if (frac_shift[5]) begin
+        scaled[k] = cov_reg[k] <<< (-frac_shift);
       end else begin
-        scaled[k] = cov_reg[k] >>> shift_reg;
+        scaled[k] = cov_reg[k] >>> frac_shift;
       end
       if (k >= 3 && scaled[k] > OFF_LIMIT) begin
         scaled[k] = OFF_LIMIT;
       end else if (k >= 3 && scaled[k] < -OFF_LIMIT) begin
         scaled[k] = -OFF_LIMIT;
       end
-      mat_start[k] = W'(scaled[k] <<< FRAC);
+      mat_start[k] = W'(scaled[k]);
     end
     for (int k = 0; k < 9; k++) begin
       vec_start[k] = (k % 4 == 0) ? W'(1 << (14 + FRAC)) : '0;
@@ -269,6 +276,7 @@ module osd_stokes_solver
       .shift     (job_b.shift),
       .mean0_sq  (job_b.mean0_sq),
       .conf_min  (conf_min),
+      .power_min (power_min),
       .done      (c_done),
       .a_re      (out_a_re),
       .a_im      (out_a_im),

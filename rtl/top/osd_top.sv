@@ -87,7 +87,9 @@ module osd_top
   assign grant.tlast    = 1'b1;
   assign grant_tready   = grant.tready;
 
-  assign llr_tvalid     = llr.tvalid;
+  // The output flops come up undefined before the first reset edge, so the
+  // stream is held idle while rst is high.
+  assign llr_tvalid     = llr.tvalid && !rst;
   assign llr_tdata      = llr.tdata;
   assign llr_tuser      = llr.tuser;
   assign llr_tlast      = llr.tlast;
