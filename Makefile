@@ -48,9 +48,14 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Elaboration checks, both shipped builds
 # -----------------------------------------------------------------------------
+# Yosys checks the layout build, which takes about five minutes. The product
+# build's netlist is eight times larger, so it is left to both linters, which
+# elaborate it in full.
+ELAB_P := $(LAYOUT_P)
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for p in $(BUILDS_P); do \
+	@for p in $(ELAB_P); do \
 	  echo "yosys elab P=$$p"; \
 	  OSD_P=$$p OSD_FLIST=$(RTL_F) OSD_STAT=$(BUILD)/elab/stat_p$$p.txt yosys -q -l $(BUILD)/elab/elab_p$$p.log -c syn/elab.tcl > /dev/null \
 	    || { tail -20 $(BUILD)/elab/elab_p$$p.log; exit 1; }; \
@@ -64,6 +69,8 @@ TEST_TARGETS :=
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include $(wildcard dv/unit/*/unit.mk)
+
+TEST_TARGETS += model-selftest
 
 test: $(TEST_TARGETS)
 

@@ -30,6 +30,8 @@ module osd_monitor
   localparam int QPSK_A   = 362;               // 1/sqrt(2) in SYM format
   localparam int SNR_MAX  = 32'h7FFF;
   localparam int DB_PER_LOG2 = 771;            // 10 log10(2) in Q8.8, times 256
+  localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
+  localparam int NCO_LEAD  = LAT_NCO + LAT_CARRIER;
 
   typedef enum logic [2:0] {
     FIN_IDLE,
@@ -264,6 +266,23 @@ module osd_monitor
   end
 
   // ---------------------------------------------------------------------------
+  // Frequency near the window end
+  // ---------------------------------------------------------------------------
+  // The NCO runs NCO_LEAD cycles ahead of this bus, and the next window can
+  // reach it before this window ends here, so its frequency is taken while it
+  // still works on the last cycles of this window.
+  logic signed [FREQ_W-1:0] freq_pick;
+  logic [CYC_W-1:0]         pick_cycle;
+
+  assign pick_cycle = CYC_W'(dem.sb.length) + CYC_W'(WIN_EXTRA - 2 - NCO_LEAD);
+
+  always_ff @(posedge clk) begin
+    if (dem.valid && dem.sb.active && dem.sb.cycle == pick_cycle) begin
+      freq_pick <= evt.frq_value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window end capture
   // ---------------------------------------------------------------------------
   osd_report_t              report;
@@ -286,7 +305,7 @@ module osd_monitor
   always_ff @(posedge clk) begin
     if (win_end) begin
       fin_acq       <= end_acq;
-      fin_freq      <= evt.frq_value;
+      fin_freq      <= freq_pick;
       fin_locked    <= evt.car_locked;
       fin_onu       <= dem.sb.onu;
       fin_tag       <= dem.sb.tag;
