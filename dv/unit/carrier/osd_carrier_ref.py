@@ -1,0 +1,676 @@
+#!/usr/bin/env python3
+# =============================================================================
+# osd_carrier_ref.py : carrier recovery stimulus, reference and checker
+# =============================================================================
+"""Usage: osd_carrier_ref.py gen P PROFILE OUTDIR | check P OUTDIR"""
+
+import sys
+from collections import defaultdict
+from math import erfc, sqrt
+
+import numpy as np
+
+SYM_ONE = 512
+PRE_CYCLES = 32
+LAT_CARRIER = 24
+LAT_ERR = 25
+LAT_FFB = 20
+QPSK_LEVEL = 362
+SEEDS = dict(PRE_X=0x7B3D, PRE_Y=0x1C6A, PIL_X=0x5E21, PIL_Y=0x33F4)
+DEFAULT_CFG = dict(sync_min=0x4000, vv_half=4, freq_fb_shift=2, slip_pilots=2, llr_scale_man=0)
+
+
+# -----------------------------------------------------------------------------
+# Sequences
+# -----------------------------------------------------------------------------
+def lfsr_symbols(seed, count):
+    state = seed
+    out = np.empty(count, dtype=complex)
+    for i in range(count):
+        bits = []
+        for _ in range(2):
+            bit = ((state >> 14) ^ (state >> 13)) & 1
+            state = ((state << 1) | bit) & 0x7FFF
+            bits.append(bit)
+        out[i] = ((1 - 2 * bits[0]) + 1j * (1 - 2 * bits[1])) / np.sqrt(2)
+    return out
+
+
+def qpsk(bits0, bits1):
+    return ((1 - 2 * bits0) + 1j * (1 - 2 * bits1)) / np.sqrt(2)
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+def burst_plan(p, profile, rng):
+    plans = []
+    det_choices = list(range(32, 2 * p + 32, 2))
+
+    def base(**kw):
+        b = dict(L=48, det=int(rng.choice(det_choices)), e=0, swap=0, kx=0, ky=0,
+                 f=rng.uniform(-1e-3, 1e-3), lw=500e3, snr=20.0, kind="sync",
+                 cfg=dict(DEFAULT_CFG), trunc=None, slip=None, reorder=None)
+        b.update(kw)
+        return b
+
+    if profile == "full":
+        offsets = list(range(-16, 17))
+    else:
+        offsets = [-16, -9, -1, 0, 5, 16]
+    combo = 0
+    for swap in (0, 1):
+        for e in offsets:
+            plans.append(base(e=e, swap=swap, kx=combo % 4, ky=(combo // 4) % 4))
+            combo += 1
+    # phase continuity with a larger residual offset and linewidth
+    for k in range(3):
+        plans.append(base(L=64 if p == 64 else 100, e=int(rng.integers(-16, 17)),
+                          f=(-1) ** k * 2.5e-3, lw=2e6, kind="phase", kx=k, ky=3 - k))
+    # noise estimate at several SNRs
+    for snr in (10.0, 14.0):
+        plans.append(base(snr=snr, kind="noise", e=int(rng.integers(-16, 17))))
+    # manual LLR scale
+    cfg = dict(DEFAULT_CFG)
+    cfg["llr_scale_man"] = 0x0123
+    plans.append(base(kind="man_scale", cfg=cfg))
+    # sync failure by threshold, then by a burst without its preamble
+    cfg = dict(DEFAULT_CFG)
+    cfg["sync_min"] = 0xFFFF
+    plans.append(base(kind="sync_fail", cfg=cfg, e=3))
+    cfg = dict(DEFAULT_CFG)
+    cfg["sync_min"] = 0x6000
+    plans.append(base(kind="no_preamble", cfg=cfg))
+    # a good burst right after the failures
+    plans.append(base(kind="sync", e=-5, swap=1, kx=1, ky=2))
+    # truncation from window cycle 40
+    plans.append(base(kind="trunc", trunc=40, e=2))
+    # quarter-turn slip on output X in the payload
+    slip_len = 48 if p == 64 else 130
+    plans.append(base(kind="slip", L=slip_len, slip=300, e=-7, lw=0.0, f=0.0))
+    # equalizer outputs exchanged in the payload, found again by the pilots
+    plans.append(base(kind="reorder", L=48 if p == 64 else 145, reorder=200, e=4, lw=0.0,
+                      f=0.0, kx=1, ky=3))
+    return plans
+
+
+def generate(p, profile, outdir):
+    rng = np.random.default_rng(1000 + p)
+    plans = burst_plan(p, profile, rng)
+    pre_len = PRE_CYCLES * p
+    pre = [lfsr_symbols(SEEDS["PRE_X"], pre_len), lfsr_symbols(SEEDS["PRE_Y"], pre_len)]
+    truth = []
+    guard = 40
+    t = 10
+    rot_freq = int(rng.integers(-200000, 200000))
+    rot_phase_acc = float(rng.integers(0, 65536))
+    lines = []
+    # idle lead-in
+    idle_z = np.zeros((2, p), dtype=complex)
+    for _ in range(t):
+        lines.append(cycle_line(p, 0, None, 0, 0, idle_z))
+    epoch = 0
+    for index, b in enumerate(plans):
+        L = b["L"]
+        c = b["det"] // 2
+        q0 = c + b["e"]
+        npay = (L - PRE_CYCLES) * p
+        win = L + -(-32 // p)
+        total = win + guard
+        npos = total * p
+        # transmitted symbols of both polarizations
+        tx = np.zeros((2, L * p), dtype=complex)
+        pil = [lfsr_symbols(SEEDS["PIL_X"], npay // 64 + 1),
+               lfsr_symbols(SEEDS["PIL_Y"], npay // 64 + 1)]
+        for pol in range(2):
+            bits = rng.integers(0, 2, size=(2, npay))
+            pay = qpsk(bits[0], bits[1])
+            pay[::64] = pil[pol][: len(pay[::64])]
+            if b["kind"] == "no_preamble":
+                tb = rng.integers(0, 2, size=(2, pre_len))
+                tx[pol, :pre_len] = qpsk(tb[0], tb[1])
+            else:
+                tx[pol, :pre_len] = pre[pol]
+            tx[pol, pre_len:] = pay
+        # channel per equalizer output
+        # phase noise per symbol as at the product symbol rate, in every build
+        rate = 25.6e9
+        walk = np.cumsum(rng.normal(scale=np.sqrt(2 * np.pi * b["lw"] / rate), size=npos))
+        walk /= 2 * np.pi
+        j = np.arange(npos)
+        sigma = np.sqrt(10 ** (-b["snr"] / 10) / 2)
+        z = np.zeros((2, npos), dtype=complex)
+        ideal = np.zeros((2, npos), dtype=complex)
+        thetas = np.zeros((2, npos))
+        kq = (b["kx"], b["ky"])
+        for out in range(2):
+            src = out if not b["swap"] else 1 - out
+            theta = kq[out] / 4 + rng.uniform(-1 / 16, 1 / 16) + b["f"] * j + walk
+            if b["slip"] is not None and out == 0:
+                theta = theta + 0.25 * (j >= q0 + pre_len + b["slip"])
+            thetas[out] = theta
+            sig = np.zeros(npos, dtype=complex)
+            inside = (j >= q0) & (j < q0 + L * p)
+            sig[inside] = tx[src, j[inside] - q0]
+            ideal[out] = sig * np.exp(2j * np.pi * theta)
+            noise = sigma * (rng.normal(size=npos) + 1j * rng.normal(size=npos))
+            z[out] = ideal[out] + noise
+        if b["reorder"] is not None:
+            cut = j >= q0 + pre_len + b["reorder"]
+            for arr in (z, ideal, thetas):
+                arr[:, cut] = arr[::-1, cut]
+        zq = np.clip(np.rint(z * SYM_ONE), -2047, 2047)
+        zq = zq.real.astype(np.int64) + 1j * zq.imag.astype(np.int64)
+        epoch = (epoch + 1) % 16
+        rot_phase = []
+        for n in range(total):
+            sb = None
+            if n < win:
+                sb = dict(active=1, first=int(n == 0), last=int(n == win - 1),
+                          trunc=int(b["trunc"] is not None and n >= b["trunc"]), cycle=n,
+                          onu=index & 0xFF, tag=(index * 3) & 0xFF, length=L, fmt=0,
+                          slot=index % 16, det_sample=b["det"], epoch=epoch)
+            phase_code = int(round(rot_phase_acc)) % 65536
+            rot_phase.append(phase_code)
+            cfgline = b["cfg"] if n == 0 else None
+            lines.append(cycle_line(p, 1, sb, phase_code, rot_freq,
+                                    zq[:, n * p:(n + 1) * p], cfgline))
+            rot_phase_acc += p * rot_freq / 64.0
+        truth.append(dict(start=t + 1, L=L, det=b["det"], c=c, e=b["e"], q0=q0, swap=b["swap"],
+                          kx=b["kx"], ky=b["ky"], f=b["f"], snr=b["snr"], kind=b["kind"],
+                          cfg=b["cfg"], trunc=b["trunc"], slip=b["slip"], win=win,
+                          reorder=b["reorder"],
+                          total=total, epoch=epoch, tx=tx, z=zq, ideal=ideal, theta=thetas,
+                          rot_phase=np.array(rot_phase), rot_freq=rot_freq))
+        t += total
+    with open(outdir + "/stim.txt", "w") as f:
+        f.write("\n".join(lines) + "\n")
+    np.save(outdir + "/truth.npy", np.array(truth, dtype=object), allow_pickle=True)
+
+
+def cycle_line(p, valid, sb, phase, freq, z, cfg=None):
+    head = ""
+    if cfg is not None:
+        head = "cfg %d %d %d %d %d\n" % (cfg["sync_min"], cfg["vv_half"], cfg["freq_fb_shift"],
+                                        cfg["slip_pilots"], cfg["llr_scale_man"])
+    if sb is None:
+        sbf = [0] * 12
+    else:
+        sbf = [sb[k] for k in ("active", "first", "last", "trunc", "cycle", "onu", "tag",
+                               "length", "fmt", "slot", "det_sample", "epoch")]
+    vals = []
+    for part in (z[0].real, z[0].imag, z[1].real, z[1].imag):
+        vals.extend(int(v) for v in part)
+    return head + "c %d %s %d %d %s" % (valid, " ".join(map(str, sbf)), phase, freq,
+                                        " ".join(map(str, vals)))
+
+
+# -----------------------------------------------------------------------------
+# Frame sync by the rule of the section
+# -----------------------------------------------------------------------------
+def sat(v, lim):
+    return np.clip(v, -lim, lim)
+
+
+def approx_mag(re, im):
+    a, b = abs(re), abs(im)
+    return np.maximum(a, b) + np.minimum(a, b) // 2
+
+
+def frame_sync(p, z, c, sync_min):
+    """z: integer complex arrays of both outputs by window position."""
+    pre_len = PRE_CYCLES * p
+    pre = [lfsr_symbols(SEEDS["PRE_X"], pre_len), lfsr_symbols(SEEDS["PRE_Y"], pre_len)]
+    steps = []
+    for s in range(2):
+        ratio = pre[s][1:] / pre[s][:-1]
+        steps.append(np.concatenate([[0], np.rint(ratio.real) + 1j * np.rint(ratio.imag)]))
+    j = np.arange(c + 19, 20 * p)
+    d = []
+    for out in range(2):
+        zr, zi = z[out].real.astype(np.int64), z[out].imag.astype(np.int64)
+        pr = zr[j] * zr[j - 1] + zi[j] * zi[j - 1]
+        pi = zi[j] * zr[j - 1] - zr[j] * zi[j - 1]
+        d.append(sat(pr >> 12, 511) + 1j * sat(pi >> 12, 511))
+    energy = int(sum(np.sum(approx_mag(dd.real.astype(np.int64), dd.imag.astype(np.int64)))
+                     for dd in d))
+    best = None
+    mags = []
+    for e in range(-18, 19):
+        q0 = c + e
+        idx = j - q0
+        ok = (idx >= 1) & (idx <= pre_len - 1)
+        for order in (0, 1):
+            total = 0j
+            for out in range(2):
+                s = out if order == 0 else 1 - out
+                dref = np.zeros(len(j), dtype=complex)
+                dref[ok] = steps[s][idx[ok]]
+                total += np.sum(d[out] * np.conj(dref))
+            mag = int(approx_mag(int(round(total.real)), int(round(total.imag))))
+            mags.append(mag)
+            if best is None or mag > best[0]:
+                best = (mag, q0, order)
+    shift = 7 if p == 64 else 4
+    ok = energy > 0 and best[0] * 2 ** (16 - shift) >= sync_min * (energy >> shift)
+    runner = sorted(mags)[-2]
+    margin_win = (best[0] - runner) / max(best[0], 1)
+    margin_thr = abs(best[0] * 2 ** (16 - shift) - sync_min * (energy >> shift)) / \
+        max(sync_min * (energy >> shift), 1)
+    return dict(ok=ok, q0=best[1], swap=best[2], margin_win=margin_win, margin_thr=margin_thr)
+
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+class Tally:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+        self.groups = defaultdict(lambda: [0, 0])
+
+    def __call__(self, group, ok, case, stimulus="", expected="", seen=""):
+        if ok:
+            self.passed += 1
+            self.groups[group][0] += 1
+        else:
+            self.failed += 1
+            self.groups[group][1] += 1
+            print("FAIL %s: %s | stimulus %s | expected %s | seen %s" % (group, case, stimulus,
+                                                                         expected, seen))
+
+
+def parse_log(p, path):
+    out, evt, err, ffb, inp = {}, {}, {}, {}, {}
+    end = None
+    for line in open(path):
+        f = line.split()
+        if not f:
+            continue
+        t = int(f[1]) if len(f) > 1 else 0
+        if f[0] == "out":
+            v = [int(x) for x in f[2:]]
+            out[t] = v
+        elif f[0] == "evt":
+            evt[t] = [int(x) for x in f[2:]]
+        elif f[0] == "err":
+            err[t] = [int(x) for x in f[2:]]
+        elif f[0] == "ffb":
+            ffb[t] = [int(x) for x in f[2:]]
+        elif f[0] == "in":
+            inp[t] = [int(x) for x in f[2:]]
+        elif f[0] == "end":
+            end = t
+    return out, evt, err, ffb, inp, end
+
+
+def signed(v, bits):
+    v &= (1 << bits) - 1
+    return v - (1 << bits) if v >> (bits - 1) else v
+
+
+def check(p, outdir):
+    tally = Tally()
+    truth = list(np.load(outdir + "/truth.npy", allow_pickle=True))
+    out, evt, err, ffb, inp, end = parse_log(p, outdir + "/carrier.log")
+    tally("run", end is not None, "run completed", "", "end line", "none")
+    ng = min(p, 16)
+    pre_len = PRE_CYCLES * p
+
+    # out mirrors in, 24 cycles later
+    bad = [t for t in inp if inp[t][0] and (t + LAT_CARRIER not in out or
+                                             out[t + LAT_CARRIER][0:2] != inp[t][0:2])]
+    tally("latency", not bad, "out.valid and out.sb follow in by 24 cycles",
+          "every cycle", "equal", "first mismatch at in cycle %s" % (bad[0] if bad else "-"))
+
+    for b in truth:
+        group = b["kind"]
+        stim = "burst at %d e=%d c=%d swap=%d quadrants=(%d,%d)" % (
+            b["start"], b["e"], b["c"], b["swap"], b["kx"], b["ky"])
+        L, q0_true, c = b["L"], b["q0"], b["c"]
+        npay = (L - PRE_CYCLES) * p
+        cfg = b["cfg"]
+        zwin = b["z"]
+
+        # frame sync by the rule
+        ref = frame_sync(p, zwin, c, cfg["sync_min"])
+        expect_ok = ref["ok"]
+        t24 = b["start"] + 24 + LAT_CARRIER
+        ev = evt.get(t24)
+        if ev is None:
+            tally(group, False, "events logged", stim, "beat of window cycle 24", "none")
+            continue
+        sync_done, sync_ok, swap = ev[0], ev[1], ev[2]
+        tally(group, sync_done == 1, "car_sync_done with window cycle 24", stim, 1, sync_done)
+        if ref["margin_thr"] > 0.02:
+            tally(group, sync_ok == int(expect_ok), "car_sync_ok", stim, int(expect_ok),
+                  sync_ok)
+        if expect_ok and ref["margin_win"] > 0.02:
+            tally(group, swap == ref["swap"], "car_swap", stim, ref["swap"], swap)
+        if b["kind"] not in ("sync_fail", "no_preamble"):
+            tally(group, expect_ok and ref["q0"] == q0_true and ref["swap"] == b["swap"],
+                  "reference sync finds the true start", stim, (q0_true, b["swap"]),
+                  (ref["q0"], ref["swap"], expect_ok))
+        ok_hw = sync_ok == 1
+        q0 = ref["q0"] if ok_hw else c
+        order = swap if ok_hw else 0
+        tally(group, bool(ok_hw) == (b["kind"] not in ("sync_fail", "no_preamble")),
+              "sync outcome for this stimulus", stim,
+              int(b["kind"] not in ("sync_fail", "no_preamble")), sync_ok)
+
+        # framing, beat by beat
+        frame_bad = []
+        symbol_errors = []
+        count = 0
+        firsts = []
+        lasts = []
+        zero_bad = []
+        scale_vals = set()
+        residual = []
+        last_live = L + (c + 17) // p
+        for n in range(b["total"]):
+            t_out = b["start"] + n + LAT_CARRIER
+            if t_out not in out:
+                frame_bad.append(n)
+                continue
+            v = out[t_out]
+            beat = decode_out(p, v)
+            pos = n * p + np.arange(p)
+            nsym = pos - q0 - pre_len
+            exp_valid = (nsym >= 0) & (nsym < npay)
+            exp_pilot = exp_valid & (nsym % 64 == 0)
+            if n <= last_live:
+                if not (np.array_equal(beat["sym_valid"], exp_valid.astype(int)) and
+                        np.array_equal(beat["pilot"], exp_pilot.astype(int))):
+                    frame_bad.append(n)
+                if beat["first"] != int(bool(np.any(exp_valid & (nsym == 0)))):
+                    frame_bad.append(n)
+                if beat["last"] != int(bool(np.any(exp_valid & (nsym == npay - 1)))):
+                    frame_bad.append(n)
+            count += int(np.sum(beat["sym_valid"])) if n <= last_live else 0
+            if beat["first"]:
+                firsts.append(n)
+            if beat["last"]:
+                lasts.append(n)
+            exp_zero = (b["trunc"] is not None and n >= b["trunc"]) or \
+                (not ok_hw and n >= 24)
+            if n <= last_live and exp_valid.any() and beat["zero"] != int(exp_zero):
+                zero_bad.append(n)
+            if n >= 31 and exp_valid.any():
+                scale_vals.add(beat["scale"])
+            # recovered symbols against the transmitted ones
+            if ok_hw and not exp_zero and n >= 31:
+                for k in np.nonzero((pos >= q0) & (pos < q0 + L * p))[0]:
+                    i = pos[k] - q0
+                    for pol in range(2):
+                        u = beat["sym"][pol][k]
+                        s = b["tx"][pol, i]
+                        if np.sign(u.real) != np.sign(s.real) or np.sign(u.imag) != np.sign(s.imag):
+                            symbol_errors.append((n, k, pol, i))
+                        src = pol if order == 0 else 1 - pol
+                        residual.append((n * p + k, pol, u, b["z"][src, pos[k]],
+                                         b["theta"][src, pos[k]]))
+        tally(group, not frame_bad, "sym_valid, pilot, first and last marks", stim,
+              "payload at q0 + 32 P", "bad beats %s" % sorted(set(frame_bad))[:6])
+        tally(group, count == npay, "payload count (L - 32) P", stim, npay, count)
+        tally(group, len(firsts) == 1 and len(lasts) == 1, "one first and one last beat", stim,
+              "1 and 1", "%d and %d" % (len(firsts), len(lasts)))
+        tally(group, not zero_bad, "zero flag", stim,
+              "trunc from %s, sync fail from 24" % b["trunc"], "bad beats %s" % zero_bad[:6])
+
+        # phase continuity, and hard decisions
+        if b["kind"] == "slip":
+            jump = pre_len + b["slip"]
+            settle = jump + (max(cfg["slip_pilots"], 1) + 1) * 64 + 3 * p
+            late = [e for e in symbol_errors if e[3] >= settle]
+            early = [e for e in symbol_errors if e[3] < jump]
+            tally(group, not late and not early, "errors only between slip and correction",
+                  stim, "none before %d or after %d" % (jump, settle),
+                  "%d before, %d after" % (len(early), len(late)))
+            slips = sum(evt[t][3] for t in range(b["start"] + LAT_CARRIER,
+                                                 b["start"] + b["total"] + LAT_CARRIER)
+                        if t in evt)
+            tally(group, slips == 1, "one slip pulse", stim, 1, slips)
+        elif b["kind"] == "reorder":
+            jump = pre_len + b["reorder"]
+            settle = jump + 8 * 64 + 3 * p
+            late = [e for e in symbol_errors if e[3] >= settle]
+            early = [e for e in symbol_errors if e[3] < jump]
+            tally(group, not late and not early, "errors only between exchange and correction",
+                  stim, "none before %d or after %d" % (jump, settle),
+                  "%d before, %d after" % (len(early), len(late)))
+            last = evt.get(b["start"] + min(last_live, b["win"] - 1) + LAT_CARRIER)
+            tally(group, last is not None and last[2] == 1 - b["swap"],
+                  "car_swap toggled by the pilots", stim, 1 - b["swap"],
+                  last[2] if last else "none")
+        elif ok_hw and b["kind"] != "no_preamble":
+            # QPSK symbol error rate of the channel, twice the bit error rate
+            ser = erfc(sqrt(10 ** (b["snr"] / 10) / 2))
+            allowed = int(2 * ser * len(residual) + 5) if b["snr"] < 20 else 0
+            tally(group, len(symbol_errors) <= allowed, "hard decisions",
+                  stim + " snr %.0f" % b["snr"], "<= %d" % allowed,
+                  "%d errors, first %s" % (len(symbol_errors), symbol_errors[:2]))
+            slips = sum(evt[t][3] for t in range(b["start"] + LAT_CARRIER,
+                                                 b["start"] + b["total"] + LAT_CARRIER)
+                        if t in evt)
+            tally(group, slips == 0, "no slip pulse", stim, 0, slips)
+        if ok_hw and residual and b["kind"] not in ("slip", "reorder") and b["snr"] >= 20:
+            check_continuity(tally, group, stim, p, residual)
+        if ok_hw and residual and b["kind"] == "slip":
+            check_continuity(tally, group, stim, p, residual, steps_only=True)
+
+        # quadrant, noise and scale
+        ev31 = evt.get(b["start"] + 31 + LAT_CARRIER)
+        if ev31 is not None and b["kind"] not in ("no_preamble",):
+            tally(group, ev31[4] == 1, "car_noise_valid with window cycle 31", stim, 1, ev31[4])
+            noise_hw = ev31[5]
+            if ok_hw:
+                est = noise_reference(p, b, q0, order)
+                tol = 0.05 * est * 4096 + 3
+                tally(group, abs(noise_hw - est * 4096) <= tol, "car_noise against the rule",
+                      stim, "%.1f" % (est * 4096), noise_hw)
+                true = 10 ** (-b["snr"] / 10)
+                spread = 4 * np.sqrt(1 / (6 * p))
+                tally(group, abs(noise_hw / 4096 - true) <= spread * true + 2 / 4096,
+                      "car_noise against the channel", stim, "%.1f" % (true * 4096), noise_hw)
+            if cfg["llr_scale_man"]:
+                exp_scale = {cfg["llr_scale_man"]}
+            elif noise_hw == 0:
+                exp_scale = {0xFFFF}
+            else:
+                val = 2 * np.sqrt(2) / (noise_hw / 4096) * 256
+                exp_scale = {min(int(np.floor(val)), 0xFFFF), min(int(np.ceil(val)), 0xFFFF)}
+            good = len(scale_vals) == 1 and all(
+                min(abs(s - e) for e in exp_scale) <= max(2, 2 ** -10 * max(exp_scale))
+                for s in scale_vals)
+            tally(group, good, "llr_scale", stim, sorted(exp_scale), sorted(scale_vals))
+
+        # lock
+        lock_end = evt.get(b["start"] + min(last_live, b["win"] - 1) + LAT_CARRIER)
+        lock_start = evt.get(b["start"] + 1 + LAT_CARRIER)
+        if lock_start is not None:
+            tally(group, lock_start[6] == 0, "lock cleared after window cycle 0", stim, 0,
+                  lock_start[6])
+        if lock_end is not None and b["kind"] in ("sync", "phase", "man_scale", "noise"):
+            tally(group, lock_end[6] == 1, "car_locked at burst end", stim, 1, lock_end[6])
+        if lock_end is not None and b["kind"] in ("sync_fail", "no_preamble"):
+            tally(group, lock_end[6] == 0, "not locked after sync failure", stim, 0, lock_end[6])
+
+        # decision-directed errors
+        if b["kind"] != "reorder":
+            check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order)
+        check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0)
+
+    for g in sorted(tally.groups):
+        print("GROUP %-14s %5d passed %3d failed" % (g, *tally.groups[g]))
+    print("%d passed, %d failed" % (tally.passed, tally.failed))
+    return tally.failed == 0
+
+
+def decode_out(p, v):
+    # valid, sb, first, last, zero, scale, then the masks and the 4 P values
+    mask = v[6:6 + p]
+    pil = v[6 + p:6 + 2 * p]
+    vals = np.array(v[6 + 2 * p:6 + 6 * p]).reshape(4, p)
+    x = vals[0] + 1j * vals[1]
+    y = vals[2] + 1j * vals[3]
+    return dict(valid=v[0], first=v[2], last=v[3], zero=v[4], scale=v[5],
+                sym_valid=np.array(mask), pilot=np.array(pil), sym=(x, y))
+
+
+def wrap(v):
+    return (v + 0.5) % 1.0 - 0.5
+
+
+def check_continuity(tally, group, stim, p, residual, steps_only=False):
+    """The derotation applied to each symbol is angle(u / z), known exactly."""
+    blocks = defaultdict(lambda: [[], []])
+    worst_abs = 0.0
+    for pos, pol, u, z, theta in residual:
+        if abs(z) < 200 or abs(u) < 200:
+            continue
+        rot = np.angle(u / z) / (2 * np.pi)
+        blocks[pos // 4][pol].append((rot, theta))
+        worst_abs = max(worst_abs, abs(wrap(theta + rot)))
+    if not steps_only:
+        tally(group, worst_abs <= 1 / 32, "applied phase against the channel phase", stim,
+              "<= 1/32 turn", "%.4f turn" % worst_abs)
+    spread = 0.0
+    phase = {}
+    for blk, per_pol in blocks.items():
+        for pol in range(2):
+            vals = per_pol[pol]
+            if not vals:
+                continue
+            ref = vals[0][0]
+            spread = max(spread, max(abs(wrap(v[0] - ref)) for v in vals))
+            phase[(blk, pol)] = (ref, vals[0][1])
+    tally(group, spread <= 0.004, "one phase per sub-block of four lanes", stim,
+          "<= 0.004 turn", "%.4f turn" % spread)
+    edge = 0.0
+    inner = 0.0
+    worst_step = 0.0
+    for (blk, pol), (rot, theta) in phase.items():
+        prev = phase.get((blk - 1, pol))
+        if prev is None:
+            continue
+        step = abs(wrap((rot - prev[0]) + (theta - prev[1])))
+        worst_step = max(worst_step, abs(wrap(rot - prev[0])))
+        if (blk * 4) % p == 0:
+            edge = max(edge, step)
+        else:
+            inner = max(inner, step)
+    if not steps_only:
+        tally(group, max(edge, inner) <= 1 / 32, "phase step against the channel step", stim,
+              "<= 1/32 turn", "cycle edges %.4f, inside %.4f turn" % (edge, inner))
+
+
+def noise_reference(p, b, q0, order):
+    pre_len = PRE_CYCLES * p
+    pre = [lfsr_symbols(SEEDS["PRE_X"], pre_len), lfsr_symbols(SEEDS["PRE_Y"], pre_len)]
+    total = 0.0
+    for out in range(2):
+        s = out if order == 0 else 1 - out
+        for blk in range(24 * p // 4, 28 * p // 4):
+            acc = 0.0
+            corr = 0j
+            for k in range(4):
+                j = blk * 4 + k
+                i = j - q0
+                z = b["z"][out, j] / SYM_ONE
+                ref = pre[s][i] * np.sqrt(2) if 0 <= i < pre_len else 0
+                acc += abs(z) ** 2
+                corr += z * np.conj(ref)
+            total += acc - abs(corr) ** 2 / 8
+    return total / (6 * p)
+
+
+def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order):
+    lanes = [g * (p // ng) for g in range(ng)]
+    L = b["L"]
+    bad_timing = []
+    worst = 0.0
+    where = None
+    checked = 0
+    nco_step = int(round(b["rot_freq"] / 64))
+    for n in range(b["total"]):
+        t = b["start"] + n + LAT_ERR
+        v = err.get(t)
+        expect = ok_hw and (b["trunc"] is None or n < b["trunc"]) and n >= 32 and \
+            n * p + (ng - 1) * p // ng < q0 + L * p and n <= L + (b["c"] + 17) // p
+        seen = v is not None and v[0] == 1
+        if seen != expect:
+            bad_timing.append(n)
+            continue
+        if not seen:
+            continue
+        if v[1] != b["epoch"] or v[2] != n:
+            bad_timing.append(n)
+            continue
+        beat = out.get(b["start"] + n + LAT_CARRIER)
+        if beat is None:
+            continue
+        sym = decode_out(p, beat)["sym"]
+        vals = np.array(v[3:3 + 4 * ng]).reshape(4, ng)
+        for pol in range(2):
+            q = pol if order == 0 else 1 - pol
+            for g, lane in enumerate(lanes):
+                j = n * p + lane
+                u = sym[q][lane]
+                z = b["z"][pol, j]
+                if abs(u) < 64 or abs(z) < 64:
+                    continue
+                d = complex(np.sign(u.real) * QPSK_LEVEL, np.sign(u.imag) * QPSK_LEVEL)
+                back = (z / u) / abs(z / u)
+                psi = (b["rot_phase"][n] + lane * nco_step) / 65536
+                expect_e = (d - u) * back * np.exp(2j * np.pi * psi)
+                seen_e = complex(vals[2 * pol][g], vals[2 * pol + 1][g])
+                miss = abs(seen_e - expect_e) - 0.02 * abs(d - u)
+                if miss > worst:
+                    worst = miss
+                    where = (n, lane, pol, expect_e, seen_e)
+                checked += 1
+    tally(group, not bad_timing, "err valid, epoch and cycle", stim,
+          "n >= 32 inside the burst, 25 cycles after in", "bad cycles %s" % bad_timing[:6])
+    if checked:
+        tally(group, worst <= 4, "err values in the equalizer domain", stim,
+              "within 4 LSB + 2%", "worst excess %.1f at %s" % (worst, where))
+
+
+def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0):
+    L = b["L"]
+    bad = []
+    vals = []
+    for n in range(b["total"]):
+        t = b["start"] + n + LAT_FFB
+        v = ffb.get(t)
+        expect = ok_hw and (b["trunc"] is None or n < b["trunc"]) and n >= 25 and \
+            (n + 1) * p <= q0 + L * p
+        seen = v is not None and v[0] == 1
+        if seen != expect:
+            bad.append(n)
+            continue
+        if seen:
+            if v[1] != b["epoch"]:
+                bad.append(n)
+            vals.append(v[2])
+    tally(group, not bad, "ffb valid and epoch", stim, "n >= 25 up to the burst end",
+          "bad cycles %s" % bad[:6])
+    if vals and b["kind"] == "phase":
+        cyc = [n for n in range(b["total"]) if ffb.get(b["start"] + n + LAT_FFB) is not None]
+        adv = []
+        for n in cyc:
+            lo, hi = n * p, n * p + p - 1
+            adv.append(np.mean([(b["theta"][o, hi] - b["theta"][o, lo]) * p / (p - 1)
+                                for o in range(2)]))
+        exp = np.mean(adv) / p * 2 ** 22 / 2 ** b["cfg"]["freq_fb_shift"]
+        mean = float(np.mean(vals))
+        tally(group, abs(mean - exp) <= 0.1 * abs(exp) + 3, "ffb mean residual frequency",
+              stim, "%.1f" % exp, "%.1f" % mean)
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "gen":
+        generate(int(sys.argv[2]), sys.argv[3], sys.argv[4])
+    else:
+        sys.exit(0 if check(int(sys.argv[2]), sys.argv[3]) else 1)

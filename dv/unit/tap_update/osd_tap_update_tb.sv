@@ -1,0 +1,663 @@
+// =============================================================================
+// osd_tap_update_tb.sv : tap update in a loop with an equalizer model
+// =============================================================================
+
+module osd_tap_update_tb #(
+    parameter int P = 64
+);
+
+  import osd_pkg::*;
+
+  localparam int NS = 2 * P;
+  localparam int NG = (P < 16) ? P : 16;
+  localparam int LANE_STEP = P / NG;
+  localparam int QPSK = 362;
+  localparam int RING = 128;
+  localparam int NBURST = 16;
+  localparam real PI = 3.14159265358979323846;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and interfaces
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  always #1 clk = ~clk;
+
+  osd_cfg_if cfg ();
+  osd_handover_if hov ();
+  osd_samp_if #(
+      .P(P),
+      .W(SMP_W)
+  ) in_smp ();
+  osd_sym_if #(
+      .P(P),
+      .W(SYM_W)
+  ) eq ();
+  osd_err_if #(.P(P)) err ();
+  osd_reseed_if reseed ();
+  osd_tap_if taps ();
+  osd_evt_if evt ();
+
+  osd_tap_update #(
+      .P(P)
+  ) u_dut (
+      .clk   (clk),
+      .rst   (rst),
+      .cfg   (cfg.unit),
+      .hov   (hov.snk),
+      .in    (in_smp.snk),
+      .eq    (eq.snk),
+      .err   (err.snk),
+      .reseed(reseed.snk),
+      .taps  (taps.src),
+      .evt   (evt.tap)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Burst plan
+  // ---------------------------------------------------------------------------
+  // seed: 0 exact inverse, 1 inverse tilted by tilt radians, 2 identity (low
+  // confidence), 3 random unitary. err_mode: 0 none, 1 decisions, 2 pull
+  // output Y onto X, 3 twice the output, 4 decisions plus stale errors.
+  typedef struct {
+    string label;
+    int    hov_cycle;
+    int    length;
+    int    seed;
+    real   tilt;
+    real   rate;
+    int    err_mode;
+    int    err_delay;
+    int    dd_enable;
+    int    cma_shift;
+    int    dd_shift;
+    int    reseed_enable;
+    int    precomp_random;
+    int    estimate;
+    int    reset_before;
+  } burst_t;
+
+  burst_t  plan       [NBURST];
+  int      nburst;
+  int      cycle = 0;
+  int      log_file;
+  int      seed_value;
+
+  // channel and symbol state
+  real     j0_re      [     2] [    2];
+  real     j0_im      [     2] [    2];
+  real     rate;
+  int      rot_start;
+  real     sym_re     [     2] [  P+1];
+  real     sym_im     [     2] [  P+1];
+
+  // input cycles kept for the equalizer model
+  int      x_re       [     3] [    2] [   NS];
+  int      x_im       [     3] [    2] [   NS];
+  int      in_active  [     3];
+  osd_sb_t in_sb      [     3];
+
+  // taps seen in each cycle
+  int      tap_re     [  RING] [NFILT] [NTAPS];
+  int      tap_im     [  RING] [NFILT] [NTAPS];
+  int      tap_epoch  [  RING];
+
+  // equalizer output and error queues
+  int      eq_valid_q [  RING];
+  osd_sb_t eq_sb_q    [  RING];
+  int      eq_re_q    [  RING] [    2] [    P];
+  int      eq_im_q    [  RING] [    2] [    P];
+  int      err_valid_q[  RING];
+  int      err_epoch_q[  RING];
+  int      err_cycle_q[  RING];
+  int      err_re_q   [  RING] [    2] [   NG];
+  int      err_im_q   [  RING] [    2] [   NG];
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic real gauss();
+    real u1 = (real'($urandom_range(1, 1000000))) / 1000001.0;
+    real u2 = (real'($urandom_range(0, 1000000))) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int clip(real v, int limit);
+    int r = int'(v);
+    if (r > limit) r = limit;
+    if (r < -limit) r = -limit;
+    return r;
+  endfunction
+
+  function automatic int sgn(int v);
+    return v < 0 ? -1 : 1;
+  endfunction
+
+  function automatic burst_t make_burst(string label, int hov_cycle, int length, int seed,
+                                        real tilt, int err_mode, int dd_enable);
+    burst_t b;
+    b.label          = label;
+    b.hov_cycle      = hov_cycle;
+    b.length         = length;
+    b.seed           = seed;
+    b.tilt           = tilt;
+    b.rate           = 0.0;
+    b.err_mode       = err_mode;
+    b.err_delay      = 29;
+    b.dd_enable      = dd_enable;
+    b.cma_shift      = 8;
+    b.dd_shift       = 9;
+    b.reseed_enable  = 0;
+    b.precomp_random = 0;
+    b.estimate       = 0;
+    b.reset_before   = 0;
+    return b;
+  endfunction
+
+  // random SU(2) matrix [[p, q], [-conj(q), conj(p)]]
+  task automatic random_su2(output real m_re[2][2], output real m_im[2][2]);
+    real v[4];
+    real norm;
+    norm = 0.0;
+    for (int k = 0; k < 4; k++) begin
+      v[k] = gauss();
+      norm += v[k] * v[k];
+    end
+    norm = $sqrt(norm);
+    m_re[0][0] = v[0] / norm;
+    m_im[0][0] = v[1] / norm;
+    m_re[0][1] = v[2] / norm;
+    m_im[0][1] = v[3] / norm;
+    m_re[1][0] = -m_re[0][1];
+    m_im[1][0] = m_im[0][1];
+    m_re[1][1] = m_re[0][0];
+    m_im[1][1] = -m_im[0][0];
+  endtask
+
+  // channel at a cycle, J0 times a rotation between the rows
+  task automatic jones_at(input int t, output real m_re[2][2], output real m_im[2][2]);
+    real phi;
+    real c;
+    real s;
+    phi = rate * real'(t - rot_start);
+    c   = $cos(phi);
+    s   = $sin(phi);
+    for (int r = 0; r < 2; r++) begin
+      m_re[r][0] = j0_re[r][0] * c + j0_re[r][1] * s;
+      m_im[r][0] = j0_im[r][0] * c + j0_im[r][1] * s;
+      m_re[r][1] = -j0_re[r][0] * s + j0_re[r][1] * c;
+      m_im[r][1] = -j0_im[r][0] * s + j0_im[r][1] * c;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Plan by build size
+  // ---------------------------------------------------------------------------
+  initial begin
+    int t;
+    int guard_gap;
+    int win_extra;
+    win_extra = (32 + P - 1) / P;
+    guard_gap = 32 + 9;
+    nburst = 0;
+    t = 20;
+
+    // back-to-back seeds, random pre-compensation, stale errors injected
+    for (int k = 0; k < 4; k++) begin
+      plan[nburst] = make_burst("seed", t, 48, (k == 2) ? 2 : 3, 0.0, 4, 1);
+      plan[nburst].precomp_random = 1;
+      t += 48 + win_extra + guard_gap - 9;
+      nburst++;
+    end
+    t += 100;
+
+    // CMA from a tilted seed over a whole burst
+    plan[nburst] = make_burst("cma_seed", t, 400, 1, 0.25, 0, 0);
+    t += 400 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // CMA from the identity
+    plan[nburst] = make_burst("cma_identity", t, 1200, 2, 0.0, 0, 0);
+    t += 1200 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // CMA then decision-directed, and one without any error returned
+    plan[nburst] = make_burst("dd_switch", t, 300, 1, 0.2, 1, 1);
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+    // reset while the errors of the previous burst are still in flight
+    plan[nburst] = make_burst("dd_silent", t, 100, 1, 0.2, 0, 1);
+    plan[nburst].reset_before = 1;
+    t += 100 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // reset step sizes, largest loop delay, 1 Mrad/s on the sphere
+    plan[nburst] = make_burst("track", t, 1500, 0, 0.0, 1, 1);
+    plan[nburst].rate = 1.25e-3;
+    t += 1500 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // smallest allowed CMA step
+    plan[nburst] = make_burst("cma_fast", t, 600, 1, 0.25, 0, 0);
+    plan[nburst].cma_shift = 7;
+    t += 600 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // singular and divergent taps, re-seed on and off
+    plan[nburst] = make_burst("singular", t, 400, 0, 0.0, 2, 1);
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    t += 400 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("singular_off", t, 300, 0, 0.0, 2, 1);
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("diverge", t, 300, 0, 0.0, 3, 1);
+    plan[nburst].reseed_enable = 1;
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus, equalizer model and error path, one pass per cycle
+  // ---------------------------------------------------------------------------
+  initial begin
+    string log_path;
+    int    active_burst;
+    int    window_cycle;
+    int    window_length;
+    int    epoch_live;
+    real   m_re          [    2][    2];
+    real   m_im          [    2][    2];
+    real   s_re          [    2][    2];
+    real   s_im          [    2][    2];
+    int    prev_re       [NFILT][NTAPS];
+    int    prev_im       [NFILT][NTAPS];
+    int    prev_epoch;
+    int    prev_dd;
+    int    end_cycle;
+    int    slot;
+    int    changed;
+
+    if (!$value$plusargs("log=%s", log_path)) log_path = "tap_update.log";
+    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
+    void'($urandom(seed_value));
+    log_file = $fopen(log_path, "w");
+
+    cfg.cfg  = '0;
+    for (int k = 0; k < NTAPS; k++) cfg.cfg.precomp[k] = '0;
+    cfg.cfg.precomp[4][0] = 16'sd8192;
+    cfg.cfg.cma_shift     = 4'd8;
+    cfg.cfg.dd_shift      = 4'd9;
+    cfg.cfg.singular_min  = 16'h1000;
+    cfg.cfg.diverge_max   = 16'hC000;
+    hov.valid             = 1'b0;
+    hov.sb                = '0;
+    hov.acq               = '0;
+    in_smp.valid          = 1'b0;
+    in_smp.sb             = '0;
+    eq.valid              = 1'b0;
+    eq.sb                 = '0;
+    err.valid             = 1'b0;
+    reseed.valid          = 1'b0;
+    for (int k = 0; k < RING; k++) begin
+      eq_valid_q[k]  = 0;
+      err_valid_q[k] = 0;
+    end
+    for (int k = 0; k < 3; k++) in_active[k] = 0;
+    random_su2(j0_re, j0_im);
+    rate          = 0.0;
+    rot_start     = 0;
+    active_burst  = -1;
+    window_cycle  = 0;
+    epoch_live    = 0;
+    prev_epoch    = -1;
+    prev_dd       = 0;
+    window_length = 0;
+    for (int pol = 0; pol < 2; pol++) begin
+      sym_re[pol][P] = QPSK;
+      sym_im[pol][P] = QPSK;
+    end
+    end_cycle = plan[nburst-1].hov_cycle + plan[nburst-1].length + 120;
+
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+
+    while (cycle < end_cycle) begin
+      @(negedge clk);
+      cycle = cycle + 1;
+      slot  = cycle % RING;
+
+      // taps seen in this cycle, and the hold rule
+      for (int f = 0; f < NFILT; f++) begin
+        for (int k = 0; k < NTAPS; k++) begin
+          tap_re[slot][f][k] = int'($signed(taps.re[f][k]));
+          tap_im[slot][f][k] = int'($signed(taps.im[f][k]));
+        end
+      end
+      tap_epoch[slot] = int'(taps.epoch);
+      if (taps.load) begin
+        $fwrite(log_file, "load %0d %0d %0d", cycle, tap_epoch[slot], int'(evt.tap_reseed));
+        for (int f = 0; f < NFILT; f++)
+        for (int k = 0; k < NTAPS; k++) $fwrite(log_file, " %0d", tap_re[slot][f][k]);
+        for (int f = 0; f < NFILT; f++)
+        for (int k = 0; k < NTAPS; k++) $fwrite(log_file, " %0d", tap_im[slot][f][k]);
+        $fwrite(log_file, "\n");
+      end else if (prev_epoch >= 0) begin
+        changed = 0;
+        for (int f = 0; f < NFILT; f++) begin
+          for (int k = 0; k < NTAPS; k++) begin
+            if (tap_re[slot][f][k] != prev_re[f][k] || tap_im[slot][f][k] != prev_im[f][k])
+              changed = 1;
+          end
+        end
+        if (changed || tap_epoch[slot] != prev_epoch) $fwrite(log_file, "hold %0d\n", cycle);
+      end
+      if (evt.tap_reseed && !taps.load) $fwrite(log_file, "reseed_alone %0d\n", cycle);
+      if (int'(evt.tap_dd) != prev_dd)
+        $fwrite(log_file, "tapdd %0d %0d\n", cycle, int'(evt.tap_dd));
+      prev_dd = int'(evt.tap_dd);
+      if (taps.load || prev_epoch >= 0) begin
+        prev_re    = tap_re[slot];
+        prev_im    = tap_im[slot];
+        prev_epoch = tap_epoch[slot];
+      end
+
+      // reset between bursts, then errors of epoch 0 before any handover
+      for (int b = 0; b < nburst; b++) begin
+        if (plan[b].reset_before && cycle == plan[b].hov_cycle - 30) begin
+          rst = 1'b1;
+          prev_epoch = -1;
+          $fwrite(log_file, "reset %0d\n", cycle);
+        end
+        if (plan[b].reset_before && cycle == plan[b].hov_cycle - 27) rst = 1'b0;
+        if (plan[b].reset_before && cycle > plan[b].hov_cycle - 27 &&
+            cycle < plan[b].hov_cycle - 17) begin
+          err_valid_q[slot] = 1;
+          err_epoch_q[slot] = 0;
+          err_cycle_q[slot] = 40;
+          for (int g = 0; g < NG; g++) begin
+            for (int r = 0; r < 2; r++) begin
+              err_re_q[slot][r][g] = 1000;
+              err_im_q[slot][r][g] = 1000;
+            end
+          end
+        end
+      end
+
+      // handover and burst start
+      hov.valid    = 1'b0;
+      reseed.valid = 1'b0;
+      for (int b = 0; b < nburst; b++) begin
+        if (cycle == plan[b].hov_cycle) begin
+          random_su2(j0_re, j0_im);
+          rate       = plan[b].rate;
+          rot_start  = cycle + 9;
+          epoch_live = (epoch_live + 3) % 16;
+
+          // seed matrix for the channel, M = J^H for J in SU(2)
+          jones_at(cycle + 9, m_re, m_im);
+          s_re[0][0] = m_re[0][0];
+          s_im[0][0] = -m_im[0][0];
+          s_re[0][1] = -m_re[0][1];
+          s_im[0][1] = -m_im[0][1];
+          if (plan[b].seed == 1) begin
+            // tilt: rotate a = a cos + b sin, b = b cos - a sin
+            automatic real c = $cos(plan[b].tilt);
+            automatic real s = $sin(plan[b].tilt);
+            automatic real ar = s_re[0][0];
+            automatic real ai = s_im[0][0];
+            s_re[0][0] = ar * c + s_re[0][1] * s;
+            s_im[0][0] = ai * c + s_im[0][1] * s;
+            s_re[0][1] = s_re[0][1] * c - ar * s;
+            s_im[0][1] = s_im[0][1] * c - ai * s;
+          end else if (plan[b].seed == 3) begin
+            random_su2(s_re, s_im);
+          end
+          hov.valid             = 1'b1;
+          hov.sb                = '0;
+          hov.sb.active         = 1'b1;
+          hov.sb.first          = 1'b1;
+          hov.sb.length         = LEN_W'(plan[b].length);
+          hov.sb.epoch          = EPOCH_W'(epoch_live);
+          hov.acq               = '0;
+          hov.acq.confident     = plan[b].seed != 2;
+          hov.acq.a_re          = JONES_W'(int'(s_re[0][0] * 16384.0));
+          hov.acq.a_im          = JONES_W'(int'(s_im[0][0] * 16384.0));
+          hov.acq.b_re          = JONES_W'(int'(s_re[0][1] * 16384.0));
+          hov.acq.b_im          = JONES_W'(int'(s_im[0][1] * 16384.0));
+
+          // controls for the burst
+          cfg.cfg.dd_enable     = plan[b].dd_enable[0];
+          cfg.cfg.cma_shift     = 4'(plan[b].cma_shift);
+          cfg.cfg.dd_shift      = 4'(plan[b].dd_shift);
+          cfg.cfg.reseed_enable = plan[b].reseed_enable[0];
+          for (int k = 0; k < NTAPS; k++) begin
+            if (plan[b].precomp_random) begin
+              cfg.cfg.precomp[k][0] = TAP_W'($urandom_range(0, 65535));
+              cfg.cfg.precomp[k][1] = TAP_W'($urandom_range(0, 65535));
+            end else begin
+              cfg.cfg.precomp[k][0] = (k == 4) ? 16'sd8192 : 16'sd0;
+              cfg.cfg.precomp[k][1] = '0;
+            end
+          end
+          if (b == 0) begin
+            cfg.cfg.precomp[0][0] = 16'sd32767;
+            cfg.cfg.precomp[0][1] = 16'sd32767;
+          end
+
+          $fwrite(log_file, "hov %0d %0d %0d %0d %0d %0d %0d %s %0d\n", cycle, epoch_live,
+                  int'(hov.acq.a_re), int'(hov.acq.a_im), int'(hov.acq.b_re), int'(hov.acq.b_im),
+                  int'(hov.acq.confident), plan[b].label, plan[b].length);
+          $fwrite(log_file, "cfg %0d %0d %0d %0d %0d", cycle, plan[b].dd_enable, plan[b].cma_shift,
+                  plan[b].dd_shift, plan[b].reseed_enable);
+          for (int k = 0; k < NTAPS; k++) begin
+            $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])), int'($signed
+                    (cfg.cfg.precomp[k][1])));
+          end
+          $fwrite(log_file, "\n");
+          $fwrite(log_file, "jones %0d %f %f %f %f %f %f %f %f %f\n", rot_start, j0_re[0][0],
+                  j0_im[0][0], j0_re[0][1], j0_im[0][1], j0_re[1][0], j0_im[1][0], j0_re[1][1],
+                  j0_im[1][1], rate);
+        end
+        if (cycle == plan[b].hov_cycle + 9) begin
+          active_burst  = b;
+          window_cycle  = 0;
+          window_length = plan[b].length + (32 + P - 1) / P;
+        end
+
+        // a confident payload estimate for re-seeding, the true inverse
+        // with its rows exchanged as a Stokes estimate of -n would give
+        if (plan[b].estimate && cycle == plan[b].hov_cycle + 60) begin
+          jones_at(cycle, m_re, m_im);
+          reseed.valid     = 1'b1;
+          reseed.epoch     = EPOCH_W'(epoch_live);
+          reseed.cycle     = '0;
+          reseed.confident = 1'b1;
+          reseed.a_re      = JONES_W'(int'(m_re[0][1] * 16384.0));
+          reseed.a_im      = JONES_W'(int'(-m_im[0][1] * 16384.0));
+          reseed.b_re      = JONES_W'(int'(m_re[0][0] * 16384.0));
+          reseed.b_im      = JONES_W'(int'(m_im[0][0] * 16384.0));
+          $fwrite(log_file, "estimate %0d %0d %0d %0d %0d %0d\n", cycle, epoch_live,
+                  int'(reseed.a_re), int'(reseed.a_im), int'(reseed.b_re), int'(reseed.b_im));
+        end
+      end
+
+      // input cycle: symbols at even samples, midpoints at odd samples
+      for (int k = 0; k < 2; k++) begin
+        x_re[k] = x_re[k+1];
+        x_im[k] = x_im[k+1];
+        in_active[k] = in_active[k+1];
+        in_sb[k] = in_sb[k+1];
+      end
+      jones_at(cycle, m_re, m_im);
+      for (int pol = 0; pol < 2; pol++) begin
+        sym_re[pol][0] = sym_re[pol][P];
+        sym_im[pol][0] = sym_im[pol][P];
+        for (int m = 1; m <= P; m++) begin
+          sym_re[pol][m] = ($urandom_range(0, 1) != 0) ? QPSK : -QPSK;
+          sym_im[pol][m] = ($urandom_range(0, 1) != 0) ? QPSK : -QPSK;
+        end
+      end
+      for (int m = 0; m < P; m++) begin
+        for (int half = 0; half < 2; half++) begin
+          real vr[2];
+          real vi[2];
+          for (int pol = 0; pol < 2; pol++) begin
+            vr[pol] = half == 0 ? sym_re[pol][m] : 0.5 * (sym_re[pol][m] + sym_re[pol][m+1]);
+            vi[pol] = half == 0 ? sym_im[pol][m] : 0.5 * (sym_im[pol][m] + sym_im[pol][m+1]);
+          end
+          for (int r = 0; r < 2; r++) begin
+            automatic real yr = 0.0;
+            automatic real yi = 0.0;
+            for (int c = 0; c < 2; c++) begin
+              yr += m_re[r][c] * vr[c] - m_im[r][c] * vi[c];
+              yi += m_re[r][c] * vi[c] + m_im[r][c] * vr[c];
+            end
+            x_re[2][r][2*m+half] = clip(yr, 2047);
+            x_im[2][r][2*m+half] = clip(yi, 2047);
+          end
+        end
+      end
+      in_sb[2] = '0;
+      in_active[2] = 0;
+      if (active_burst >= 0 && window_cycle < window_length) begin
+        in_active[2]    = 1;
+        in_sb[2].active = 1'b1;
+        in_sb[2].first  = window_cycle == 0;
+        in_sb[2].last   = window_cycle == window_length - 1;
+        in_sb[2].cycle  = CYC_W'(window_cycle);
+        in_sb[2].length = LEN_W'(plan[active_burst].length);
+        in_sb[2].epoch  = EPOCH_W'(epoch_live);
+        window_cycle++;
+      end
+      in_smp.valid = 1'b1;
+      in_smp.sb    = in_sb[2];
+      for (int s = 0; s < NS; s++) begin
+        in_smp.x_re[s] = SMP_W'(x_re[2][0][s]);
+        in_smp.x_im[s] = SMP_W'(x_im[2][0][s]);
+        in_smp.y_re[s] = SMP_W'(x_re[2][1][s]);
+        in_smp.y_im[s] = SMP_W'(x_im[2][1][s]);
+      end
+
+      // equalizer model: the previous input cycle, now that the next is known,
+      // with the taps seen when it entered, out 9 cycles after it entered
+      begin
+        int src_slot;
+        int dst;
+        src_slot = (cycle - 1) % RING;
+        dst = (cycle - 1 + LAT_MIMO) % RING;
+        eq_valid_q[dst] = 1;
+        eq_sb_q[dst]    = in_sb[1];
+        eq_sb_q[dst].epoch = EPOCH_W'(tap_epoch[src_slot]);
+        for (int r = 0; r < 2; r++) begin
+          for (int l = 0; l < P; l++) begin
+            automatic real acc_re = 0.0;
+            automatic real acc_im = 0.0;
+            for (int c = 0; c < 2; c++) begin
+              automatic int f = 2 * r + c;
+              for (int k = 0; k < NTAPS; k++) begin
+                automatic int s = 2 * l + 4 - k;
+                int sr;
+                int si;
+                if (s < 0) begin
+                  sr = x_re[0][c][s+NS];
+                  si = x_im[0][c][s+NS];
+                end else if (s >= NS) begin
+                  sr = x_re[2][c][s-NS];
+                  si = x_im[2][c][s-NS];
+                end else begin
+                  sr = x_re[1][c][s];
+                  si = x_im[1][c][s];
+                end
+                acc_re += real'(tap_re[src_slot][f][k]) * sr - real'(tap_im[src_slot][f][k]) * si;
+                acc_im += real'(tap_re[src_slot][f][k]) * si + real'(tap_im[src_slot][f][k]) * sr;
+              end
+            end
+            eq_re_q[dst][r][l] = clip(acc_re / 8192.0, 2047);
+            eq_im_q[dst][r][l] = clip(acc_im / 8192.0, 2047);
+          end
+        end
+      end
+
+      // equalizer output of this cycle
+      eq.valid = eq_valid_q[slot] != 0;
+      eq.sb    = eq_sb_q[slot];
+      for (int l = 0; l < P; l++) begin
+        eq.x_re[l] = SYM_W'(eq_re_q[slot][0][l]);
+        eq.x_im[l] = SYM_W'(eq_im_q[slot][0][l]);
+        eq.y_re[l] = SYM_W'(eq_re_q[slot][1][l]);
+        eq.y_im[l] = SYM_W'(eq_im_q[slot][1][l]);
+      end
+      eq_valid_q[slot] = 0;
+      if (eq.valid && eq.sb.active) begin
+        $fwrite(log_file, "eq %0d %0d %0d %0d\n", cycle, int'(eq.sb.epoch), int'(eq.sb.cycle),
+                int'(eq.sb.trunc));
+      end
+
+      // error path, a behavioural carrier recovery on the payload
+      if (eq.valid && eq.sb.active && int'(eq.sb.cycle) >= T_PAYLOAD && active_burst >= 0 &&
+          plan[active_burst].err_mode != 0) begin
+        int dst;
+        int mode;
+        dst = (cycle + plan[active_burst].err_delay) % RING;
+        mode = plan[active_burst].err_mode;
+        err_valid_q[dst] = 1;
+        err_epoch_q[dst] = int'(eq.sb.epoch);
+        err_cycle_q[dst] = int'(eq.sb.cycle);
+        for (int g = 0; g < NG; g++) begin
+          automatic int l = g * LANE_STEP;
+          for (int r = 0; r < 2; r++) begin
+            automatic int yr = eq_re_q[slot][r][l];
+            automatic int yi = eq_im_q[slot][r][l];
+            if (mode == 3) begin
+              // an error along the output itself makes the taps grow every step
+              err_re_q[dst][r][g] = clip(2.0 * yr, 2047);
+              err_im_q[dst][r][g] = clip(2.0 * yi, 2047);
+            end else if (mode == 2 && r == 1) begin
+              err_re_q[dst][r][g] = clip(real'(eq_re_q[slot][0][l] - yr), 2047);
+              err_im_q[dst][r][g] = clip(real'(eq_im_q[slot][0][l] - yi), 2047);
+            end else begin
+              err_re_q[dst][r][g] = sgn(yr) * QPSK - yr;
+              err_im_q[dst][r][g] = sgn(yi) * QPSK - yi;
+            end
+          end
+        end
+      end
+
+      // stale errors of an older epoch with large values, after each seed burst
+      if (active_burst >= 0 && plan[active_burst].err_mode == 4 && window_cycle >= 1 &&
+          window_cycle < 12 && !err_valid_q[slot]) begin
+        err_valid_q[slot] = 1;
+        err_epoch_q[slot] = (int'(taps.epoch) + 15) % 16;
+        err_cycle_q[slot] = 40;
+        for (int g = 0; g < NG; g++) begin
+          for (int r = 0; r < 2; r++) begin
+            err_re_q[slot][r][g] = 2000;
+            err_im_q[slot][r][g] = -2000;
+          end
+        end
+      end
+
+      err.valid = err_valid_q[slot] != 0;
+      err.epoch = EPOCH_W'(err_epoch_q[slot]);
+      err.cycle = CYC_W'(err_cycle_q[slot]);
+      for (int g = 0; g < NG; g++) begin
+        err.x_re[g] = SYM_W'(err_re_q[slot][0][g]);
+        err.x_im[g] = SYM_W'(err_im_q[slot][0][g]);
+        err.y_re[g] = SYM_W'(err_re_q[slot][1][g]);
+        err.y_im[g] = SYM_W'(err_im_q[slot][1][g]);
+      end
+      if (err.valid) begin
+        $fwrite(log_file, "err %0d %0d %0d\n", cycle, err_epoch_q[slot], err_cycle_q[slot]);
+      end
+      err_valid_q[slot] = 0;
+    end
+
+    $fdisplay(log_file, "end %0d", cycle);
+    $fclose(log_file);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,33 @@
+# =============================================================================
+# unit.mk : tap update unit tests
+# =============================================================================
+
+TAP_DIR     := dv/unit/tap_update
+TAP_BUILD   := build/unit_tap_update
+TAP_SEED    ?= 1
+TAP_COMMON  := rtl/common/osd_pkg.sv $(sort $(wildcard rtl/common/*_if.sv)) \
+               rtl/common/osd_ram_1p.sv rtl/common/osd_ram_1r1w.sv
+TAP_RTL     := $(sort $(wildcard rtl/tap_update/*.sv))
+TAP_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique --build-jobs $(or $(JOBS),4) \
+               --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
+TAP_RUNARGS := +verilator+seed+$(TAP_SEED) +verilator+rand+reset+2
+
+TEST_TARGETS += test-unit-tap-update
+
+.PHONY: test-unit-tap-update
+
+test-unit-tap-update: test-unit-tap-update-p8 test-unit-tap-update-p64
+
+$(TAP_BUILD)/p%/Vosd_tap_update_tb: $(TAP_DIR)/osd_tap_update_tb.sv $(TAP_COMMON) $(TAP_RTL)
+	mkdir -p $(dir $@)
+	verilator $(TAP_VFLAGS) -GP=$* --top-module osd_tap_update_tb -Mdir $(dir $@) \
+	  $(TAP_COMMON) $(TAP_RTL) $< -o $(notdir $@) > $(dir $@)build.log 2>&1 \
+	  || { tail -30 $(dir $@)build.log; exit 1; }
+
+test-unit-tap-update-p%: $(TAP_BUILD)/p%/Vosd_tap_update_tb | $(PYTHON)
+	$< +log=$(TAP_BUILD)/p$*/tap_update.log +seed=$(TAP_SEED) $(TAP_RUNARGS) \
+	  > $(TAP_BUILD)/p$*/run.log 2>&1 || { tail -20 $(TAP_BUILD)/p$*/run.log; exit 1; }
+	$(PYTHON) $(TAP_DIR)/osd_tap_update_check.py $* $(TAP_BUILD)/p$*/tap_update.log
+
+.PRECIOUS: $(TAP_BUILD)/p%/Vosd_tap_update_tb
