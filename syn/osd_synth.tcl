@@ -1,0 +1,95 @@
+# =============================================================================
+# osd_synth.tcl : Yosys synthesis to the ASAP7 standard cells
+# =============================================================================
+
+yosys -import
+
+set top      $::env(OSD_TOP)
+set p        $::env(OSD_P)
+set flist    $::env(OSD_FLIST)
+set out_dir  $::env(OSD_OUT)
+set libs     $::env(OSD_LIBS)
+set dff_lib  $::env(OSD_DFF_LIB)
+set macros   $::env(OSD_MACRO_LIBS)
+set period   $::env(OSD_PERIOD)
+set abc_args {}
+if {[info exists ::env(OSD_ABC_SCRIPT)] && $::env(OSD_ABC_SCRIPT) ne ""} {
+  set abc_args [list -script $::env(OSD_ABC_SCRIPT)]
+}
+
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# -----------------------------------------------------------------------------
+# Cells and macros as black boxes
+# -----------------------------------------------------------------------------
+set lib_args {}
+foreach lib [concat $libs $macros] {
+  read_liberty -overwrite -setattr liberty_cell -lib $lib
+  lappend lib_args -liberty $lib
+}
+
+set bb_args {}
+foreach lib $macros {
+  lappend bb_args --blackboxed-module [file rootname [file tail $lib]]
+}
+
+set du_args {}
+foreach cell $dont_use {
+  lappend du_args -dont_use $cell
+}
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
+  -f $flist {*}$bb_args --top $top -G P=$p
+setattr -unset init
+hierarchy -check -top $top
+
+# Units directly below the top keep their own module, under the unit name,
+# so that each can be timed and placed on its own.
+set units {}
+foreach mod [split [tee -q -s result.string select -list-mod =*] "\n"] {
+  set mod [string trim $mod]
+  if {[regexp "^(osd_\\w+)\\\$${top}\\.u_\\w+\$" $mod -> unit]} {
+    setattr -mod -set keep_hierarchy 1 $mod
+    lappend units $mod $unit
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Generic synthesis, then cells
+# -----------------------------------------------------------------------------
+synth -top $top -flatten -run :fine
+synth -top $top -run fine: -noabc
+
+# register names for the timing reports
+yosys rename -wire -suffix _reg t:\$_*DFF*
+opt -purge
+
+dfflibmap -liberty $dff_lib {*}$du_args
+opt
+setundef -zero
+
+set constr [open $out_dir/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+
+abc {*}$abc_args {*}$lib_args {*}$du_args -constr $out_dir/abc.constr -D $period
+splitnets
+opt_clean -purge
+
+# unit modules under their own names
+foreach {mod unit} $units {
+  yosys rename $mod $unit
+  chtype -map $mod $unit
+}
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+# -----------------------------------------------------------------------------
+# Reports and netlist
+# -----------------------------------------------------------------------------
+tee -o $out_dir/stat.txt stat {*}$lib_args
+tee -o $out_dir/check.txt check
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v

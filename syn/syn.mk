@@ -1,0 +1,89 @@
+# =============================================================================
+# syn.mk : synthesis, timing and layout targets
+# =============================================================================
+
+SYN_DIR     := $(BUILD)/syn
+SYN_LIB_DIR := $(SYN_DIR)/lib
+ASAP7_DIR    = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS   = $(ASAP7_DIR)/lib/NLDM
+SYN_PERIOD  := 2500
+SYN_PATHS   := 20
+
+SYN_UNITS   := osd_frontend osd_burst_seq osd_timing osd_stokes osd_freq osd_mimo \
+               osd_tap_update osd_carrier osd_demapper osd_monitor osd_regfile
+SYN_MACROS  := fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 \
+               fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+SYN_STD     := AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120 \
+               INVBUF_RVT_SS_nldm_220122
+SYN_SEQ     := SEQ_RVT_SS_nldm_220123
+
+PNR_UNITS   ?= $(SYN_UNITS)
+
+.PHONY: synth synth-p8 syn-units pnr syn-libs
+
+# -----------------------------------------------------------------------------
+# Slow-corner libraries, unpacked once
+# -----------------------------------------------------------------------------
+$(SYN_LIB_DIR)/.done:
+	@mkdir -p $(SYN_LIB_DIR)
+	@for l in $(SYN_STD); do gunzip -c $(ASAP7_LIBS)/asap7sc7p5t_$$l.lib.gz > $(SYN_LIB_DIR)/$$l.lib; done
+	@cp $(ASAP7_LIBS)/asap7sc7p5t_$(SYN_SEQ).lib $(SYN_LIB_DIR)/$(SYN_SEQ).lib
+	@touch $@
+
+syn-libs: $(SYN_LIB_DIR)/.done
+
+SYN_ENV = OSD_FLIST=$(RTL_F) \
+          OSD_LIBS="$(foreach l,$(SYN_STD) $(SYN_SEQ),$(abspath $(SYN_LIB_DIR))/$(l).lib)" \
+          OSD_DFF_LIB=$(abspath $(SYN_LIB_DIR))/$(SYN_SEQ).lib \
+          OSD_MACRO_LIBS="$(foreach m,$(SYN_MACROS),$(ASAP7_LIBS)/$(m).lib)" \
+          OSD_PERIOD=$(SYN_PERIOD) OSD_PATHS=$(SYN_PATHS) OSD_SDC=syn/constraint.sdc
+
+# $(1) P, $(2) output folder
+define syn_run
+	@mkdir -p $(2)
+	@echo "yosys osd_top P=$(1)"
+	@$(SYN_ENV) OSD_TOP=osd_top OSD_P=$(1) OSD_OUT=$(2) \
+	  yosys -q -l $(2)/yosys.log -c syn/osd_synth.tcl > /dev/null \
+	  || { tail -20 $(2)/yosys.log; exit 1; }
+	@echo "sta osd_top P=$(1)"
+	@$(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(2) OSD_NETLIST=$(2)/netlist.v \
+	  sta -no_init -exit syn/osd_sta.tcl > $(2)/sta.log 2>&1 \
+	  || { tail -20 $(2)/sta.log; exit 1; }
+	@grep -E "cells$$|Chip area for top" $(2)/stat.txt | tail -2
+	@cat $(2)/summary.txt
+endef
+
+# -----------------------------------------------------------------------------
+# Full-size synthesis and timing
+# -----------------------------------------------------------------------------
+synth: $(SYN_LIB_DIR)/.done
+	$(call syn_run,$(PRODUCT_P),$(SYN_DIR)/p$(PRODUCT_P))
+
+# -----------------------------------------------------------------------------
+# Layout-size synthesis and per-unit timing
+# -----------------------------------------------------------------------------
+$(SYN_DIR)/p$(LAYOUT_P)/netlist.v: $(SYN_LIB_DIR)/.done $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null))
+	$(call syn_run,$(LAYOUT_P),$(SYN_DIR)/p$(LAYOUT_P))
+
+synth-p8: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
+
+syn-units: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
+	@for u in $(SYN_UNITS); do \
+	  mkdir -p $(SYN_DIR)/p$(LAYOUT_P)/$$u; \
+	  $(SYN_ENV) OSD_TOP=$$u OSD_OUT=$(SYN_DIR)/p$(LAYOUT_P)/$$u OSD_NETLIST=$< \
+	    sta -no_init -exit syn/osd_sta.tcl > $(SYN_DIR)/p$(LAYOUT_P)/$$u/sta.log 2>&1 \
+	    || { tail -5 $(SYN_DIR)/p$(LAYOUT_P)/$$u/sta.log; exit 1; }; \
+	  echo "$$u $$(grep -E '^(wns|hold_wns)' $(SYN_DIR)/p$(LAYOUT_P)/$$u/summary.txt | tr '\n' ' ')"; \
+	done
+
+# -----------------------------------------------------------------------------
+# Layout, unit by unit from the P = 8 netlist
+# -----------------------------------------------------------------------------
+pnr: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
+	@for u in $(PNR_UNITS); do \
+	  echo "pnr $$u"; \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    WORK_HOME=$(abspath $(SYN_DIR)/pnr) OSD_PNR_UNIT=$$u \
+	    OSD_PNR_NETLIST=$(abspath $<) finish > $(SYN_DIR)/pnr_$$u.log 2>&1 \
+	    || { tail -20 $(SYN_DIR)/pnr_$$u.log; exit 1; }; \
+	done
