@@ -15,7 +15,7 @@ JOBS       ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test venv clean
+.PHONY: all lint lint-verilator lint-slang elab test venv clean mutants mutant-test
 
 all: lint test elab
 
@@ -69,10 +69,36 @@ TEST_TARGETS :=
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include $(wildcard dv/unit/*/unit.mk)
+-include syn/syn.mk
 
 TEST_TARGETS += model-selftest
 
 test: $(TEST_TARGETS)
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
+# copy of the tree in build/mutants and run against its catching test. Only
+# the units whose own tests pass take part.
+MUTANT_UNITS ?= frontend burst_seq timing stokes freq mimo tap_update carrier demapper monitor regfile
+MUTANT_JOBS  ?= 4
+MUTANT_TEST  ?=
+
+mutants: $(PYTHON) model-lib
+	$(PYTHON) scripts/osd_mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+
+# One catching test: top:NAME[,NAME] runs top-level tests at P = 8, any other
+# value is a make target of a unit testbench.
+mutant-test:
+ifeq ($(findstring top:,$(MUTANT_TEST)),top:)
+	$(MAKE) tb-p8
+	dv/tb/run_tests.sh $(BUILD)/tb_p8 $(subst $(comma), ,$(patsubst top:%,%,$(MUTANT_TEST)))
+else
+	$(MAKE) $(MUTANT_TEST)
+endif
+
+comma := ,
 
 clean:
 	rm -rf $(BUILD)

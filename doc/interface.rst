@@ -672,12 +672,12 @@ hexadecimal.
    * - 0x01C
      - DET_ON
      - RW
-     - 00002000
+     - 00004000
      - 23:0 sub-block power that starts a burst
    * - 0x020
      - DET_OFF
      - RW
-     - 00001000
+     - 00002000
      - 23:0 sub-block power below which power is lost
    * - 0x024
      - DET_CFG
@@ -699,12 +699,12 @@ hexadecimal.
    * - 0x030
      - FRQ_CFG
      - RW
-     - 0000000A
+     - 00000005
      - 3:0 freq_track_shift
    * - 0x034
      - TAP_CFG
      - RW
-     - 00000098
+     - 00000097
      - 3:0 cma_shift, 7:4 dd_shift
    * - 0x038
      - TAP_LIMITS
@@ -714,7 +714,7 @@ hexadecimal.
    * - 0x03C
      - CAR_CFG
      - RW
-     - 02A84000
+     - 04084000
      - 15:0 sync_min, 19:16 vv_half, 23:20 freq_fb_shift, 26:24 slip_pilots
    * - 0x040
      - LLR_CFG

@@ -122,7 +122,7 @@ the bus is not valid before that.
 
 The sideband is prepared one cycle ahead from the head of the event queue. A
 window starts when the live cycle leaving the delay line reaches window cycle
-0 and ends after L + ceil(32 / P) cycles. ``trunc`` is set from the cycle
+0 and ends after L + 1 + ceil(34 / P) cycles. ``trunc`` is set from the cycle
 holding the placed loss. ``hov.valid`` is asserted with window cycle 0, with
 the sideband of that cycle and the handover register.
 
@@ -142,7 +142,7 @@ cycles are counted from t0.
    * - ``acq.start``, ``det.agc_start``
      - t0 + 2
    * - ``acq.live_active``
-     - t0 + 2 to t0 + L + ceil(32 / P) - 1
+     - t0 + 2 to t0 + L + ceil(34 / P)
    * - Truncation update of the event after the loss is confirmed
      - 2
    * - Collision update of the event after the sub-block

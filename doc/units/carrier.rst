@@ -67,11 +67,8 @@ A burst starts with a valid input cycle that has ``sb.active`` and
 from that cycle, and c = ``det_sample / 2`` (rounded down) is the detected
 first symbol. The unit counts window cycles itself and treats the burst as
 live up to and including window cycle ``L + (c + 17) / P``, which is the
-cycle of the latest possible payload end. Note that this can lie past the
-window that the sideband marks, because a burst that starts 18 symbols after
-c near the end of window cycle 0 ends beyond ``L + ceil(32 / P)`` cycles. The
-symbols of those cycles are framed like the others and carry the sideband
-as it arrives.
+cycle of the latest possible payload end. The window that the sideband
+marks (L + 1 + ceil(34 / P) cycles) always reaches that cycle.
 
 A burst is truncated from the first cycle whose sideband has ``trunc`` set,
 and it stays truncated to its end.

@@ -121,7 +121,7 @@ Burst gain
 ``det.agc_start`` comes with live cycle t0 + 2. The sub-block powers of live
 cycles t0 + 2 to t0 + 5 (4 cycles) are summed to the total T, and the gain is
 
-  g = AGC_TARGET * sqrt(2 / P_s), P_s = T / (64 P),
+  g = AGC_TARGET * sqrt(2 / P_s), P_s = T / (8 P),
 
 where P_s is the mean of abs(x)^2 + abs(y)^2 per sample in FE LSB squared.
 After the gain (SMP LSB = FE code times g) the RMS per polarization equals

@@ -65,7 +65,14 @@ The stages after the last window cycle te are listed in the following table.
 
 ``acq.clk_valid`` is asserted for one cycle at t0 + 40 at P = 64 (t0 + 39 at
 P = 8) with ``clk_ctx``, ``clk_phase`` and ``clk_weak``. The six iterations
-leave an angle error below 0.0025 symbols. The real part of the determinant
+leave an angle error below 0.0025 symbols.
+
+The half is chosen one cycle early on the angle of Z after four iterations,
+while the phase is halved from the angle after six. Near a clock phase of 0
+or 0.5 symbol the last two iterations can carry the angle of Z across zero,
+which moves the halved angle by half a symbol. The top two bits of both
+angles detect this case (one in the first quadrant, the other in the last),
+and the half-symbol choice is then inverted. The real part of the determinant
 adds three differences in one stage through a carry-save row and one
 carry-propagate adder. The normalization shift is taken from the running
 power one cycle before the window closes, with one bit of headroom. One
@@ -135,12 +142,40 @@ equalizer then has to absorb it. Noise alone gives rho of about
 1 / sqrt(29 P), which is 0.023 at P = 64. The RTL at P = 8 matched the model
 within 0.009 symbols on six noiseless bursts.
 
+The RTL estimator alone was also run at P = 8 on synthetic bursts (RRC
+roll-off 0.5, QPSK, random unitary polarization, no dispersion). Each row
+below covers 200 clock phases spread evenly over one symbol, at each of the
+DGD values 0, 0.25, 0.4 and 0.5 symbol, with the error of DGD 0.5 taken
+modulo half a symbol. No burst received the phase half a symbol off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Bursts
+     - Error rms (symbols)
+     - Largest error (symbols)
+   * - noiseless
+     - 800
+     - 0.0059 to 0.0074
+     - 0.024
+   * - 20 dB
+     - 1600
+     - 0.0066 to 0.0083
+     - 0.030
+   * - 7 dB
+     - 800
+     - 0.0138 to 0.0175
+     - 0.054
+
 Main path
 ~~~~~~~~~
 
 ``hov.valid`` comes with window cycle 0 on ``dly``. The gain and the clock
 phase of the burst take effect from that cycle, and both are held until the
-next handover. After reset the gain is 1.0 and the offset 0.
+next handover. After reset the gain is 1.0 and the offset 0. A reset clears
+the valid and sideband pipeline, so cycles in flight are dropped and
+``out.valid`` stays low for the first 9 cycles after the reset.
 
 The stages of the main path are listed in the following table.
 
@@ -169,9 +204,15 @@ The integer part of o selects the base sample and its fraction sets the
 cubic Lagrange weights, which are common to every lane and output of a cycle.
 The polynomial of the Farrow structure is therefore evaluated once per cycle,
 three cycles ahead of the products. The window reaches three samples back
-and five ahead. Tracking can move o within [-2, 4) samples, and it is clamped
-there. The output count never changes, and o crossing a multiple of 2 moves
-the symbol numbering by one.
+and five ahead, which covers integer parts of o from -2 to 3.
+
+Tracking keeps o within half a sample of the value loaded at the handover,
+so o stays in [-0.5, 2.5] samples. The ONU clock is locked to the OLT clock,
+so tracking only refines the phase. Each even output therefore holds the
+same symbol of the burst for the whole burst, and the symbol-to-lane mapping
+and the latency of section 8.3 of the interface specification do not change
+inside a burst. A wider range would let o move by a symbol (two samples) and
+shift the numbering while the burst runs.
 
 For noiseless RRC 0.5 samples at two samples per symbol the cubic weights
 leave an interpolation error of 4 to 7 percent rms of the signal at
@@ -185,7 +226,8 @@ A Gardner detector runs on the interpolator output. For symbols m = g P / NG
 of a cycle (NG = min(P, 16), g = 0 to NG - 1) and all four real lanes it forms
 y(2m + 1) (y(2m + 2) - y(2m)), and the sum e over the 4 NG terms is positive
 when the outputs sit late. The offset moves by -mean(e) 2^-clk_track_shift
-samples per cycle, with mean(e) in units of SMP 1.0 squared. A value counts
+samples per cycle, with mean(e) in units of SMP 1.0 squared, and it is
+clamped to half a sample around the handover offset. A value counts
 only when ``clk_track_enable`` is set, its cycle lies inside a burst window,
 and it belongs to the burst in the interpolator. The last test uses a tag
 that toggles at every handover, so values in flight at a handover are

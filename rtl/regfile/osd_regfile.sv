@@ -51,15 +51,15 @@ module osd_regfile
   localparam logic [31:0] RST_CTRL        = 32'h0000_01DF;
   localparam logic [31:0] RST_FE_CFG      = 32'h0000_00CC;
   localparam logic [31:0] RST_AGC_TARGET  = 32'h0000_0200;
-  localparam logic [31:0] RST_DET_ON      = 32'h0000_2000;
-  localparam logic [31:0] RST_DET_OFF     = 32'h0000_1000;
+  localparam logic [31:0] RST_DET_ON      = 32'h0000_4000;
+  localparam logic [31:0] RST_DET_OFF     = 32'h0000_2000;
   localparam logic [31:0] RST_DET_CFG     = 32'h0002_1002;
   localparam logic [31:0] RST_TIM_CFG     = 32'h0008_0400;
   localparam logic [31:0] RST_STK_CFG     = 32'h6000_C800;
-  localparam logic [31:0] RST_FRQ_CFG     = 32'h0000_000A;
-  localparam logic [31:0] RST_TAP_CFG     = 32'h0000_0098;
+  localparam logic [31:0] RST_FRQ_CFG     = 32'h0000_0005;
+  localparam logic [31:0] RST_TAP_CFG     = 32'h0000_0097;
   localparam logic [31:0] RST_TAP_LIMITS  = 32'hC000_1000;
-  localparam logic [31:0] RST_CAR_CFG     = 32'h02A8_4000;
+  localparam logic [31:0] RST_CAR_CFG     = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
 
   localparam int NRW      = 17 + NTAPS;  // read-write registers

@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+# =============================================================================
+# osd_mutants.py : draw and run the one-line RTL mutants
+# =============================================================================
+"""Draws mutant lines once with shuf and runs each mutant against its test.
+
+draw: lists candidate lines per unit, splits them into control and datapath
+lines, draws them with shuf from a fixed random source and picks each fault
+from a fixed operator list. Rows are appended to the table, never rewritten.
+
+run: applies each mutant of the selected units to a copy of the tree, builds
+and runs the row's test there, and records killed or survived. A mutant that
+does not build is reported as such and is not a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+UNITS = ["frontend", "burst_seq", "timing", "stokes", "freq", "mimo",
+         "tap_update", "carrier", "demapper", "monitor", "regfile"]
+
+# Fixed operator list, tried in this order on a drawn line. The first that
+# applies is used.
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r"(?<![<>=])>=", ">"),
+    ("lt_to_le", r"(?<![<])<(?![<=])", "<="),
+    ("plus_to_minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus_to_plus", r"(?<=\s)-(?=\s)", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("invert_if", r"\bif \((.*)\) begin", r"if (!(\1)) begin"),
+    ("shift_right_to_left", r">>>", "<<<"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(state|valid|ready|first|last|start|done|busy|count|enable|epoch|"
+    r"slot|head|tail|level|active|ctx|load|if|case)\b")
+SKIP = re.compile(r"^\s*(//|logic|input|output|localparam|parameter|typedef|"
+                  r"module|endmodule|import|end\b|begin\b|\)|\(|assert|"
+                  r"function|endfunction|always|default)")
+
+
+def candidates(unit):
+    rows = []
+    folder = os.path.join("rtl", unit)
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(folder, name)
+        with open(path) as handle:
+            for number, text in enumerate(handle, start=1):
+                if SKIP.match(text) or not text.strip():
+                    continue
+                if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "datapath"
+                rows.append((path, number, kind, text.rstrip("\n")))
+    return rows
+
+
+def random_source(path, seed):
+    # shuf reads its randomness from a file, so a fixed byte stream derived
+    # from the seed string makes the draw repeatable
+    if os.path.exists(path):
+        return
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    subprocess.run("openssl enc -aes-256-ctr -nosalt -pbkdf2 -pass pass:%s "
+                   "-in /dev/zero 2>/dev/null | head -c 1048576 > %s" % (seed, path),
+                   shell=True, check=True)
+
+
+def shuf(items, count, seed_file):
+    if not items or count <= 0:
+        return []
+    data = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source=" + seed_file],
+        input=data, capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def mutate(text):
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return name, re.sub(pattern, replacement, text, count=1)
+    return None, text
+
+
+def draw(args):
+    if os.path.exists(TABLE) and not args.append:
+        sys.exit("the table exists: rows are only added (use --append)")
+    random_source(args.seed_file, args.seed)
+    tests = dict(item.split("=", 1) for item in args.test)
+    pool = {"control": [], "datapath": []}
+    for unit in UNITS:
+        for row in candidates(unit):
+            pool[row[2]].append((unit,) + row)
+    half = args.count // 2
+    drawn = (shuf(pool["control"], half, args.seed_file)
+             + shuf(pool["datapath"], args.count - half, args.seed_file))
+    existing = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    with open(TABLE, "a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        if not existing:
+            writer.writeheader()
+        for index, (unit, path, number, kind, text) in enumerate(drawn):
+            operator, new = mutate(text)
+            writer.writerow({
+                "id": "M%02d" % (len(existing) + index + 1), "unit": unit,
+                "file": path, "line": number, "kind": kind,
+                "operator": operator, "old": text.strip(), "new": new.strip(),
+                "test": tests.get(unit, tests.get("default", "")),
+            })
+
+
+def run_one(row, build):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    os.makedirs(os.path.join(work, "build"), exist_ok=True)
+    for shared in ("venv", "model"):
+        os.symlink(os.path.abspath(os.path.join("build", shared)),
+                   os.path.join(work, "build", shared))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "LINE-GONE"
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    result = subprocess.run(["make", "-C", work, "mutant-test", "MUTANT_TEST=" + row["test"]],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
+        handle.write(log)
+    ran = re.search(r"^\d+ passed, \d+ failed", log, re.M) is not None
+    if result.returncode != 0 and not ran:
+        return "NO-BUILD"
+    shutil.rmtree(work, ignore_errors=True)
+    return "KILLED" if result.returncode != 0 else "SURVIVED"
+
+
+def run(args):
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = [r for r in rows if not args.units or r["unit"] in args.units]
+    os.makedirs(args.build, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda r: run_one(r, args.build), rows))
+    failures = 0
+    kills = 0
+    for row, verdict in zip(rows, verdicts):
+        print("MUTANT %s %s %s %s:%s %s" % (row["id"], verdict, row["unit"], row["file"],
+                                           row["line"], row["test"]))
+        if verdict == "KILLED":
+            kills += 1
+            print("PASS  mutant %s" % row["id"])
+        elif verdict == "SURVIVED" and row["id"] in args.waived:
+            print("KNOWN mutant %s: survivor waived in the table" % row["id"])
+        else:
+            failures += 1
+            print("FAIL  mutant %s: %s" % (row["id"], verdict))
+    print("%d passed, %d failed" % (kills, failures))
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, default=30)
+    d.add_argument("--seed-file", default="build/mutants/random_source.bin")
+    d.add_argument("--seed", default="ostuni-dsp-mutants")
+    d.add_argument("--test", action="append", default=[],
+                   help="UNIT=TEST, or default=TEST")
+    d.add_argument("--append", action="store_true")
+    r = sub.add_parser("run")
+    r.add_argument("--build", default="build/mutants")
+    r.add_argument("--units", nargs="*", default=[])
+    r.add_argument("--waived", nargs="*", default=[])
+    r.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
