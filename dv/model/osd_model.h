@@ -1,0 +1,221 @@
+// =============================================================================
+// osd_model.h : reference model declarations
+// =============================================================================
+
+#ifndef OSD_MODEL_H
+#define OSD_MODEL_H
+
+#include <complex.h>
+#include <stdint.h>
+
+typedef double complex osd_cplx;
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define OSD_CLOCK_HZ       400.0e6
+#define OSD_PRE_CYCLES     32
+#define OSD_PILOT_PERIOD   64
+#define OSD_NTAPS          9
+#define OSD_ROLLOFF        0.5
+#define OSD_NOMINAL_RMS    16.0     // ADC LSB per lane at power 0 dB, signal only
+#define OSD_DEFAULT_FLOOR  1.0      // ADC LSB per lane
+#define OSD_WAVE_PAD       256      // samples of tail kept either side of a burst
+#define OSD_LAMBDA_M       1550.0e-9
+#define OSD_LIGHT_M_S      299792458.0
+
+enum { OSD_MODE_NORMAL = 0, OSD_MODE_LINE = 1, OSD_MODE_POINT = 2 };
+
+enum {
+  OSD_TRUE_FREQ   = 0,
+  OSD_TRUE_GAIN   = 1,
+  OSD_TRUE_TAU    = 2,
+  OSD_TRUE_S1     = 3,
+  OSD_TRUE_S2     = 4,
+  OSD_TRUE_S3     = 5,
+  OSD_TRUE_PDL    = 6,
+  OSD_TRUE_DGD    = 7,
+  OSD_TRUE_START  = 8
+};
+
+// -----------------------------------------------------------------------------
+// Random numbers
+// -----------------------------------------------------------------------------
+typedef struct {
+  uint64_t s[4];
+} osd_rng_t;
+
+uint64_t osd_splitmix(uint64_t *state);
+uint64_t osd_hash(uint64_t a, uint64_t b);
+void     osd_rng_seed(osd_rng_t *rng, uint64_t seed);
+uint64_t osd_rng_next(osd_rng_t *rng);
+double   osd_rng_uniform(osd_rng_t *rng);
+double   osd_rng_gauss(osd_rng_t *rng);
+double   osd_hash_gauss(uint64_t key_a, uint64_t key_b);
+
+// -----------------------------------------------------------------------------
+// FFT and small linear algebra
+// -----------------------------------------------------------------------------
+void osd_fft(osd_cplx *data, int n, int inverse);
+int  osd_next_pow2(int n);
+void osd_eigen_sym3(const double a[3][3], double values[3], double vectors[3][3]);
+int  osd_solve_cplx(int n, osd_cplx *a, osd_cplx *b);
+
+// -----------------------------------------------------------------------------
+// Sequences and symbols
+// -----------------------------------------------------------------------------
+#define OSD_SEED_PRE_X 0x7B3Du
+#define OSD_SEED_PRE_Y 0x1C6Au
+#define OSD_SEED_PIL_X 0x5E21u
+#define OSD_SEED_PIL_Y 0x33F4u
+
+int      osd_lfsr_step(uint32_t *state);
+void     osd_lfsr_pairs(uint32_t seed, int count, uint8_t *bits);
+osd_cplx osd_qpsk(int b0, int b1);
+osd_cplx osd_qam16(int bits);
+double   osd_rrc_amplitude(double f_sym);
+
+// -----------------------------------------------------------------------------
+// Burst and channel
+// -----------------------------------------------------------------------------
+typedef struct {
+  // parameters of osd_model_add_burst
+  int       p;
+  int64_t   start_sample;
+  double    frac;
+  int       length;
+  int       fmt;
+  double    esn0_db;
+  double    power_db;
+  double    freq_hz;
+  double    linewidth_hz;
+  double    dgd_sym;
+  double    pdl_db;
+  double    cd_ps_nm;
+  uint32_t  burst_seed;
+  uint64_t  channel_key;
+  double    floor_rms;
+  double    skew[4];
+
+  // options
+  int       jones_set;
+  osd_cplx  jones_a;
+  osd_cplx  jones_b;
+  int       psp_set;
+  double    psp[3];
+  int       mode;
+  int       trunc_symbols;
+  int       step_symbol;
+  double    step_db;
+  double    rot_rad_s;
+
+  // symbols
+  int       ready;
+  int       nsym;
+  int       nsym_pre;
+  int       nsym_tx;
+  uint8_t  *bits[2];
+  osd_cplx  jones[2][2];
+  osd_cplx  pdl[2][2];
+  osd_cplx  psp_basis[2][2];
+  double    rot_axis[3];
+  double    phase0;
+  double    normal[3];
+
+  // waveform, lanes XI XQ YI YQ in ADC LSB from wave_begin
+  int64_t   wave_begin;
+  int       wave_len;
+  double   *wave[4];
+
+  int       lock_known;
+  int       lock;
+} osd_burst_t;
+
+void     osd_burst_setup(osd_burst_t *b);
+void     osd_burst_make_symbols(osd_burst_t *b);
+void     osd_burst_generate(osd_burst_t *b);
+void     osd_burst_free_wave(osd_burst_t *b);
+void     osd_burst_free(osd_burst_t *b);
+osd_cplx osd_burst_symbol(const osd_burst_t *b, int pol, int n);
+int      osd_burst_payload_bit(const osd_burst_t *b, int pol, int n, int bit);
+double   osd_burst_true(const osd_burst_t *b, int what);
+double   osd_symbol_rate(int p);
+void     osd_random_su2(osd_rng_t *rng, osd_cplx m[2][2]);
+void     osd_stokes_of(osd_cplx x, osd_cplx y, double s[3]);
+
+double   osd_floor_sample(uint32_t seed, int64_t sample, int lane, double rms);
+int      osd_adc_quantize(double v);
+void     osd_render_adc(const osd_burst_t *const *bursts, int count, uint32_t seed,
+                        double floor_rms, int64_t first, int len, int8_t *lanes[4]);
+
+// pre-compensation taps
+void     osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]);
+int      osd_precomp_code(int p, double cd_ps_nm, int k, int part);
+
+// -----------------------------------------------------------------------------
+// Double-precision receiver
+// -----------------------------------------------------------------------------
+typedef struct {
+  int    p;
+  double det_on;          // sub-block power, FE units
+  int    det_count;
+  double clk_line_min;    // fraction of the squared line reference
+  double conf_min;        // least lambda_mid / lambda_max
+  double power_min;       // least lambda_max / mean_0^2
+  double sync_min;
+  int    vv_half;         // sub-blocks of 4 symbols
+  double clk_weight;      // weight of the adjacent-product line
+  int    slip_pilots;
+  int    cma_delay;
+  int    dd_delay;
+  double cma_mu;
+  double dd_mu;
+  int    ng;
+  double ctx_tau;
+  double cd_ps_nm;
+  int    fb_delay;
+  double fb_gain;
+  int    oracle_normal;
+  double skew[4];
+} osd_rx_cfg_t;
+
+typedef struct {
+  int     detected;
+  int64_t placed;
+  int64_t t0;
+  double  gain_code;
+  double  tau;
+  int     clk_weak;
+  double  line_level;
+  double  normal[3];
+  double  conf_ratio;
+  int     confident;
+  double  freq_est;
+  double  freq_lag[5];
+  int     sync_ok;
+  int     sync_offset;
+  int     swap;
+  double  sync_metric;
+  double  noise;
+  int     slips_corrected;
+
+  // judged against the channel's truth
+  int     truth_valid;
+  double  freq_err_hz;
+  int     lag_fail;
+  double  normal_err_deg;
+  double  tau_err;
+  int     sync_correct;
+  int     bad_blocks;
+  long    bit_errors;
+  long    bits;
+  double  snr_db;
+  int     acquired;
+} osd_rx_result_t;
+
+void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p);
+void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
+                const osd_burst_t *truth, osd_rx_result_t *res);
+int  osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res);
+
+#endif

@@ -1,0 +1,613 @@
+// =============================================================================
+// osd_model_rx.c : double-precision receiver of the architecture
+// =============================================================================
+
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "osd_model.h"
+
+#define NLAGS 5
+
+static const int lag_list[NLAGS] = {1, 2, 4, 8, 16};
+
+void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->p = p;
+  cfg->det_on = 16384.0;
+  cfg->det_count = 2;
+  cfg->clk_line_min = 1024.0 / 65536.0;
+  cfg->clk_weight = 1.0;
+  cfg->conf_min = 51200.0 / 65536.0;
+  cfg->power_min = 24576.0 / 65536.0;
+  cfg->sync_min = 16384.0 / 65536.0;
+  cfg->vv_half = 8;
+  cfg->slip_pilots = 4;
+  cfg->cma_delay = 20;
+  cfg->dd_delay = 50;
+  cfg->cma_mu = 1.0 / 32.0;
+  cfg->dd_mu = 1.0 / 64.0;
+  cfg->ng = p < 16 ? p : 16;
+  cfg->ctx_tau = 0.0;
+  cfg->cd_ps_nm = 340.0;
+  cfg->fb_delay = 25;
+  cfg->fb_gain = 1.0 / 32.0;
+}
+
+static int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+  return q;
+}
+
+static double wrap_half(double v) {
+  v = fmod(v, 1.0);
+  if (v >= 0.5) v -= 1.0;
+  if (v < -0.5) v += 1.0;
+  return v;
+}
+
+// cubic Lagrange over points i-1 .. i+2
+static osd_cplx interp(const osd_cplx *v, int64_t len, double pos) {
+  int64_t i = (int64_t)floor(pos);
+  double mu = pos - (double)i;
+  if (i - 1 < 0 || i + 2 >= len) return 0.0;
+  double c0 = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+  double c1 = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+  double c2 = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+  double c3 = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+  return c0 * v[i - 1] + c1 * v[i] + c2 * v[i + 1] + c3 * v[i + 2];
+}
+
+static osd_cplx decide_qpsk(osd_cplx z, int *bits) {
+  int b0 = creal(z) < 0.0;
+  int b1 = cimag(z) < 0.0;
+  *bits = b0 | (b1 << 1);
+  return osd_qpsk(b0, b1);
+}
+
+void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
+                const osd_burst_t *truth, osd_rx_result_t *res) {
+  memset(res, 0, sizeof(*res));
+  const int p = cfg->p;
+  const int ns = 2 * p;
+
+  // ---------------------------------------------------------------------------
+  // Front end
+  // ---------------------------------------------------------------------------
+  osd_cplx *in[2];
+  for (int pol = 0; pol < 2; pol++) {
+    in[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)len);
+    for (int i = 0; i < len; i++) in[pol][i] = lanes[2 * pol][i] + I * lanes[2 * pol + 1][i];
+  }
+  int any_skew = 0;
+  for (int lane = 0; lane < 4; lane++) any_skew |= cfg->skew[lane] != 0.0;
+  if (any_skew) {
+    for (int pol = 0; pol < 2; pol++) {
+      osd_cplx *re = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)len);
+      osd_cplx *im = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)len);
+      for (int i = 0; i < len; i++) {
+        re[i] = creal(in[pol][i]);
+        im[i] = cimag(in[pol][i]);
+      }
+      for (int i = 0; i < len; i++)
+        in[pol][i] = creal(interp(re, len, i + cfg->skew[2 * pol])) +
+                     I * creal(interp(im, len, i + cfg->skew[2 * pol + 1]));
+      free(re);
+      free(im);
+    }
+  }
+  osd_cplx *x = in[0], *y = in[1];
+
+  // ---------------------------------------------------------------------------
+  // Detection on 16-sample sub-blocks, power in FE units (ADC LSB / 4)
+  // ---------------------------------------------------------------------------
+  int run = 0;
+  int64_t placed = -1;
+  for (int j = 0; j + 16 <= len; j += 16) {
+    double pw = 0.0;
+    for (int i = j; i < j + 16; i++) pw += creal(x[i] * conj(x[i]) + y[i] * conj(y[i]));
+    pw *= 16.0;
+    run = pw > cfg->det_on ? run + 1 : 0;
+    if (run == cfg->det_count) {
+      placed = first + j - 16 * (cfg->det_count - 1);
+      break;
+    }
+  }
+  osd_cplx *z[2] = {NULL, NULL};
+  osd_cplx *yo[2] = {NULL, NULL};
+  osd_cplx *dd[2] = {NULL, NULL};
+  double *phi[2] = {NULL, NULL};
+  osd_cplx *sub4[2] = {NULL, NULL};
+  osd_cplx *pre_sym[2] = {NULL, NULL};
+  int *block_err = NULL;
+  osd_cplx (*pending)[4][OSD_NTAPS] = NULL;
+  if (placed < 0) goto done;
+  res->detected = 1;
+  res->placed = placed;
+  int64_t t0 = floor_div(placed, ns);
+  res->t0 = t0;
+  int64_t win0 = floor_div(placed - 32, ns) * ns;
+  int nwin = length + 1 + (34 + p - 1) / p;
+  if ((t0 + 31) * ns - first >= len || win0 - 16 < first || win0 + (int64_t)nwin * ns + 16 - first > len)
+    goto done;
+
+  // ---------------------------------------------------------------------------
+  // Burst gain over t0 + 2 .. t0 + 5
+  // ---------------------------------------------------------------------------
+  // The total T covers 8P samples, so the mean sample power is T / (8 P).
+  double total = 0.0;
+  for (int64_t s = (t0 + 2) * ns; s < (t0 + 6) * ns; s++) {
+    int64_t i = s - first;
+    total += 16.0 * creal(x[i] * conj(x[i]) + y[i] * conj(y[i]));
+  }
+  double sample_power = total / (8.0 * p);
+  double gain_code = sample_power > 0.0 ? round(2048.0 * 512.0 * sqrt(2.0 / sample_power)) : 65535.0;
+  if (gain_code > 65535.0) gain_code = 65535.0;
+  res->gain_code = gain_code;
+  double gain = 4.0 * gain_code / (2048.0 * 512.0);
+
+  // ---------------------------------------------------------------------------
+  // Clock phase from the four-Stokes line over t0 + 2 .. t0 + 30
+  // ---------------------------------------------------------------------------
+  {
+    osd_cplx c[4] = {0, 0, 0, 0};
+    double s0_sum = 0.0;
+    for (int64_t s = (t0 + 2) * ns; s < (t0 + 31) * ns; s++) {
+      if (s - floor_div(s, ns) * ns >= p) continue;
+      int64_t i = s - first;
+      double sign = (s & 1) ? -1.0 : 1.0;
+      osd_cplx xa = x[i], ya = y[i], xb = x[i + 1], yb = y[i + 1];
+      double sp[4], sx[4];
+      sp[0] = creal(xa * conj(xa) + ya * conj(ya));
+      sp[1] = creal(xa * conj(xa) - ya * conj(ya));
+      sp[2] = 2.0 * creal(xa * conj(ya));
+      sp[3] = -2.0 * cimag(xa * conj(ya));
+      sx[0] = creal(xa * conj(xb) + ya * conj(yb));
+      sx[1] = creal(xa * conj(xb) - ya * conj(yb));
+      sx[2] = creal(xa * conj(yb) + xb * conj(ya));
+      sx[3] = -cimag(xa * conj(yb) + xb * conj(ya));
+      for (int k = 0; k < 4; k++) c[k] += sign * (sp[k] + I * cfg->clk_weight * sx[k]);
+      s0_sum += sp[0];
+    }
+    osd_cplx zc = c[0] * c[0] - c[1] * c[1] - c[2] * c[2] - c[3] * c[3];
+    double angle = carg(zc) / 2.0;
+    double tau = angle / (2.0 * M_PI);
+    if (creal(c[0] * cexp(-I * angle)) < 0.0) tau += 0.5;
+    tau = fmod(tau, 1.0);
+    if (tau < 0) tau += 1.0;
+    res->line_level = sqrt(cabs(zc)) / s0_sum;
+    res->clk_weak = res->line_level < cfg->clk_line_min;
+    res->tau = res->clk_weak ? cfg->ctx_tau : tau;
+  }
+  double tau = res->tau;
+
+  // ---------------------------------------------------------------------------
+  // Stokes plane fit over every sample of t0 + 2 .. t0 + 16
+  // ---------------------------------------------------------------------------
+  osd_cplx seed_a = 1.0, seed_b = 0.0;
+  {
+    double mean[4] = {0, 0, 0, 0}, mom[3][3] = {{0}};
+    int count = 0;
+    for (int64_t cyc = t0 + 2; cyc <= t0 + 16; cyc++) {
+      for (int j = 0; j < ns; j++) {
+        int64_t i = cyc * ns + j - first;
+        double st[3];
+        osd_stokes_of(x[i], y[i], st);
+        mean[0] += creal(x[i] * conj(x[i]) + y[i] * conj(y[i]));
+        for (int a = 0; a < 3; a++) {
+          mean[a + 1] += st[a];
+          for (int b = 0; b < 3; b++) mom[a][b] += st[a] * st[b];
+        }
+        count++;
+      }
+    }
+    double cov[3][3];
+    for (int a = 0; a < 4; a++) mean[a] /= count;
+    for (int a = 0; a < 3; a++)
+      for (int b = 0; b < 3; b++) cov[a][b] = mom[a][b] / count - mean[a + 1] * mean[b + 1];
+    double values[3], vectors[3][3];
+    osd_eigen_sym3(cov, values, vectors);
+    double sign = (vectors[0][0] + vectors[0][2] < 0) ? -1.0 : 1.0;
+    for (int a = 0; a < 3; a++) res->normal[a] = sign * vectors[0][a];
+    res->conf_ratio = (values[1] > 0 && values[0] < values[1]) ? values[0] / values[1] : 1.0;
+    // flat (not a line), not a point, not a ball
+    double spread = (values[2] > 0 && values[1] < values[2]) ? values[1] / values[2] : 1.0;
+    res->confident = spread >= cfg->conf_min && values[2] >= cfg->power_min * mean[0] * mean[0] &&
+                     res->conf_ratio < 65470.0 / 65536.0;
+    if (cfg->oracle_normal && truth) {
+      double dot = 0.0;
+      for (int a = 0; a < 3; a++) dot += truth->normal[a] * res->normal[a];
+      for (int a = 0; a < 3; a++) res->normal[a] = (dot < 0 ? -1.0 : 1.0) * truth->normal[a];
+      res->confident = 1;
+    }
+    if (res->confident) {
+      const double *n = res->normal;
+      if (n[0] > -1.0 + 1e-12) {
+        seed_a = sqrt((1.0 + n[0]) / 2.0);
+        seed_b = (n[1] - I * n[2]) / sqrt(2.0 * (1.0 + n[0]));
+      } else {
+        seed_a = 0.0;
+        seed_b = 1.0;
+      }
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Farrow output, gained, samples -8 .. nwin * ns + 8 of the window
+  // ---------------------------------------------------------------------------
+  const int zoff = 8;
+  const int zlen = nwin * ns + 16;
+  for (int pol = 0; pol < 2; pol++) {
+    z[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)zlen);
+    for (int m = 0; m < zlen; m++) {
+      double pos = (double)(win0 - first) + (m - zoff) + 2.0 * tau;
+      z[pol][m] = gain * interp(in[pol], len, pos);
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Seeded taps and per-burst state
+  // ---------------------------------------------------------------------------
+  osd_cplx pc[OSD_NTAPS];
+  osd_precomp_taps(p, cfg->cd_ps_nm, pc);
+  for (int k = 0; k < OSD_NTAPS; k++) pc[k] = (round(creal(pc[k]) * 8192.0) + I * round(cimag(pc[k]) * 8192.0)) / 8192.0;
+  osd_cplx h[4][OSD_NTAPS];
+  osd_cplx seed[4] = {seed_a, seed_b, -conj(seed_b), conj(seed_a)};
+  for (int f = 0; f < 4; f++)
+    for (int k = 0; k < OSD_NTAPS; k++) h[f][k] = seed[f] * pc[k];
+
+  const int nsw = nwin * p;
+  const int nsub = nsw / 4;
+  const int pending_len = nwin + cfg->dd_delay + 2;
+  pending = calloc((size_t)pending_len, sizeof(*pending));
+  for (int pol = 0; pol < 2; pol++) {
+    yo[pol] = (osd_cplx *)calloc((size_t)nsw, sizeof(osd_cplx));
+    dd[pol] = (osd_cplx *)calloc((size_t)nsw, sizeof(osd_cplx));
+    phi[pol] = (double *)calloc((size_t)nsub, sizeof(double));
+    sub4[pol] = (osd_cplx *)calloc((size_t)nsub, sizeof(osd_cplx));
+  }
+  double *nco_ph = (double *)calloc((size_t)nsw, sizeof(double));
+  double *fb_step = (double *)calloc((size_t)(nwin + cfg->fb_delay + 2), sizeof(double));
+
+  const int npre = OSD_PRE_CYCLES * p;
+  const uint32_t pre_seed[2] = {OSD_SEED_PRE_X, OSD_SEED_PRE_Y};
+  for (int s = 0; s < 2; s++) {
+    uint8_t *bits = (uint8_t *)malloc((size_t)(2 * npre));
+    pre_sym[s] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)npre);
+    osd_lfsr_pairs(pre_seed[s], npre, bits);
+    for (int q = 0; q < npre; q++) pre_sym[s][q] = osd_qpsk(bits[2 * q], bits[2 * q + 1]);
+    free(bits);
+  }
+  uint32_t pil_state[2] = {OSD_SEED_PIL_X, OSD_SEED_PIL_Y};
+
+  const int c_det = (int)((placed - win0) / 2);
+  const int npay = (length - OSD_PRE_CYCLES) * p;
+  const int nblocks = (npay + OSD_PILOT_PERIOD - 1) / OSD_PILOT_PERIOD;
+  block_err = (int *)calloc((size_t)(2 * nblocks + 2), sizeof(int));
+  const int stride = p / cfg->ng;
+  const int nco_first = 24 * p;
+  const int sub_first = nco_first / 4;
+  const int hw = cfg->vv_half < 15 ? (cfg->vv_half < p / 4 ? cfg->vv_half : p / 4) : (15 < p / 4 ? 15 : p / 4);
+
+  osd_cplx acc4[NLAGS] = {0};
+  int sync_done = 0, l0 = c_det, swap = 0, quad_done = 0;
+  int quad[2] = {0, 0};
+  int burst_end = c_det + length * p;
+  int sub_next = sub_first;
+  double theta_prev[2] = {0, 0};
+  int slip_run[2] = {0, 0}, slip_rot[2] = {0, 0};
+  double fest = 0.0, nco_acc = 0.0;
+  osd_cplx snr_cross = 0.0;
+  double snr_power = 0.0;
+  long snr_count = 0;
+
+  // ---------------------------------------------------------------------------
+  // Main path, cycle by cycle
+  // ---------------------------------------------------------------------------
+  for (int c = 0; c < nwin; c++) {
+    for (int f = 0; f < 4; f++)
+      for (int k = 0; k < OSD_NTAPS; k++) h[f][k] += pending[c][f][k];
+
+    // butterfly
+    for (int l = 0; l < p; l++) {
+      int n = c * p + l;
+      osd_cplx out[2] = {0, 0};
+      for (int k = 0; k < OSD_NTAPS; k++) {
+        int m = 2 * n + 4 - k + zoff;
+        out[0] += h[0][k] * z[0][m] + h[1][k] * z[1][m];
+        out[1] += h[2][k] * z[0][m] + h[3][k] * z[1][m];
+      }
+      yo[0][n] = out[0];
+      yo[1][n] = out[1];
+    }
+
+    // delayed block CMA over window cycles 0 .. 31, mean over the gradient lanes
+    if (c < OSD_PRE_CYCLES && c + cfg->cma_delay < pending_len) {
+      double mu = cfg->cma_mu / cfg->ng;
+      for (int g = 0; g < cfg->ng; g++) {
+        int n = c * p + g * stride;
+        for (int r = 0; r < 2; r++) {
+          osd_cplx e = yo[r][n] * fmax(1.0 - creal(yo[r][n] * conj(yo[r][n])), -2.0);
+          for (int q = 0; q < 2; q++)
+            for (int k = 0; k < OSD_NTAPS; k++)
+              pending[c + cfg->cma_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff]);
+        }
+      }
+    }
+
+    // fourth-power lags over window cycles 1 .. 8
+    if (c >= 1 && c <= 8) {
+      for (int n = c * p; n < (c + 1) * p; n++)
+        for (int li = 0; li < NLAGS; li++) {
+          int m = n - lag_list[li];
+          if (m < 0) continue;
+          for (int r = 0; r < 2; r++) {
+            osd_cplx v = yo[r][n] * conj(yo[r][m]);
+            v = v * v;
+            acc4[li] += v * v;
+          }
+        }
+    }
+    if (c == 8) {
+      double f = carg(acc4[0]) / (8.0 * M_PI);
+      res->freq_lag[0] = f;
+      for (int li = 1; li < NLAGS; li++) {
+        double lag = lag_list[li];
+        double th = carg(acc4[li]);
+        double k = round((8.0 * M_PI * lag * f - th) / (2.0 * M_PI));
+        f = (th + 2.0 * M_PI * k) / (8.0 * M_PI * lag);
+        res->freq_lag[li] = f;
+      }
+      res->freq_est = f;
+    }
+
+    // frame sync on positions c_det + 19 .. 20 P - 1, both orders, +/-18 symbols
+    if (c == 19) {
+      double best = -1.0, energy = 0.0;
+      int j_lo = c_det + 19, j_hi = 20 * p;
+      for (int j = j_lo; j < j_hi; j++)
+        for (int r = 0; r < 2; r++) energy += cabs(yo[r][j] * conj(yo[r][j - 1]));
+      for (int e = -18; e <= 18; e++) {
+        int q0 = c_det + e;
+        osd_cplx corr[2] = {0, 0};
+        for (int j = j_lo; j < j_hi; j++) {
+          int q = j - q0;
+          if (q < 1 || q >= npre) continue;
+          for (int r = 0; r < 2; r++) {
+            osd_cplx d = yo[r][j] * conj(yo[r][j - 1]);
+            for (int order = 0; order < 2; order++) {
+              int s = order ? 1 - r : r;
+              corr[order] += d * conj(pre_sym[s][q] * conj(pre_sym[s][q - 1]));
+            }
+          }
+        }
+        for (int order = 0; order < 2; order++)
+          if (cabs(corr[order]) > best) {
+            best = cabs(corr[order]);
+            l0 = q0;
+            swap = order;
+          }
+      }
+      res->sync_metric = energy > 0 ? best / energy : 0.0;
+      res->sync_ok = energy > 0 && res->sync_metric >= cfg->sync_min;
+      if (!res->sync_ok) {
+        l0 = c_det;
+        swap = 0;
+      }
+      res->sync_offset = l0;
+      res->swap = swap;
+      sync_done = 1;
+      burst_end = l0 + length * p;
+    }
+
+    if (c < 24 || !sync_done) continue;
+
+    // NCO from window cycle 24, residual frequency fed back after its delay
+    if (c == 24) fest = res->freq_est;
+    fest += fb_step[c];
+    for (int n = c * p; n < (c + 1) * p; n++) {
+      nco_acc = (n == nco_first) ? 0.0 : nco_acc + fest;
+      nco_ph[n] = nco_acc;
+      for (int pol = 0; pol < 2; pol++)
+        dd[pol][n] = yo[swap ? 1 - pol : pol][n] * cexp(-2.0 * M_PI * I * nco_acc);
+    }
+
+    // sub-block fourth-power sums
+    for (int b = c * p / 4; b < (c + 1) * p / 4; b++)
+      for (int pol = 0; pol < 2; pol++) {
+        osd_cplx s = 0.0;
+        if (4 * b + 3 < burst_end)
+          for (int i = 4 * b; i < 4 * b + 4; i++) {
+            osd_cplx v = dd[pol][i] * dd[pol][i];
+            s += v * v;
+          }
+        sub4[pol][b] = s;
+      }
+
+    // Viterbi-Viterbi per sub-block, lagging by the window half-width
+    int sub_limit = (c == nwin - 1) ? nsub - 1 : (c + 1) * p / 4 - 1 - hw;
+    for (; sub_next <= sub_limit; sub_next++) {
+      int b = sub_next;
+      for (int pol = 0; pol < 2; pol++) {
+        osd_cplx wsum = 0.0;
+        for (int k = b - hw; k <= b + hw; k++)
+          if (k >= sub_first && k < nsub) wsum += sub4[pol][k];
+        double theta = fmod((carg(wsum) / (2.0 * M_PI) + 1.5), 1.0) / 4.0;
+        if (b == sub_first) {
+          phi[pol][b] = theta;
+        } else {
+          double step = theta - theta_prev[pol];
+          step -= 0.25 * round(step / 0.25);
+          phi[pol][b] = phi[pol][b - 1] + step;
+        }
+        theta_prev[pol] = theta;
+      }
+
+      // quadrant and noise over window cycles 24 .. 27
+      if (b == 28 * p / 4 - 1) {
+        double noise = 0.0;
+        for (int pol = 0; pol < 2; pol++) {
+          osd_cplx acc = 0.0;
+          for (int bb = sub_first; bb <= b; bb++) {
+            osd_cplx part = 0.0;
+            double energy = 0.0;
+            for (int i = 4 * bb; i < 4 * bb + 4; i++) {
+              int q = i - l0;
+              energy += creal(dd[pol][i] * conj(dd[pol][i]));
+              if (q >= 0 && q < npre) part += dd[pol][i] * conj(pre_sym[pol][q]);
+            }
+            acc += cexp(-2.0 * M_PI * I * phi[pol][bb]) * part;
+            noise += energy - creal(part * conj(part)) / 4.0;
+          }
+          double score[4] = {creal(acc), cimag(acc), -creal(acc), -cimag(acc)};
+          int k = 0;
+          for (int t = 1; t < 4; t++)
+            if (score[t] > score[k]) k = t;
+          quad[pol] = k;
+        }
+        res->noise = noise / (6.0 * p);
+        quad_done = 1;
+      }
+      if (!quad_done) continue;
+
+      // symbols of the sub-block
+      for (int i = 4 * b; i < 4 * b + 4; i++) {
+        int lane = i % p;
+        int wc = i / p;
+        for (int pol = 0; pol < 2; pol++) {
+          double ph = 2.0 * M_PI * phi[pol][b];
+          osd_cplx u = dd[pol][i] * cexp(-I * ph);
+          int bits;
+          osd_cplx dec = decide_qpsk(u, &bits);
+          osd_cplx corrected = u * cexp(-I * M_PI / 2.0 * quad[pol]);
+          int nn = i - l0 - npre;
+          if (nn >= 0 && nn < npay) {
+            int cbits;
+            decide_qpsk(corrected, &cbits);
+            if (nn % OSD_PILOT_PERIOD == 0) {
+              int b0 = osd_lfsr_step(&pil_state[pol]);
+              int b1 = osd_lfsr_step(&pil_state[pol]);
+              osd_cplx pilot = osd_qpsk(b0, b1);
+              int rot = ((int)lround(carg(corrected * conj(pilot)) / (M_PI / 2.0)) % 4 + 4) % 4;
+              if (rot == 0) {
+                slip_run[pol] = 0;
+              } else {
+                slip_run[pol] = (rot == slip_rot[pol]) ? slip_run[pol] + 1 : 1;
+                slip_rot[pol] = rot;
+                int need = cfg->slip_pilots ? cfg->slip_pilots : 1;
+                if (slip_run[pol] >= need) {
+                  quad[pol] = (quad[pol] + rot) % 4;
+                  slip_run[pol] = 0;
+                  res->slips_corrected++;
+                }
+              }
+            }
+            if (truth && res->sync_ok) {
+              osd_cplx sent = osd_burst_symbol(truth, pol, npre + nn);
+              snr_cross += corrected * conj(sent);
+              snr_power += creal(corrected * conj(corrected));
+              snr_count++;
+              int wrong = 0;
+              for (int bit = 0; bit < 2; bit++)
+                wrong += ((cbits >> bit) & 1) != osd_burst_payload_bit(truth, pol, nn, bit);
+              res->bit_errors += wrong;
+              res->bits += 2;
+              if (wrong) block_err[2 * (nn / OSD_PILOT_PERIOD) + pol]++;
+            }
+          }
+
+          // decision-directed error in the equalizer domain, window cycles from 32
+          int last_lane_in = wc * p + (cfg->ng - 1) * stride < burst_end;
+          if (res->sync_ok && wc >= OSD_PRE_CYCLES && last_lane_in && lane % stride == 0 && lane / stride < cfg->ng) {
+            int row = swap ? 1 - pol : pol;
+            osd_cplx e = (dec - u) * cexp(I * (ph + 2.0 * M_PI * nco_ph[i]));
+            int land = wc + cfg->dd_delay;
+            if (land <= c) land = c + 1;
+            double mu = cfg->dd_mu / cfg->ng;
+            if (land < pending_len)
+              for (int q = 0; q < 2; q++)
+                for (int k = 0; k < OSD_NTAPS; k++)
+                  pending[land][2 * row + q][k] += mu * e * conj(z[q][2 * i + 4 - k + zoff]);
+          }
+        }
+      }
+    }
+
+    // residual frequency, phase advance over the cycle averaged over X and Y
+    int b_last = sub_next - 1;
+    if (c >= 25 && b_last - p / 4 >= sub_first && c + cfg->fb_delay < nwin && (c + 1) * p <= burst_end) {
+      double adv = 0.0;
+      for (int pol = 0; pol < 2; pol++) adv += (phi[pol][b_last] - phi[pol][b_last - p / 4]) / 2.0;
+      fb_step[c + cfg->fb_delay] += cfg->fb_gain * adv / p;
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Judgement against the channel's truth
+  // ---------------------------------------------------------------------------
+  if (truth) {
+    res->truth_valid = 1;
+    double rs = osd_symbol_rate(p);
+    double ftrue = osd_burst_true(truth, OSD_TRUE_FREQ);
+    res->freq_err_hz = (res->freq_est - ftrue) * rs;
+    res->lag_fail = 0;
+    for (int li = 0; li < NLAGS; li++)
+      if (fabs(res->freq_lag[li] - ftrue) > 1.0 / (8.0 * lag_list[li])) res->lag_fail = 1;
+    double dot = 0.0;
+    for (int a = 0; a < 3; a++) dot += res->normal[a] * truth->normal[a];
+    res->normal_err_deg = acos(fmin(1.0, fabs(dot))) * 180.0 / M_PI;
+    res->tau_err = wrap_half(res->tau - osd_burst_true(truth, OSD_TRUE_TAU));
+    double pos0 = (double)(truth->start_sample - win0) + truth->frac;
+    int l0_true = (int)lround(pos0 / 2.0 - tau);
+    res->sync_correct = res->sync_ok && l0 == l0_true;
+    for (int i = 0; i < 2 * nblocks; i++)
+      if (block_err[i] * 2 > OSD_PILOT_PERIOD) res->bad_blocks++;
+    if (snr_count > 0) {
+      osd_cplx m = snr_cross / snr_count;
+      double sig = creal(m * conj(m));
+      double rest = snr_power / snr_count - sig;
+      res->snr_db = rest > 0 ? 10.0 * log10(sig / rest) : 99.0;
+    }
+    double ber = res->bits ? (double)res->bit_errors / res->bits : 1.0;
+    res->acquired = res->sync_correct && res->noise <= 1.0 && res->bits > 0 && res->bad_blocks == 0 && res->slips_corrected == 0 &&
+                    ber < 0.1;
+  }
+  free(nco_ph);
+  free(fb_step);
+
+done:
+  free(block_err);
+  free(pending);
+  for (int pol = 0; pol < 2; pol++) {
+    free(in[pol]);
+    free(z[pol]);
+    free(yo[pol]);
+    free(dd[pol]);
+    free(phi[pol]);
+    free(sub4[pol]);
+    free(pre_sym[pol]);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Lock prediction of one burst on its own, with the noise floor
+// -----------------------------------------------------------------------------
+int osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res) {
+  int ns = 2 * b->p;
+  int64_t first = (floor_div(b->start_sample, ns) - 40) * ns;
+  int len = (b->length + 48) * ns + 40 * ns;
+  int8_t *lanes[4];
+  for (int i = 0; i < 4; i++) lanes[i] = (int8_t *)malloc((size_t)len);
+  const osd_burst_t *list[1] = {b};
+  osd_render_adc(list, 1, seed, b->floor_rms, first, len, lanes);
+  osd_rx_cfg_t cfg;
+  osd_rx_default_cfg(&cfg, b->p);
+  cfg.cd_ps_nm = b->cd_ps_nm;
+  cfg.ctx_tau = osd_burst_true(b, OSD_TRUE_TAU);
+  for (int i = 0; i < 4; i++) cfg.skew[i] = b->skew[i];
+  osd_rx_run(&cfg, b->length, lanes, first, len, b, res);
+  for (int i = 0; i < 4; i++) free(lanes[i]);
+  return res->acquired;
+}

@@ -1,0 +1,398 @@
+// =============================================================================
+// osd_selftest.c : checks of the burst generator and channel
+// =============================================================================
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "osd_model.h"
+#include "svdpi.h"
+
+void   osd_model_init(int p, unsigned int seed);
+void   osd_model_set_floor(double rms_lsb);
+int    osd_model_add_burst(long long start_sample, double frac, int length, int fmt, double esn0_db, double power_db,
+                           double freq_hz, double linewidth_hz, double dgd_sym, double pdl_db, double cd_ps_nm,
+                           unsigned int burst_seed);
+void   osd_model_set_jones(int h, double a_re, double a_im, double b_re, double b_im);
+void   osd_model_adc(long long t, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *yi, svBitVecVal *yq);
+int    osd_model_bit(int h, int pol, int n, int b);
+double osd_model_true(int h, int what);
+int    osd_model_precomp(double cd_ps_nm, int k, int part);
+
+static int passed, failed;
+
+static void check(int ok, const char *name, const char *fmt, double value) {
+  if (ok) passed++;
+  else failed++;
+  printf("%-4s %-44s ", ok ? "ok" : "FAIL", name);
+  printf(fmt, value);
+  printf("\n");
+}
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+static void burst_init(osd_burst_t *b, int p, int length, double esn0_db, uint32_t seed) {
+  memset(b, 0, sizeof(*b));
+  osd_burst_setup(b);
+  b->p = p;
+  b->start_sample = 4096;
+  b->frac = 0.3;
+  b->length = length;
+  b->esn0_db = esn0_db;
+  b->cd_ps_nm = 340.0;
+  b->burst_seed = seed;
+  b->channel_key = osd_hash(seed, 7);
+  b->floor_rms = 0.0;
+}
+
+static double lane_power(const osd_burst_t *b, int lane, int lo, int hi) {
+  double acc = 0.0;
+  for (int i = lo; i < hi; i++) acc += b->wave[lane][i] * b->wave[lane][i];
+  return acc / (hi - lo);
+}
+
+static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) {
+  double rs = osd_symbol_rate(p);
+  double coef = M_PI * OSD_LAMBDA_M * OSD_LAMBDA_M * (cd * 1e-3) / OSD_LIGHT_M_S;
+  double main2 = 0.0, rest = 0.0;
+  const int grid = 2048;
+  for (int n = -8; n <= 8; n++) {
+    osd_cplx r = 0.0;
+    for (int g = 0; g < grid; g++) {
+      double f = -1.0 + (g + 0.5) * 2.0 / grid;
+      osd_cplx resp = 0.0;
+      for (int k = 0; k < OSD_NTAPS; k++) resp += taps[k] * cexp(-I * M_PI * f * (k - 4));
+      r += osd_rrc_amplitude(f) * cexp(I * coef * (f * rs) * (f * rs)) * resp * cexp(2.0 * M_PI * I * f * n) *
+           (2.0 / grid);
+    }
+    double m = creal(r * conj(r));
+    if (n == 0) main2 = m;
+    else rest += m;
+  }
+  return 10.0 * log10(rest / main2);
+}
+
+// -----------------------------------------------------------------------------
+// Sequences
+// -----------------------------------------------------------------------------
+static void test_sequences(void) {
+  const uint32_t seeds[4] = {OSD_SEED_PRE_X, OSD_SEED_PRE_Y, OSD_SEED_PIL_X, OSD_SEED_PIL_Y};
+  const int count = 4096;
+  int mismatches = 0;
+  uint8_t *bits = (uint8_t *)malloc(2 * count);
+  for (int s = 0; s < 4; s++) {
+    // shift register as fifteen separate cells
+    int cell[15];
+    for (int i = 0; i < 15; i++) cell[i] = (seeds[s] >> i) & 1;
+    osd_lfsr_pairs(seeds[s], count, bits);
+    for (int i = 0; i < 2 * count; i++) {
+      int fresh = cell[14] ^ cell[13];
+      for (int j = 14; j > 0; j--) cell[j] = cell[j - 1];
+      cell[0] = fresh;
+      mismatches += fresh != bits[i];
+    }
+  }
+  free(bits);
+  check(mismatches == 0, "LFSR bits against the cell-by-cell rule", "%.0f mismatches", mismatches);
+
+  uint32_t state = OSD_SEED_PRE_X;
+  int period = 0;
+  do {
+    osd_lfsr_step(&state);
+    period++;
+  } while (state != OSD_SEED_PRE_X && period < 40000);
+  check(period == 32767, "LFSR period", "%.0f steps", period);
+
+  osd_cplx s00 = osd_qpsk(0, 0), s11 = osd_qpsk(1, 1), s10 = osd_qpsk(1, 0);
+  int ok = cabs(s00 - (1 + I) / sqrt(2)) < 1e-12 && cabs(s11 + (1 + I) / sqrt(2)) < 1e-12 &&
+           cabs(s10 - (-1 + I) / sqrt(2)) < 1e-12;
+  check(ok, "QPSK mapping (b0 real, b1 imaginary)", "%.0f", ok);
+}
+
+// -----------------------------------------------------------------------------
+// Payload, pilots and degenerate modes
+// -----------------------------------------------------------------------------
+static void test_payload(void) {
+  osd_burst_t b;
+  burst_init(&b, 64, 48, 30.0, 11);
+  osd_burst_make_symbols(&b);
+  int pilot_bad = 0;
+  uint8_t pil[2][2 * 16];
+  osd_lfsr_pairs(OSD_SEED_PIL_X, 16, pil[0]);
+  osd_lfsr_pairs(OSD_SEED_PIL_Y, 16, pil[1]);
+  for (int pol = 0; pol < 2; pol++)
+    for (int m = 0; m < 16; m++)
+      for (int bit = 0; bit < 2; bit++)
+        pilot_bad += osd_burst_payload_bit(&b, pol, 64 * m, bit) != pil[pol][2 * m + bit];
+  check(pilot_bad == 0, "pilots at n mod 64 = 0 from PIL_X and PIL_Y", "%.0f mismatches", pilot_bad);
+
+  int ones = 0, total = 0;
+  for (int n = 1; n < 16 * 64; n++) {
+    if (n % 64 == 0) continue;
+    for (int pol = 0; pol < 2; pol++)
+      for (int bit = 0; bit < 2; bit++) {
+        ones += osd_burst_payload_bit(&b, pol, n, bit);
+        total++;
+      }
+  }
+  double share = (double)ones / total;
+  check(fabs(share - 0.5) < 0.03, "payload bits balanced", "%.3f ones", share);
+  osd_burst_free(&b);
+
+  burst_init(&b, 64, 48, 30.0, 11);
+  b.mode = OSD_MODE_LINE;
+  osd_burst_make_symbols(&b);
+  int off_line = 0;
+  for (int n = 0; n < b.nsym; n++)
+    for (int pol = 0; pol < 2; pol++) {
+      osd_cplx s = osd_burst_symbol(&b, pol, n);
+      off_line += fabs(creal(s) - cimag(s)) > 1e-12;
+    }
+  check(off_line == 0, "line mode keeps every symbol on one diagonal", "%.0f off", off_line);
+  osd_burst_free(&b);
+
+  burst_init(&b, 64, 48, 30.0, 11);
+  b.mode = OSD_MODE_POINT;
+  osd_burst_make_symbols(&b);
+  int moved = 0;
+  for (int n = 0; n < b.nsym; n++)
+    for (int pol = 0; pol < 2; pol++) moved += cabs(osd_burst_symbol(&b, pol, n) - osd_qpsk(0, 0)) > 1e-12;
+  check(moved == 0, "point mode repeats one symbol", "%.0f moved", moved);
+  osd_burst_free(&b);
+}
+
+// -----------------------------------------------------------------------------
+// Channel matrices
+// -----------------------------------------------------------------------------
+static void test_jones(void) {
+  double worst = 0.0, worst_pdl = 0.0;
+  for (int i = 0; i < 1000; i++) {
+    osd_burst_t b;
+    burst_init(&b, 64, 48, 30.0, (uint32_t)i);
+    b.pdl_db = 3.0;
+    osd_burst_make_symbols(&b);
+    for (int r = 0; r < 2; r++)
+      for (int c = 0; c < 2; c++) {
+        osd_cplx acc = 0.0;
+        for (int k = 0; k < 2; k++) acc += conj(b.jones[k][r]) * b.jones[k][c];
+        worst = fmax(worst, cabs(acc - (r == c ? 1.0 : 0.0)));
+        acc = 0.0;
+        for (int k = 0; k < 2; k++) acc += conj(b.psp_basis[k][r]) * b.psp_basis[k][c];
+        worst = fmax(worst, cabs(acc - (r == c ? 1.0 : 0.0)));
+      }
+    // PDL from the singular values of the Hermitian PDL element
+    double tr = creal(b.pdl[0][0] + b.pdl[1][1]);
+    double det = creal(b.pdl[0][0] * b.pdl[1][1] - b.pdl[0][1] * b.pdl[1][0]);
+    double disc = sqrt(fmax(0.0, tr * tr / 4.0 - det));
+    double pdl = 20.0 * log10((tr / 2.0 + disc) / (tr / 2.0 - disc));
+    worst_pdl = fmax(worst_pdl, fabs(pdl - 3.0));
+    osd_burst_free(&b);
+  }
+  check(worst < 1e-12, "Jones and principal-state matrices unitary", "%.2e worst error", worst);
+  check(worst_pdl < 1e-9, "PDL element gives the set PDL", "%.2e dB worst error", worst_pdl);
+
+  // uniform on the sphere: mean of s1, s2, s3 near zero, mean square near 1/3
+  double mean[3] = {0, 0, 0}, sq[3] = {0, 0, 0};
+  const int draws = 4000;
+  for (int i = 0; i < draws; i++) {
+    osd_burst_t b;
+    burst_init(&b, 64, 48, 30.0, (uint32_t)(i + 5000));
+    osd_burst_make_symbols(&b);
+    for (int a = 0; a < 3; a++) {
+      mean[a] += b.normal[a] / draws;
+      sq[a] += b.normal[a] * b.normal[a] / draws;
+    }
+    osd_burst_free(&b);
+  }
+  double dev = 0.0;
+  for (int a = 0; a < 3; a++) dev = fmax(dev, fmax(fabs(mean[a]), fabs(sq[a] - 1.0 / 3.0)));
+  check(dev < 0.03, "normals uniform on the Poincare sphere", "%.3f worst moment error", dev);
+}
+
+// -----------------------------------------------------------------------------
+// Power, ASE and gain
+// -----------------------------------------------------------------------------
+static void test_power(void) {
+  osd_burst_t clean, noisy;
+  burst_init(&clean, 64, 64, 300.0, 21);
+  clean.dgd_sym = 0.5;
+  clean.freq_hz = 1.5e9;
+  clean.linewidth_hz = 500e3;
+  osd_burst_generate(&clean);
+  int lo = OSD_WAVE_PAD + 2 * 256, hi = OSD_WAVE_PAD + 2 * (64 * 64 - 256);
+  double pw = 0.0;
+  for (int lane = 0; lane < 4; lane++) pw += lane_power(&clean, lane, lo, hi) / 4.0;
+  double rms = sqrt(pw);
+  check(fabs(rms / OSD_NOMINAL_RMS - 1.0) < 0.02, "signal RMS per lane at 0 dB", "%.2f LSB", rms);
+
+  burst_init(&noisy, 64, 64, 7.0, 21);
+  noisy.dgd_sym = 0.5;
+  noisy.freq_hz = 1.5e9;
+  noisy.linewidth_hz = 500e3;
+  osd_burst_generate(&noisy);
+  double ase = 0.0;
+  for (int lane = 0; lane < 4; lane++)
+    for (int i = lo; i < hi; i++) {
+      double d = noisy.wave[lane][i] - clean.wave[lane][i];
+      ase += d * d;
+    }
+  ase /= 2.0 * (hi - lo);
+  double esn0 = 2.0 * pw * 2.0 / ase;
+  check(fabs(10.0 * log10(esn0) - 7.0) < 0.1, "ASE per sample for Es/N0 7 dB", "%.3f dB", 10.0 * log10(esn0));
+
+  // gain truth against the power the gain window sees
+  double pol = 0.0;
+  for (int lane = 0; lane < 4; lane++) pol += lane_power(&noisy, lane, lo, hi);
+  pol /= 2.0;
+  double gain = 512.0 * 2048.0 / (4.0 * sqrt(pol + 2.0 / 12.0));
+  double expect = osd_burst_true(&noisy, OSD_TRUE_GAIN);
+  check(fabs(gain / expect - 1.0) < 0.02, "expected gain code against measured power", "%.1f", expect);
+
+  // power step
+  osd_burst_t step;
+  burst_init(&step, 64, 64, 300.0, 21);
+  step.dgd_sym = 0.5;
+  step.step_symbol = 2048;
+  step.step_db = -10.0;
+  osd_burst_generate(&step);
+  double before = lane_power(&step, 0, OSD_WAVE_PAD + 2 * 1024, OSD_WAVE_PAD + 2 * 2000) +
+                  lane_power(&step, 1, OSD_WAVE_PAD + 2 * 1024, OSD_WAVE_PAD + 2 * 2000);
+  double after = lane_power(&step, 0, OSD_WAVE_PAD + 2 * 2100, OSD_WAVE_PAD + 2 * 3000) +
+                 lane_power(&step, 1, OSD_WAVE_PAD + 2 * 2100, OSD_WAVE_PAD + 2 * 3000);
+  double ratio = 10.0 * log10(after / before);
+  check(fabs(ratio + 10.0) < 0.5, "power step of -10 dB", "%.2f dB", ratio);
+
+  osd_burst_t cut;
+  burst_init(&cut, 64, 64, 7.0, 21);
+  cut.trunc_symbols = 1000;
+  osd_burst_generate(&cut);
+  double tail = lane_power(&cut, 0, OSD_WAVE_PAD + 2 * 1100, OSD_WAVE_PAD + 2 * 2000);
+  check(tail < 1e-6, "truncated burst silent after the cut", "%.2e LSB^2", tail);
+
+  // skew of one whole sample on XI only
+  osd_burst_t skewed;
+  burst_init(&skewed, 64, 64, 300.0, 21);
+  skewed.dgd_sym = 0.5;
+  skewed.freq_hz = 1.5e9;
+  skewed.linewidth_hz = 500e3;
+  skewed.skew[0] = 1.0;
+  osd_burst_generate(&skewed);
+  double shift_err = 0.0, other_err = 0.0;
+  for (int i = lo; i < hi; i++) {
+    shift_err = fmax(shift_err, fabs(skewed.wave[0][i] - clean.wave[0][i - 1]));
+    other_err = fmax(other_err, fabs(skewed.wave[1][i] - clean.wave[1][i]));
+  }
+  check(shift_err < 1e-6 && other_err < 1e-6, "skew delays its own real lane only", "%.2e LSB",
+        fmax(shift_err, other_err));
+  osd_burst_free(&skewed);
+
+  osd_burst_free(&clean);
+  osd_burst_free(&noisy);
+  osd_burst_free(&step);
+  osd_burst_free(&cut);
+}
+
+// -----------------------------------------------------------------------------
+// Pre-compensation taps
+// -----------------------------------------------------------------------------
+static void test_precomp(void) {
+  osd_cplx t0[OSD_NTAPS], t1[OSD_NTAPS], t2[OSD_NTAPS];
+  osd_precomp_taps(64, 0.0, t0);
+  osd_precomp_taps(64, 340.0, t1);
+  osd_precomp_taps(64, -340.0, t2);
+  double asym = 0.0, imag = 0.0, conj_err = 0.0;
+  for (int k = 0; k < OSD_NTAPS; k++) {
+    asym = fmax(asym, cabs(t0[k] - t0[OSD_NTAPS - 1 - k]));
+    imag = fmax(imag, fabs(cimag(t0[k])));
+    conj_err = fmax(conj_err, cabs(t1[k] - conj(t2[k])));
+  }
+  check(asym < 1e-9 && imag < 1e-9, "matched filter taps real and symmetric", "%.2e", fmax(asym, imag));
+  check(conj_err < 1e-9, "opposite dispersion gives conjugate taps", "%.2e", conj_err);
+  double isi0 = isi_db(64, 0.0, t0), isi1 = isi_db(64, 340.0, t1);
+  check(isi0 < -45.0, "residual ISI without dispersion", "%.1f dB", isi0);
+  check(isi1 < -30.0, "residual ISI at 340 ps/nm", "%.1f dB", isi1);
+  int centre = osd_model_precomp(0.0, 4, 0);
+  check(centre > 4000 && centre < 5000, "centre code without dispersion", "%.0f", centre);
+  int clipped = 0;
+  for (int k = 0; k < OSD_NTAPS; k++)
+    for (int part = 0; part < 2; part++) {
+      int v = osd_model_precomp(340.0, k, part);
+      clipped += v >= 32767 || v <= -32768;
+    }
+  check(clipped == 0, "codes at 340 ps/nm inside 16 bits", "%.0f clipped", clipped);
+}
+
+// -----------------------------------------------------------------------------
+// DPI packing, determinism and the receiver on a clean burst
+// -----------------------------------------------------------------------------
+static void test_dpi(void) {
+  osd_model_init(8, 5);
+  osd_model_set_floor(0.0);
+  int h = osd_model_add_burst(16 * 10 + 3, 0.25, 64, 0, 300.0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 99);
+  osd_model_set_jones(h, 1.0, 0.0, 0.0, 0.0);
+  svBitVecVal lanes[4][32];
+  int stray = 0, ranged = 1;
+  double power = 0.0;
+  for (long long t = 0; t < 80; t++) {
+    osd_model_adc(t, lanes[0], lanes[1], lanes[2], lanes[3]);
+    for (int l = 0; l < 4; l++) {
+      for (int w = 4; w < 32; w++) stray += lanes[l][w] != 0;
+      for (int k = 0; k < 16; k++) {
+        int v = (int8_t)((lanes[l][k / 4] >> (8 * (k % 4))) & 0xFF);
+        ranged &= v >= -127 && v <= 127;
+        if (t >= 20 && t < 60) power += (double)v * v / (40.0 * 16 * 4);
+      }
+    }
+  }
+  check(stray == 0, "ADC bits above 2P samples are zero at P = 8", "%.0f nonzero words", stray);
+  check(ranged, "ADC codes inside +/-127", "%.0f", ranged);
+  check(fabs(sqrt(power) / OSD_NOMINAL_RMS - 1.0) < 0.05, "ADC RMS through the DPI path", "%.2f LSB",
+        sqrt(power));
+  double tau = osd_model_true(h, OSD_TRUE_TAU);
+  check(fabs(tau - 0.625) < 1e-12, "clock phase of start 163.25", "%.4f turns", tau);
+  uint8_t pilot[2];
+  osd_lfsr_pairs(OSD_SEED_PIL_Y, 1, pilot);
+  int same = osd_model_bit(h, 1, 0, 0) == pilot[0] && osd_model_bit(h, 1, 0, 1) == pilot[1];
+  check(same, "payload symbol 0 of Y is pilot 0 of PIL_Y", "%.0f", same);
+}
+
+static void test_receiver(void) {
+  osd_burst_t a, b;
+  burst_init(&a, 64, 64, 300.0, 31);
+  burst_init(&b, 64, 64, 300.0, 31);
+  a.cd_ps_nm = b.cd_ps_nm = 0.0;
+  osd_burst_generate(&a);
+  osd_burst_generate(&b);
+  double diff = 0.0;
+  for (int lane = 0; lane < 4; lane++)
+    for (int i = 0; i < a.wave_len; i++) diff = fmax(diff, fabs(a.wave[lane][i] - b.wave[lane][i]));
+  check(diff == 0.0, "generation repeats exactly", "%.2e", diff);
+  osd_burst_free(&b);
+
+  a.floor_rms = 1.0;
+  osd_rx_result_t r;
+  osd_rx_predict(&a, 3, &r);
+  check(fabs(r.tau_err) < 0.01, "clean burst: clock phase error", "%.4f turns", r.tau_err);
+  check(r.normal_err_deg < 2.0, "clean burst: normal error", "%.2f deg", r.normal_err_deg);
+  check(fabs(r.freq_err_hz) < 5e6, "clean burst: frequency error", "%.2e Hz", r.freq_err_hz);
+  check(r.acquired && r.bit_errors == 0, "clean burst: locked without errors", "%.0f bit errors",
+        (double)r.bit_errors);
+  check(fabs(r.gain_code / osd_burst_true(&a, OSD_TRUE_GAIN) - 1.0) < 0.03, "clean burst: gain code", "%.1f",
+        r.gain_code);
+  osd_burst_free(&a);
+}
+
+int main(void) {
+  test_sequences();
+  test_payload();
+  test_jones();
+  test_power();
+  test_precomp();
+  test_dpi();
+  test_receiver();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
