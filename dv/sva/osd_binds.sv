@@ -85,7 +85,9 @@ bind osd_top osd_timing_sva #(.P(P)) u_timing_sva (
   .dly_sb   (dly.sb),
   .hov_valid(hov.valid),
   .out_valid(smp.valid),
-  .out_sb   (smp.sb)
+  .out_sb   (smp.sb),
+  .track_offset(u_timing.offset),
+  .track_centre(u_timing.centre)
 );
 
 bind osd_top osd_stokes_sva #(.P(P)) u_stokes_sva (

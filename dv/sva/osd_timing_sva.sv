@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_timing_sva.sv : clock estimate deadline and main-path latency checks
+// osd_timing_sva.sv : timing unit deadline, latency and tracking checks
 // =============================================================================
 
 // P is kept so the checker binds with the parameter list of its unit
@@ -7,20 +7,36 @@
 module osd_timing_sva #(
     parameter int P = 64
 ) (
-    input logic             clk,
-    input logic             rst,
-    input logic             acq_start,
-    input logic             clk_valid,
-    input logic             dly_valid,
-    input osd_pkg::osd_sb_t dly_sb,
-    input logic             hov_valid,
-    input logic             out_valid,
-    input osd_pkg::osd_sb_t out_sb
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    acq_start,
+    input logic                    clk_valid,
+    input logic                    dly_valid,
+    input osd_pkg::osd_sb_t        dly_sb,
+    input logic                    hov_valid,
+    input logic                    out_valid,
+    input osd_pkg::osd_sb_t        out_sb,
+    input logic signed      [18:0] track_offset,
+    input logic signed      [18:0] track_centre
 );
   /* verilator lint_on UNUSEDPARAM */
   import osd_pkg::*;
 
   localparam int DONE_WITHIN = T_CLK_DONE - T_JOB_START;
+  localparam int TRACK_SPAN = 1 << 15;
+
+  // Cycles since reset
+  // Data in the pipeline at a reset is dropped, so the output follows the
+  // input only once the pipeline has filled again.
+  logic [LAT_TIMING-1:0] settled;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settled <= '0;
+    end else begin
+      settled <= {settled[LAT_TIMING-2:0], 1'b1};
+    end
+  end
 
   // Phase is delivered by t0 + 40
   a_clock_deadline :
@@ -30,15 +46,32 @@ module osd_timing_sva #(
   a_no_overlap :
   assert property (@(posedge clk) disable iff (rst) acq_start |=> !acq_start [* DONE_WITHIN]);
 
+  // Idle in reset and while the pipeline refills
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |=> !out_valid);
+
+  a_idle_after_reset :
+  assert property (@(posedge clk) disable iff (rst) !settled[LAT_TIMING-1] |-> !out_valid);
+
   // Fixed latency with the sideband
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (rst) out_valid == $past(dly_valid, LAT_TIMING));
+  assert property (@(posedge clk) disable iff (rst) settled[LAT_TIMING-1] |-> out_valid == $past(
+      dly_valid, LAT_TIMING
+  ));
 
   a_sideband_latency :
-  assert property (@(posedge clk) disable iff (rst) out_sb == $past(dly_sb, LAT_TIMING));
+  assert property (@(posedge clk) disable iff (rst) settled[LAT_TIMING-1] |-> out_sb == $past(
+      dly_sb, LAT_TIMING
+  ));
 
   // Handover comes with window cycle 0
   a_handover_first :
   assert property (@(posedge clk) disable iff (rst) hov_valid |-> dly_sb.first && dly_sb.active);
+
+  // Tracking never takes the offset more than half a sample from the handover
+  // offset, so the symbol numbering is fixed for the whole burst
+  a_track_span :
+  assert property (@(posedge clk) disable iff (rst)
+    track_offset - track_centre <= 19'(TRACK_SPAN) && track_centre - track_offset <= 19'(TRACK_SPAN));
 
 endmodule

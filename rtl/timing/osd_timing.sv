@@ -89,6 +89,7 @@ module osd_timing #(
   // Gain and interpolation
   // ---------------------------------------------------------------------------
   logic signed [18:0]                    offset;
+  logic signed [18:0]                    centre;
   logic        [ 3:0][NS-1:0][SMP_W-1:0] interp;
 
   osd_timing_farrow #(
@@ -116,7 +117,8 @@ module osd_timing #(
       .interp       (interp),
       .interp_active(sb_pipe[INTERP_LAT-1].active),
       .interp_tag   (tag_pipe[INTERP_LAT-1]),
-      .offset       (offset)
+      .offset       (offset),
+      .centre       (centre)
   );
 
   // ---------------------------------------------------------------------------
@@ -142,8 +144,12 @@ module osd_timing #(
   // Unused inputs
   // ---------------------------------------------------------------------------
   logic unused_inputs;
+  logic unused_centre;
 
   assign unused_inputs = ^{cfg.cfg, live.valid, live.sb, acq.lane, acq.live_active,
                            acq.live_cycle, hov.sb, hov.acq};
+
+  // The tracking centre is read only by the bound checker
+  assign unused_centre = ^centre;
 
 endmodule

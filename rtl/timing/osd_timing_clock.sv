@@ -435,6 +435,8 @@ module osd_timing_clock #(
   logic        flip_hold;
   logic        weak_hold;
   logic        ctx_hold;
+  logic [ 1:0] coarse_quadrant;
+  logic        wrapped;
 
   always_ff @(posedge clk) begin
     if (post[3]) begin
@@ -448,17 +450,25 @@ module osd_timing_clock #(
 
   always_ff @(posedge clk) begin
     if (post[4]) begin
-      flip_hold <= flip;
-      weak_hold <= !line_strong;
-      ctx_hold  <= post_ctx[4];
+      flip_hold       <= flip;
+      weak_hold       <= !line_strong;
+      ctx_hold        <= post_ctx[4];
+      coarse_quadrant <= det_angle[1][15:14];
     end
   end
 
+  // The half is chosen on the four-iteration angle, but the phase is halved
+  // from the six-iteration one. When the last two iterations carry the angle
+  // across zero, the halved angle moves by half a symbol, so the choice is
+  // inverted to follow it.
+  assign wrapped = (coarse_quadrant == 2'b11 && det_angle[2][15:14] == 2'b00)
+                || (coarse_quadrant == 2'b00 && det_angle[2][15:14] == 2'b11);
+
   // The last CORDIC stage is the output register of the phase
-  assign done      = post[5];
-  assign done_ctx  = ctx_hold;
+  assign done = post[5];
+  assign done_ctx = ctx_hold;
   assign line_weak = weak_hold;
-  assign phase     = {1'b0, det_angle[2][15:1]} ^ {flip_hold, 15'd0};
+  assign phase = {1'b0, det_angle[2][15:1]} ^ {flip_hold ^ wrapped, 15'd0};
 
   logic unused_c0;
 

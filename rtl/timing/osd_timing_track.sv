@@ -15,7 +15,8 @@ module osd_timing_track #(
     input  logic        [                 3:0][2*P-1:0][osd_pkg::SMP_W-1:0] interp,
     input  logic                                                            interp_active,
     input  logic                                                            interp_tag,
-    output logic signed [                18:0]                              offset
+    output logic signed [                18:0]                              offset,
+    output logic signed [                18:0]                              centre
 );
   import osd_pkg::*;
 
@@ -31,8 +32,7 @@ module osd_timing_track #(
   localparam int OFF_FRAC = 16;
   localparam int GAIN_BASE = 2 + $clog2(NTERM);
 
-  localparam logic signed [OFF_W-1:0] OFF_MIN = -(OFF_W'(2) <<< OFF_FRAC);
-  localparam logic signed [OFF_W-1:0] OFF_MAX = (OFF_W'(4) <<< OFF_FRAC) - 1;
+  localparam int TRACK_SPAN = 1 << (OFF_FRAC - 1);
 
   // ---------------------------------------------------------------------------
   // Offset state
@@ -42,9 +42,28 @@ module osd_timing_track #(
   // symbol centres on the even outputs, and restarts tracking.
   logic signed [OFF_W-1:0] offset_reg;
   logic signed [OFF_W-1:0] handover_offset;
+  logic signed [OFF_W-1:0] centre_reg;
+  logic signed [OFF_W-1:0] track_low;
+  logic signed [OFF_W-1:0] track_high;
 
   assign handover_offset = OFF_W'({hov_phase, 1'b0});
   assign offset          = hov_valid ? handover_offset : offset_reg;
+  assign centre          = hov_valid ? handover_offset : centre_reg;
+
+  // Tracking stays within half a sample of the handover offset. The ONU clock
+  // is locked, so only the phase is refined, and an offset that moved by a
+  // whole symbol would shift the symbol numbering inside the burst.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      centre_reg <= '0;
+      track_low  <= -OFF_W'(TRACK_SPAN);
+      track_high <= OFF_W'(TRACK_SPAN);
+    end else if (hov_valid) begin
+      centre_reg <= handover_offset;
+      track_low  <= handover_offset - OFF_W'(TRACK_SPAN);
+      track_high <= handover_offset + OFF_W'(TRACK_SPAN);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Gardner detector on a symbol subset of both polarizations
@@ -174,10 +193,10 @@ module osd_timing_track #(
     end else if (hov_valid) begin
       offset_reg <= handover_offset;
     end else if (apply) begin
-      if (moved > (OFF_W + 2)'(OFF_MAX)) begin
-        offset_reg <= OFF_MAX;
-      end else if (moved < (OFF_W + 2)'(OFF_MIN)) begin
-        offset_reg <= OFF_MIN;
+      if (moved > (OFF_W + 2)'(track_high)) begin
+        offset_reg <= track_high;
+      end else if (moved < (OFF_W + 2)'(track_low)) begin
+        offset_reg <= track_low;
       end else begin
         offset_reg <= OFF_W'(moved);
       end
