@@ -11,12 +11,16 @@ and a queue of reports without data.
 Grants are checked in the acceptance cycle, in the order of the validity
 table, against the time base and against the end of the previous valid grant
 (``win_start + win_width + length``). A valid grant enters a 16-entry queue
-with its report slot. The oldest entry is copied into a head register, which
-keeps two counters, the arrival cycle of the live bus minus the window start
-and minus the window end. Both counters step by one per cycle, so the window
-tests of every sub-block position are comparisons of these counters with
-small constants. The window closes when the counter against the window end
-shows that no later start can be placed inside it.
+with its report slot. The oldest entry is the head grant, read from the queue
+at its read pointer. Two offsets locate the live bus against its window: the
+arrival cycle minus the window start and minus the window end. Both are
+registered every cycle for the head entry and for the entry behind it, and a
+registered copy of the pop selects between them. A match or close decided
+late in one cycle therefore only steps the queue pointers, and the next head
+and its offsets are ready in the following cycle. The window tests of every
+sub-block position are comparisons of the offsets with small constants. The
+window closes when the offset against the window end shows that no later
+start can be placed inside it.
 
 The detector compares each sub-block power with ``DET_ON`` and ``DET_OFF``
 and keeps the length of the current run of each kind across cycles. A run is
@@ -147,9 +151,9 @@ cycles are counted from t0.
      - 2
    * - Collision update of the event after the sub-block
      - 1
-   * - Head register loaded after a grant enters an empty queue
+   * - Head grant valid after a grant enters an empty queue
      - 1
-   * - Arming read done after the head register is loaded
+   * - Arming read done after the head grant becomes valid
      - 2 when the table is free
    * - Invalid grant, and EARLY, MISSED or COLLISION on closing or
        matching, to ``rpt.seq_valid``

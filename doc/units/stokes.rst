@@ -212,7 +212,8 @@ The stages are listed in the following table, in cycles after ``in_valid``.
    * - 118
      - ``out_valid``
 
-The PDL runs beside the first engine and is ready before it finishes.
+The PDL runs beside the first engine, one CORDIC iteration per cycle, and
+is ready about 42 cycles after ``in_valid``, before that engine finishes.
 
 Eigen-solve
 ~~~~~~~~~~~

@@ -157,44 +157,61 @@ module osd_burst_seq_grant
   // ---------------------------------------------------------------------------
   // Head grant and its window position
   // ---------------------------------------------------------------------------
-  // rel is the arrival cycle of the live bus minus the window start, rel_end
-  // the same against the window end, both for the current cycle.
-  logic signed   [TIME_W-1:0] rel;
-  logic signed   [TIME_W-1:0] rel_end;
-  logic                       early_seen;
-  logic                       load;
-  osd_bs_grant_t              load_entry;
-  logic          [TIME_W-1:0] next_arrival;
+  // The head grant is the queue entry at rd_ptr. rel is the arrival cycle of
+  // the live bus minus the window start, rel_end the same against the window
+  // end, both for the current cycle. Both are computed every cycle for the
+  // entry at rd_ptr and for the one behind it, and the registered pop picks
+  // one. The detector decision arrives late in the cycle, so it only steps
+  // the pointers and never reaches the subtractors or the head fields.
+  logic signed [TIME_W-1:0] rel;
+  logic signed [TIME_W-1:0] rel_end;
+  logic signed [TIME_W-1:0] rel_stay;
+  logic signed [TIME_W-1:0] rel_end_stay;
+  logic signed [TIME_W-1:0] rel_step;
+  logic signed [TIME_W-1:0] rel_end_step;
+  logic                     popped;
+  logic                     early_seen;
+  logic                     load;
+  logic        [TIME_W-1:0] behind_start;
+  logic        [TIME_W-1:0] behind_end;
+  logic        [TIME_W-1:0] next_arrival;
 
   assign close        = head_valid && !pop_match && rel_end >= CLOSE_AT;
   assign pop          = head_valid && (pop_match || close);
   assign load         = pop ? (count >= 5'd2) : (!head_valid && count != '0);
-  assign load_entry   = pop ? mem[rd_ptr+PTR_W'(1)] : mem[rd_ptr];
+  assign head         = mem[rd_ptr];
+  assign behind_start = mem[rd_ptr+PTR_W'(1)].win_start;
+  assign behind_end   = mem[rd_ptr+PTR_W'(1)].win_end;
   assign next_arrival = time_base + TIME_W'(1) - TIME_W'(LAT_FE);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       head_valid <= 1'b0;
       early_seen <= 1'b0;
-    end else if (load) begin
-      head_valid <= 1'b1;
-      early_seen <= 1'b0;
+      popped     <= 1'b0;
     end else begin
-      head_valid <= head_valid && !pop;
-      early_seen <= early_seen || start_before;
+      popped <= pop;
+      if (load) begin
+        head_valid <= 1'b1;
+        early_seen <= 1'b0;
+      end else begin
+        head_valid <= head_valid && !pop;
+        early_seen <= early_seen || start_before;
+      end
     end
   end
 
+  // An entry that becomes the head was written at least one cycle before,
+  // so both candidates read settled queue words.
   always_ff @(posedge clk) begin
-    if (load) begin
-      head    <= load_entry;
-      rel     <= next_arrival - load_entry.win_start;
-      rel_end <= next_arrival - load_entry.win_end;
-    end else begin
-      rel     <= rel + TIME_W'(1);
-      rel_end <= rel_end + TIME_W'(1);
-    end
+    rel_stay     <= next_arrival - head.win_start;
+    rel_end_stay <= next_arrival - head.win_end;
+    rel_step     <= next_arrival - behind_start;
+    rel_end_step <= next_arrival - behind_end;
   end
+
+  assign rel     = popped ? rel_step : rel_stay;
+  assign rel_end = popped ? rel_end_step : rel_end_stay;
 
   for (genvar p = 0; p < NF; p++) begin : g_pos
     localparam int OFF = p - NSB;

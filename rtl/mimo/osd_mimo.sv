@@ -128,31 +128,21 @@ module osd_mimo #(
   logic signed [PROD_W-1:0] prod_ri[NPOL][P][NPOL][NTAPS];
   logic signed [PROD_W-1:0] prod_ir[NPOL][P][NPOL][NTAPS];
 
+  // one 16 x 12 signed multiplier, the product taking the full PROD_W bits
+  function automatic logic signed [PROD_W-1:0] multiply(logic signed [TAP_W-1:0] tap,
+                                                        logic signed [SMP_W-1:0] sample);
+    return tap * sample;
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int o = 0; o < NPOL; o++) begin
       for (int l = 0; l < P; l++) begin
         for (int i = 0; i < NPOL; i++) begin
           for (int k = 0; k < NTAPS; k++) begin
-            prod_rr[o][l][i][k] <= PROD_W'($signed(
-                tap_use_re[2*o+i][k]
-            )) * PROD_W'($signed(
-                win_re[i][2*l+2*HALO_PRE-k]
-            ));
-            prod_ii[o][l][i][k] <= PROD_W'($signed(
-                tap_use_im[2*o+i][k]
-            )) * PROD_W'($signed(
-                win_im[i][2*l+2*HALO_PRE-k]
-            ));
-            prod_ri[o][l][i][k] <= PROD_W'($signed(
-                tap_use_re[2*o+i][k]
-            )) * PROD_W'($signed(
-                win_im[i][2*l+2*HALO_PRE-k]
-            ));
-            prod_ir[o][l][i][k] <= PROD_W'($signed(
-                tap_use_im[2*o+i][k]
-            )) * PROD_W'($signed(
-                win_re[i][2*l+2*HALO_PRE-k]
-            ));
+            prod_rr[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], win_re[i][2*l+2*HALO_PRE-k]);
+            prod_ii[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], win_im[i][2*l+2*HALO_PRE-k]);
+            prod_ri[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], win_im[i][2*l+2*HALO_PRE-k]);
+            prod_ir[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], win_re[i][2*l+2*HALO_PRE-k]);
           end
         end
       end

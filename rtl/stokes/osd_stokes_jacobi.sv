@@ -291,7 +291,6 @@ module osd_stokes_jacobi #(
   // itself acts as the vectoring path. Folding on sign(a_qq - a_pp) keeps every
   // rotation within 45 degrees.
   logic sigma_neg;
-  logic signed [WX-1:0] col_pp, col_pq, col_qp, col_qq;
   // The row pass brings the block back within W bits, so the top bits of the
   // wide results are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -305,22 +304,49 @@ module osd_stokes_jacobi #(
 
   assign sigma_neg = blk_o[W-1] ^ fold_neg;
 
+  // x + sy (y >>> i) + st ((z + sw (w >>> i)) >>> i), each s being -1 when
+  // its flag is set. The row step's shift of a column result is taken apart
+  // into shifted terms and the carry out of the bits it drops, so both steps
+  // make one carry-save sum and one carry-propagate adder. The result equals
+  // the two steps in sequence, because the column results fit WX bits.
+  localparam int DROP_W = ITER + 1;
+
+  function automatic logic signed [WX-1:0] two_steps(
+      logic signed [WX-1:0] x, logic signed [WX-1:0] y, logic signed [WX-1:0] z,
+      logic signed [WX-1:0] w, logic neg_y, logic neg_w, logic neg_t, logic [ITER_W-1:0] i);
+    logic signed [WX-1:0] y_i, w_ii, z_i, inner;
+    logic [DROP_W-1:0] w_i, mask, low;
+    logic carry;
+    logic [1:0] ones;
+    logic [ITER_W:0] ii;
+    ii    = (ITER_W + 1)'(i) << 1;
+    y_i   = y >>> i;
+    w_i   = neg_w ? ~DROP_W'(w >>> i) : DROP_W'(w >>> i);
+    w_ii  = neg_w ? ~(w >>> ii) : (w >>> ii);
+    z_i   = z >>> i;
+    mask  = (DROP_W'(1) << i) - DROP_W'(1);
+    low   = (DROP_W'(z) & mask) + (w_i & mask) + DROP_W'(neg_w);
+    carry = low[i];
+    inner = neg_t ? ~z_i : z_i;
+    ones  = 2'(neg_y) + (neg_t ? 2'd2 - 2'(carry) : 2'(carry));
+    return x + (neg_y ? ~y_i : y_i) + inner + (neg_t ? ~w_ii : w_ii) + WX'(ones);
+  endfunction
+
   always_comb begin
-    // columns, then rows
-    col_pp  = step_add(WX'(blk_p), WX'(blk_o) >>> iter, !sigma_neg);
-    col_pq  = step_add(WX'(blk_o), WX'(blk_p) >>> iter, sigma_neg);
-    col_qp  = step_add(WX'(blk_o), WX'(blk_q) >>> iter, !sigma_neg);
-    col_qq  = step_add(WX'(blk_q), WX'(blk_o) >>> iter, sigma_neg);
-    new_p_x = step_add(col_pp, col_qp >>> iter, !sigma_neg);
-    new_o_x = step_add(col_pq, col_qq >>> iter, !sigma_neg);
-    new_q_x = step_add(col_qq, col_pq >>> iter, sigma_neg);
-    new_p   = W'(new_p_x);
-    new_q   = W'(new_q_x);
-    new_o   = W'(new_o_x);
+    // columns, then rows, as one sum per entry
+    new_p_x = two_steps(WX'(blk_p), WX'(blk_o), WX'(blk_o), WX'(blk_q), !sigma_neg, !sigma_neg,
+                        !sigma_neg, iter);
+    new_o_x = two_steps(WX'(blk_o), WX'(blk_p), WX'(blk_q), WX'(blk_o), sigma_neg, sigma_neg,
+                        !sigma_neg, iter);
+    new_q_x = two_steps(WX'(blk_q), WX'(blk_o), WX'(blk_o), WX'(blk_p), sigma_neg, sigma_neg,
+                        sigma_neg, iter);
+    new_p = W'(new_p_x);
+    new_q = W'(new_q_x);
+    new_o = W'(new_o_x);
 
     // one-sided followers
-    new_x   = W'(step_add(WX'(off_x), WX'(off_y) >>> iter, !sigma_neg));
-    new_y   = W'(step_add(WX'(off_y), WX'(off_x) >>> iter, sigma_neg));
+    new_x = W'(step_add(WX'(off_x), WX'(off_y) >>> iter, !sigma_neg));
+    new_y = W'(step_add(WX'(off_y), WX'(off_x) >>> iter, sigma_neg));
     for (int i = 0; i < 3; i++) begin
       new_vp[i] = W'(step_add(WX'(vec_p[i]), WX'(vec_q[i]) >>> iter, !sigma_neg));
       new_vq[i] = W'(step_add(WX'(vec_q[i]), WX'(vec_p[i]) >>> iter, sigma_neg));

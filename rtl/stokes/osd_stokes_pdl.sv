@@ -56,18 +56,18 @@ module osd_stokes_pdl (
           iter  <= '0;
         end
         ST_VEC_12: begin
-          if (iter == ITER_W'(ITER - 2)) begin
+          if (iter == ITER_W'(ITER - 1)) begin
             state <= ST_VEC_3;
             iter  <= '0;
           end else begin
-            iter <= iter + ITER_W'(2);
+            iter <= iter + ITER_W'(1);
           end
         end
         ST_VEC_3: begin
-          if (iter == ITER_W'(ITER - 2)) begin
+          if (iter == ITER_W'(ITER - 1)) begin
             state <= ST_DIVIDE;
           end else begin
-            iter <= iter + ITER_W'(2);
+            iter <= iter + ITER_W'(1);
           end
         end
         ST_DIVIDE: begin
@@ -142,21 +142,21 @@ module osd_stokes_pdl (
   // ---------------------------------------------------------------------------
   // Magnitude of the offset, two vectoring passes
   // ---------------------------------------------------------------------------
+  // One iteration per cycle, because the direction of an iteration is the
+  // sign of the previous one's adder. The unit still delivers long before
+  // the first Jacobi engine is done.
   logic signed [CW-1:0] vx, vy, third;
   logic [CW-2:0] divisor;
-  logic signed [CW-1:0] x_1, y_1, x_2, y_2;
-  logic [ITER_W-1:0] iter_next;
+  logic signed [CW-1:0] x_1, y_1;
+  logic divide;
   logic signed [2*MUL_W-1:0] third_product, divisor_product;
 
-  assign iter_next = iter + ITER_W'(1);
-  assign third_product = norm_3 * GAIN_Q14;
+  assign third_product   = norm_3 * GAIN_Q14;
   assign divisor_product = norm_0 * GAIN_SQ_Q13;
 
   always_comb begin
     x_1 = vy[CW-1] ? vx - (vy >>> iter) : vx + (vy >>> iter);
     y_1 = vy[CW-1] ? vy + (vx >>> iter) : vy - (vx >>> iter);
-    x_2 = y_1[CW-1] ? x_1 - (y_1 >>> iter_next) : x_1 + (y_1 >>> iter_next);
-    y_2 = y_1[CW-1] ? y_1 + (x_1 >>> iter_next) : y_1 - (x_1 >>> iter_next);
   end
 
   always_ff @(posedge clk) begin
@@ -168,20 +168,29 @@ module osd_stokes_pdl (
         divisor <= (CW - 1)'(divisor_product >>> 13);
       end
       ST_VEC_12: begin
-        if (iter == ITER_W'(ITER - 2)) begin
-          vx <= x_2;
+        if (iter == ITER_W'(ITER - 1)) begin
+          vx <= x_1;
           vy <= third;
         end else begin
-          vx <= x_2;
-          vy <= y_2;
+          vx <= x_1;
+          vy <= y_1;
         end
       end
       ST_VEC_3: begin
-        vx <= x_2;
-        vy <= y_2;
+        vx <= x_1;
+        vy <= y_1;
       end
       default: ;
     endcase
+  end
+
+  // the divider reads the final magnitude from its register
+  always_ff @(posedge clk) begin
+    if (rst || abort) begin
+      divide <= 1'b0;
+    end else begin
+      divide <= state == ST_VEC_3 && iter == ITER_W'(ITER - 1);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -200,8 +209,8 @@ module osd_stokes_pdl (
   ) u_div (
       .clk  (clk),
       .rst  (rst),
-      .start(state == ST_VEC_3 && iter == ITER_W'(ITER - 2)),
-      .num  ((CW - 1)'(x_2)),
+      .start(divide),
+      .num  ((CW - 1)'(vx)),
       .den  (divisor),
       .done (div_done),
       .ratio(dop)

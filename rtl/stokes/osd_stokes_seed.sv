@@ -57,6 +57,8 @@ module osd_stokes_seed
 
   state_e state;
   logic [ITER_W-1:0] iter;
+  logic [ITER_W-1:0] shift_j;
+  logic [ITER_W:0] shift_ij;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -97,6 +99,38 @@ module osd_stokes_seed
           done  <= 1'b1;
         end
         default:  state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Shift amounts of the second microrotation of a cycle (iter + 1 for delta
+  // phi, iter for alpha) and of the shift they nest, kept in registers of their
+  // own. Every shifter of the angle chain hung on iter alone, and its fanout
+  // cost a quarter of the cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shift_j  <= '0;
+      shift_ij <= '0;
+    end else begin
+      case (state)
+        ST_PRE: begin
+          shift_j  <= ITER_W'(1);
+          shift_ij <= (ITER_W + 1)'(1);
+        end
+        ST_VEC_PHI: begin
+          if (iter == ITER_W'(ITER - 2)) begin
+            shift_j  <= '0;
+            shift_ij <= '0;
+          end else begin
+            shift_j  <= iter + ITER_W'(3);
+            shift_ij <= 2 * (ITER_W + 1)'(iter) + (ITER_W + 1)'(5);
+          end
+        end
+        ST_VEC_ALPHA: begin
+          shift_j  <= iter + ITER_W'(1);
+          shift_ij <= 2 * (ITER_W + 1)'(iter) + (ITER_W + 1)'(2);
+        end
+        default: ;
       endcase
     end
   end
@@ -248,31 +282,60 @@ module osd_stokes_seed
   logic signed [CW-1:0] vx, vy, fu, fv;
   logic signed [CW-1:0] phi_c, phi_s;
   logic signed [CW-1:0] n1_gain;
-  logic signed [CW-1:0] x_1, y_1, u_1, v_1, x_2, y_2, u_2, v_2;
-  logic signed [CW-1:0] dx_1, dy_1, dx_2, dy_2;
+  logic signed [CW-1:0] y_1;
+  logic signed [CW-1:0] x_2[2];
+  logic signed [CW-1:0] y_2[2];
+  logic signed [CW-1:0] u_2[2];
+  logic signed [CW-1:0] v_2[2];
+  logic signed [CW-1:0] dx_2, dy_2;
   logic signed [2*MUL_W-1:0] n1_product;
-  logic [ITER_W-1:0] iter_next;
+  logic turn;
 
-  assign iter_next  = iter + ITER_W'(1);
+  // x + sy (y >>> i) + st ((z + sw (w >>> i)) >>> j), each s being -1 when its
+  // flag is set. The inner shift is taken apart into shifted terms and the
+  // carry out of the bits it drops, so two microrotations make one
+  // carry-save sum and one carry-propagate adder. The result is exact as long
+  // as z + sw (w >>> i) does not overflow, which the headroom of CW ensures.
+  localparam int DROP_W = ITER + 1;
+
+  function automatic logic signed [CW-1:0] two_steps(
+      logic signed [CW-1:0] x, logic signed [CW-1:0] y, logic signed [CW-1:0] z,
+      logic signed [CW-1:0] w, logic neg_y, logic neg_w, logic neg_t, logic [ITER_W-1:0] i,
+      logic [ITER_W-1:0] j, logic [ITER_W:0] ij);
+    logic signed [CW-1:0] y_i, w_ij, z_j, inner;
+    logic [DROP_W-1:0] w_i, mask, low;
+    logic carry;
+    logic [1:0] ones;
+    y_i   = y >>> i;
+    w_i   = neg_w ? ~DROP_W'(w >>> i) : DROP_W'(w >>> i);
+    w_ij  = neg_w ? ~(w >>> ij) : (w >>> ij);
+    z_j   = z >>> j;
+    mask  = (DROP_W'(1) << j) - DROP_W'(1);
+    low   = (DROP_W'(z) & mask) + (w_i & mask) + DROP_W'(neg_w);
+    carry = low[j];
+    inner = neg_t ? ~z_j : z_j;
+    ones  = 2'(neg_y) + (neg_t ? 2'd2 - 2'(carry) : 2'(carry));
+    return x + (neg_y ? ~y_i : y_i) + inner + (neg_t ? ~w_ij : w_ij) + CW'(ones);
+  endfunction
+
   assign n1_product = MUL_W'(norm_vec[0] >>> FRAC) * GAIN_Q14;
+  assign turn       = vy[CW-1];
 
-  always_comb begin
-    // two plain vectoring iterations for delta phi
-    x_1  = vy[CW-1] ? vx - (vy >>> iter) : vx + (vy >>> iter);
-    y_1  = vy[CW-1] ? vy + (vx >>> iter) : vy - (vx >>> iter);
-    u_1  = vy[CW-1] ? fu - (fv >>> iter) : fu + (fv >>> iter);
-    v_1  = vy[CW-1] ? fv + (fu >>> iter) : fv - (fu >>> iter);
-    x_2  = y_1[CW-1] ? x_1 - (y_1 >>> iter_next) : x_1 + (y_1 >>> iter_next);
-    y_2  = y_1[CW-1] ? y_1 + (x_1 >>> iter_next) : y_1 - (x_1 >>> iter_next);
-    u_2  = y_1[CW-1] ? u_1 - (v_1 >>> iter_next) : u_1 + (v_1 >>> iter_next);
-    v_2  = y_1[CW-1] ? v_1 + (u_1 >>> iter_next) : v_1 - (u_1 >>> iter_next);
+  // Two plain vectoring iterations for delta phi. The second direction is the
+  // sign of y_1, known only after a full adder, so both outcomes are summed
+  // and y_1 picks one.
+  assign y_1        = turn ? vy + (vx >>> iter) : vy - (vx >>> iter);
 
-    // one double-rotation iteration for alpha
-    dx_1 = vy[CW-1] ? vx - (vy >>> iter) : vx + (vy >>> iter);
-    dy_1 = vy[CW-1] ? vy + (vx >>> iter) : vy - (vx >>> iter);
-    dx_2 = vy[CW-1] ? dx_1 - (dy_1 >>> iter) : dx_1 + (dy_1 >>> iter);
-    dy_2 = vy[CW-1] ? dy_1 + (dx_1 >>> iter) : dy_1 - (dx_1 >>> iter);
+  for (genvar e = 0; e < 2; e++) begin : g_phi
+    assign x_2[e] = two_steps(vx, vy, vy, vx, turn, !turn, e != 0, iter, shift_j, shift_ij);
+    assign y_2[e] = two_steps(vy, vx, vx, vy, !turn, turn, e == 0, iter, shift_j, shift_ij);
+    assign u_2[e] = two_steps(fu, fv, fv, fu, turn, !turn, e != 0, iter, shift_j, shift_ij);
+    assign v_2[e] = two_steps(fv, fu, fu, fv, !turn, turn, e == 0, iter, shift_j, shift_ij);
   end
+
+  // one double-rotation iteration for alpha
+  assign dx_2 = two_steps(vx, vy, vy, vx, turn, !turn, turn, iter, shift_j, shift_ij);
+  assign dy_2 = two_steps(vy, vx, vx, vy, !turn, turn, !turn, iter, shift_j, shift_ij);
 
   always_ff @(posedge clk) begin
     case (state)
@@ -299,16 +362,16 @@ module osd_stokes_seed
       ST_VEC_PHI: begin
         if (iter == ITER_W'(ITER - 2)) begin
           vx    <= n1_gain;
-          vy    <= x_2;
-          phi_c <= u_2;
-          phi_s <= v_2;
+          vy    <= x_2[y_1[CW-1]];
+          phi_c <= u_2[y_1[CW-1]];
+          phi_s <= v_2[y_1[CW-1]];
           fu    <= FOLLOW_INIT;
           fv    <= '0;
         end else begin
-          vx <= x_2;
-          vy <= y_2;
-          fu <= u_2;
-          fv <= v_2;
+          vx <= x_2[y_1[CW-1]];
+          vy <= y_2[y_1[CW-1]];
+          fu <= u_2[y_1[CW-1]];
+          fv <= v_2[y_1[CW-1]];
         end
       end
       ST_VEC_ALPHA: begin
