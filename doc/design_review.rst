@@ -36,7 +36,7 @@ The findings are listed in the following table.
      - Lags 1, 2, 4, 8 and 16 are accumulated together and each is
        unwrapped against the previous one. Lag 1 keeps the +/-3.2 GHz range.
      - ``make model-stats`` (20,000 model bursts at 7 dB, estimate error
-       distribution); top-level test ``acq_target``
+       distribution); top-level test ``acquisition`` (``make test-acq``)
    * - DR-2
      - The same estimator on a seed-only equalizer sees 16% ISI from 20 km
        of dispersion and up to 18% crosstalk from half-symbol DGD.
@@ -45,7 +45,8 @@ The findings are listed in the following table.
        pre-compensation, which holds the dispersion compensation and the
        matched filter. DGD crosstalk stays and is a stated risk.
      - ``make model-dgd`` (1,000 model bursts at half-symbol DGD, even
-       split); ``acq_target`` reports the worst DGD decile
+       split) and the worst-DGD-decile line of ``make model-stats``. Both show
+       that half-symbol DGD still defeats the estimate (README known issues)
    * - DR-3
      - Gain applied in the front end acts about 12 cycles after t0, so the
        first preamble cycles reach the equalizer up to 10 dB hot and CMA
@@ -53,7 +54,8 @@ The findings are listed in the following table.
      - high
      - The gain is measured live and applied at the delay-line output, so
        the whole burst leaves at the settled gain.
-     - top-level test ``gain_steps``
+     - top-level test ``gain`` (+10 dB and -10 dB against the context gain,
+       20 dB step, first preamble symbol's gain)
    * - DR-4
      - The frequency estimate cannot reach the NCO by window cycle 20.
      - medium
@@ -94,29 +96,33 @@ The findings are listed in the following table.
      - high
      - Every delayed update carries the seed epoch, which advances at
        handover and re-seed, and stale updates are dropped.
-     - top-level test ``back_to_back`` with very different polarizations;
-       tap-update assertion that no tap write carries a stale epoch
+     - top-level tests ``min_spacing`` and ``same_onu`` (32-cycle guards,
+       independent random polarizations); tap-update unit testbench (four
+       back-to-back bursts with stale errors injected); tap-update assertion
+       that no tap write carries a stale epoch
    * - DR-9
      - A re-seed from a payload Stokes estimate can swap X and Y and rotate
        each row's phase, and DD LMS reconverges on the swapped order.
      - high
      - The new seed is matched to the last healthy DC response in row order
        and phase, and the X and Y pilots confirm the order.
-     - not covered yet: forced-singularity test listed in the known issues
+     - top-level test ``reseed``
    * - DR-10
      - A burst on time at a window edge, placed 16 symbols outside by the
        detector, is reported EARLY or MISSED.
      - high
      - Windows are judged in symbol time with 16 symbols of tolerance at
        both edges, and the overlap check uses the same tolerance.
-     - top-level test ``window_edges`` (both edges, and 17 symbols outside)
+     - top-level test ``window_edges`` (both edges, and 17 and 40 symbols
+       outside)
    * - DR-11
      - The DD loop delay of about 40 cycles limits the loop gain, leaving a
        lag of 0.1 to 0.2 rad at 1 Mrad/s.
      - medium
      - The tap-update section states the loop gain, delay and lag and the
        reading of 1 Mrad/s.
-     - not covered yet: tracking run listed in the known issues
+     - top-level test ``tracking`` (``make test-tracking``, 1 Mrad/s at
+       8 dB); it fails on DGD near half a symbol (README known issues)
    * - R-1
      - One late burst makes the next grant EARLY (the start is judged
        against it), and the next grant's own burst makes the grant after it
@@ -137,8 +143,8 @@ The findings are listed in the following table.
        is half the angle of C0^2 - C1^2 - C2^2 - C3^2, which is invariant to
        the polarization state and does not fade with DGD, and the sign of
        the C0 line resolves the half-symbol ambiguity.
-     - timing section's numerical check; ``make model-dgd``;
-       ``acq_target`` worst DGD decile
+     - the clock estimator's numerical check in the timing section (DGD up
+       to half a symbol, every phase); ``make model-dgd``
    * - R-3
      - Without a matched filter the seed's output SNR is 3 dB below Es/N0,
        and the lag-by-lag unwrapping then fails in about 5% of bursts.

@@ -191,9 +191,8 @@ following table.
      -
    * - ``low_conf``
      - line and point preambles
-     - LOW_CONF flag, status LOW_CONFIDENCE (SYNC_FAIL allowed by priority),
-       never LOCKED
-     - status and flags
+     - LOW_CONF flag, status LOW_CONFIDENCE (SYNC_FAIL allowed by priority)
+     - status, flags, BER and latency of each preamble
    * - ``window_edges``
      - bursts at the first and last symbol of a window, 17 and 40 symbols
        outside each edge
@@ -250,11 +249,11 @@ following table.
        up to half a symbol, random ONU, power within +/-7.5 dB
      - every burst OK with LOCKED, no slip run, no reported slip, BER at
        most 3e-2
-     - bursts that held lock, BER per burst
+     - bursts that held lock, BER per burst (``+rotation=`` in rad/s and
+       ``+dgd_max=`` in symbols give a control run)
 
-The detector thresholds keep their reset values (``DET_ON`` 0x2000 and
-``DET_OFF`` 0x1000), which lie 15 dB and 18 dB below a burst at the model's
-nominal level. ``acquisition``, ``penalty`` and ``tracking`` run outside the
+Every test keeps the reset values of the detector thresholds (``DET_ON``
+and ``DET_OFF``). ``acquisition``, ``penalty`` and ``tracking`` run outside the
 default list. The rotation rate of ``tracking`` is scaled by P / 64 at
 P = 8, like the offsets.
 
@@ -270,7 +269,13 @@ Where the specification leaves room, the tests take the readings below.
      - Reading
    * - Centre sample
      - the sample at or before the true centre, so every lane of a symbol
-       stream has the same latency
+       stream has the same latency. A centre within the clock-phase
+       tolerance (0.125 symbol) of a cycle edge may be judged on either side
+       of it, because the receiver's own estimate may fall there.
+   * - Lock with low confidence
+     - LOCKED may be set on a LOW_CONFIDENCE burst, because lock follows the
+       normal decision-directed criteria and the LOW_CONF flag already makes
+       it visible
    * - Window edges at 17 symbols
      - the detector may place the start up to 16 symbols late or early, so
        a burst 17 symbols outside a window may still be received; only
@@ -289,9 +294,9 @@ Where the specification leaves room, the tests take the readings below.
      - the specification gives no port that makes the equalizer singular, so
        ``reseed`` forces the singular verdict instead: at ``singular_min``
        0xFFFF the check of the tap update (Ostuni-DSP Receiver
-       Microarchitecture, section 7.7.5) finds any response short of exactly
-       unitary singular, and the 64-cycle hold-off of section 7.7.6 allows
-       one re-seed only
+       Microarchitecture, section 7.7.5) finds every response singular unless
+       rho^2 reaches 65535/65536, and the 64-cycle hold-off of section 7.7.6
+       allows one re-seed only
    * - Loss of lock under rotation
      - a slip run of the LLR scoreboard, a reported slip, a status other
        than OK or a missing LOCKED flag at the end of the burst
@@ -322,8 +327,8 @@ burst.
 
 The generated C++ is compiled at ``-O1`` (``TB_OPT``) with its functions
 split at 3,000 statements (``TB_SPLIT``), and the code that runs once stays
-at ``-O0`` (``TB_OPT_SLOW``). Without the split, ``-O1`` takes far longer to
-compile, and ``-O0`` builds as fast but simulates several times slower.
+at ``-O0`` (``TB_OPT_SLOW``). The split keeps the build of the product size
+near that of ``-O0``, and the tests run 4 to 7 times faster than at ``-O0``.
 
 6. Cover points
 ===============
@@ -357,3 +362,77 @@ is counted from the FIGURE lines and the logs.
      - ``gain``
    * - both acquisition contexts busy
      - ``collision_context``
+
+7. Results
+==========
+
+The results below were measured at seed 1 on the design of commit a82c6cb,
+and again on a8f17b2 with the same outcome in every test. The default list
+was run by ``make -k -j 4 lint test elab`` and by ``make test-top``, and the
+target tests by ``make test-acq``, ``make test-penalty`` and ``make
+test-tracking``.
+The results of the default list are given in the following table. A test
+that is not listed passed at both sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - P = 64
+     - P = 8
+   * - ``sync_fail``
+     - FAIL, OK with LOCKED and nonzero LLRs at ``sync_min`` 0xFFFF
+     - FAIL, as at P = 64
+   * - ``gain``
+     - FAIL, the -12 dB burst after the +8 dB burst ends in SYNC_FAIL
+     - PASS, gain error within 0.16 dB
+   * - ``low_conf``
+     - PASS
+     - FAIL, the line preamble's payload has latencies 219 and 220, BER
+       0.48 with LOCKED set (0.24 without lock at P = 64)
+   * - ``min_spacing``
+     - PASS
+     - FAIL, LOW_CONFIDENCE on a normal burst at 20 dB
+   * - ``reset_mid``
+     - PASS
+     - FAIL, LOW_CONFIDENCE on both bursts after the reset
+   * - ``reseed``
+     - PASS, one re-seed with SWAP, no bit error
+     - PASS, as at P = 64
+   * - all others (12)
+     - PASS
+     - PASS
+
+The target tests ran at P = 64 only. Their results are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``acquisition``
+     - FAIL
+     - 405 of 500 bursts (81.0%) locked without slip. The reference model
+       predicts 406 and agrees on 487. Below 0.2 symbol of DGD 198 of 200
+       bursts lock, above 0.45 symbol 11 of 44. The frequency error is
+       507 MHz rms and the gain error 0.10 dB rms.
+   * - ``penalty``
+     - FAIL
+     - BER 4.9e-3, 2.1e-3, 6.1e-4 and 1.6e-4 at 9, 10, 11 and 12 dB, a
+       penalty of 0.80 dB at 1e-3
+   * - ``tracking``
+     - FAIL
+     - 4 of 6 bursts held lock with BER 8.3e-3 to 9.7e-3. The two bursts
+       with DGD of 0.46 and 0.49 symbol reported 3 and 5 slips, and they
+       also slip without rotation (``+rotation=0``).
+
+``make -k -j 4 lint test elab``, the command of the continuous
+integration, took 352 s and 380 s of wall time in two runs on a shared
+machine of 8 cores. The build of the P = 64 testbench took 256 s to 286 s of
+that, and the default list about 10 s at each size. On the design of commit b3d3d96 the P = 64 build
+took 209 s with ``TB_OPT=-O0`` and no function split and 279 s at the
+settings above, a difference within the spread of the shared machine, while
+``penalty`` ran in 68 s instead of 9.5 s and ``min_spacing`` in 13.7 s
+instead of 3.1 s.

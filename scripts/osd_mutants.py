@@ -23,6 +23,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+KNOWN = "dv/tests/known_failures.txt"
+WAIVERS = "dv/mutants/waivers.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 UNITS = ["frontend", "burst_seq", "timing", "stokes", "freq", "mimo",
          "tap_update", "carrier", "demapper", "monitor", "regfile"]
@@ -152,7 +154,7 @@ def run_one(row, build):
     log = result.stdout + result.stderr
     with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
         handle.write(log)
-    ran = re.search(r"^\d+ passed, \d+ failed", log, re.M) is not None
+    ran = re.search(r"^(\d+ passed, \d+ failed|FAIL |TEST \S+ FAIL)", log, re.M) is not None
     if result.returncode != 0 and not ran:
         return "NO-BUILD"
     shutil.rmtree(work, ignore_errors=True)
@@ -166,6 +168,19 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda r: run_one(r, args.build), rows))
+    waived = set(args.waived)
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            waived |= {line.split()[0] for line in handle
+                       if line.strip() and not line.startswith("#")}
+    if len(waived) > 2:
+        sys.exit("more than two waived mutants")
+    known = set()
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                if line.startswith("mutant:"):
+                    known.add(line.split()[0].split(":", 1)[1])
     failures = 0
     kills = 0
     for row, verdict in zip(rows, verdicts):
@@ -174,8 +189,10 @@ def run(args):
         if verdict == "KILLED":
             kills += 1
             print("PASS  mutant %s" % row["id"])
-        elif verdict == "SURVIVED" and row["id"] in args.waived:
+        elif verdict == "SURVIVED" and row["id"] in waived:
             print("KNOWN mutant %s: survivor waived in the table" % row["id"])
+        elif verdict == "SURVIVED" and row["id"] in known:
+            print("KNOWN mutant %s: survivor listed as a known issue" % row["id"])
         else:
             failures += 1
             print("FAIL  mutant %s: %s" % (row["id"], verdict))

@@ -1,0 +1,616 @@
+// =============================================================================
+// osd_tb_pkg.sv : top-level testbench records and checkers
+// =============================================================================
+
+package osd_tb_pkg;
+
+  import osd_pkg::*;
+
+  `include "osd_model_dpi.svh"
+
+  // ---------------------------------------------------------------------------
+  // Limits and tolerances
+  // ---------------------------------------------------------------------------
+  localparam int PMAX = 64;
+  localparam int LLR_DW_MAX = LLR_W * LLR_BITS * 2 * PMAX;
+  localparam int LLR_UW_MAX = 2 * PMAX + 18;
+  localparam int LAT_MIN = 220;
+  localparam int LAT_MAX = 221;
+  localparam int SLIP_WINDOW = 32;  // symbols per polarization
+  localparam int SLIP_ENTER = 16;  // symbol errors in the window
+  localparam int SLIP_LEAVE = 4;
+  // Symbols this close to a truncation share a carrier window with the
+  // noise after it, so they are left out of the bit count.
+  localparam int TRUNC_MARGIN = 64;
+  localparam real GAIN_TOL_DB = 1.0;
+  localparam real PHASE_TOL = 0.125;  // symbol periods
+  // A centre this close to a cycle edge may be judged on either side of it
+  localparam real EDGE_TOL = 2.0 * PHASE_TOL;  // samples
+  localparam real FREQ_TOL_HZ = 30.0e6;  // at P = 64, the same per symbol at P = 8
+  localparam real EVM_MAX = 0.25;
+  localparam real SNR_TOL_DB = 0.5;
+  localparam real CYCLE_HZ = 400.0e6;
+
+  // status masks for the allowed outcome of a grant
+  localparam bit [7:0] ALLOW_OK = 8'(1 << ST_OK);
+  localparam bit [7:0] ALLOW_EARLY = 8'(1 << ST_EARLY);
+  localparam bit [7:0] ALLOW_MISSED = 8'(1 << ST_MISSED);
+  localparam bit [7:0] ALLOW_TRUNC = 8'(1 << ST_TRUNCATED);
+  localparam bit [7:0] ALLOW_COLL = 8'(1 << ST_COLLISION);
+  localparam bit [7:0] ALLOW_INV = 8'(1 << ST_INVALID);
+  localparam bit [7:0] ALLOW_SYNC = 8'(1 << ST_SYNC_FAIL);
+  localparam bit [7:0] ALLOW_LOWC = 8'(1 << ST_LOW_CONF);
+
+  // ---------------------------------------------------------------------------
+  // Signed report fields, sign-extended by hand
+  // ---------------------------------------------------------------------------
+  function automatic int freq_code(osd_report_t r);
+    logic [FREQ_W-1:0] raw = r.freq;
+    return int'({{(32 - FREQ_W) {raw[FREQ_W-1]}}, raw});
+  endfunction
+
+  function automatic real freq_turns(osd_report_t r);
+    return real'(freq_code(r)) / 4194304.0;
+  endfunction
+
+  function automatic real q8_8(logic [15:0] raw);
+    return real'(int'({{16{raw[15]}}, raw})) / 256.0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Error log shared by every checker
+  // ---------------------------------------------------------------------------
+  class osd_tb_log;
+    static int    errors;
+    static string first;
+
+    static function void error(string msg);
+      if (errors == 0) first = msg;
+      errors++;
+      if (errors <= 40) $display("ERROR t=%0t %s", $time, msg);
+    endfunction
+
+    static function void clear();
+      errors = 0;
+      first  = "";
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Seeded random numbers (xorshift, independent of the simulator)
+  // ---------------------------------------------------------------------------
+  class osd_tb_rand;
+    static int unsigned state = 32'h1234_5678;
+
+    static function void seed(int unsigned value);
+      state = (value == 0) ? 32'h9E37_79B9 : value;
+      void'(next());
+    endfunction
+
+    static function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    static function int range(int low, int high);
+      int unsigned span = high - low + 1;
+      return low + int'(next() % span);
+    endfunction
+
+    static function real uniform(real low, real high);
+      return low + (high - low) * real'(next()) / 4294967296.0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // One grant, its burst and everything observed about it
+  // ---------------------------------------------------------------------------
+  class osd_tb_burst;
+    // descriptor and scheduling
+    int index;
+    osd_grant_t grant;
+    longint send_time;  // earliest time base for the grant beat
+    bit accepted;
+    longint accept_time;
+
+    // stimulus (h < 0: no burst on the ADC)
+    int h = -1;
+    longint start_sample;  // first preamble centre, samples of this time base
+    real frac;
+    real esn0_db;
+    real power_db;
+    int trunc_symbol = -1;
+    int step_symbol = -1;
+    int mode;
+
+    // expectations
+    bit [7:0] allow;
+    int exp_invalid;
+    bit check_ber = 1'b1;
+    real max_ber;
+    bit check_fields = 1'b1;
+    bit expect_lock = 1'b1;
+    bit check_monitor;  // EVM and SNR fields
+    bit check_latency = 1'b1;
+
+    // LLR stream results
+    bit llr_started;
+    bit llr_done;
+    bit llr_skipped;
+    int beats;
+    int symbols;
+    longint bits;
+    longint errors2;  // twice the bit errors, zero LLRs count half
+    int slips;
+    int latency = -1;  // lowest and highest over the burst
+    int latency_max = -1;
+    int edge_min[2] = '{-1, -1};  // the same with the centre moved early, late
+    int edge_max[2] = '{-1, -1};
+    int zero_from = -1;  // first payload symbol of the trailing zero run
+    bit any_nonzero;
+
+    // report results
+    bit reported;
+    osd_report_t report;
+
+    function real ber();
+      return (bits == 0) ? 0.0 : real'(errors2) / (2.0 * real'(bits));
+    endfunction
+
+    function bit received();
+      return llr_started;
+    endfunction
+
+    static function bit latency_fixed(int low, int high);
+      return low == high && low >= LAT_MIN && high <= LAT_MAX;
+    endfunction
+
+    // one latency for the whole burst, judged on the true centre or on the
+    // centre moved by the phase tolerance towards either side
+    function bit latency_ok();
+      return latency_fixed(latency, latency_max) || latency_fixed(edge_min[0], edge_max[0]) ||
+          latency_fixed(edge_min[1], edge_max[1]);
+    endfunction
+
+    function string name();
+      return $sformatf("grant %0d (tag %0d onu %0d)", index, grant.tag, grant.onu);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // LLR scoreboard
+  // ---------------------------------------------------------------------------
+  class osd_tb_scoreboard;
+    int p;
+    osd_tb_burst pending[$];  // accepted grants that may still deliver LLRs
+    osd_tb_burst current;
+    longint lin0;  // linear position of payload symbol 0
+    longint last_cycle;
+    int total;
+    int seen;
+    int slip_count[2];
+    bit slip_state[2];
+    bit history[2][$];
+    int beats_total;
+
+    function new(int p_value);
+      p = p_value;
+    endfunction
+
+    function void reset();
+      pending.delete();
+      current = null;
+    endfunction
+
+    function void add(osd_tb_burst b);
+      pending.push_back(b);
+    endfunction
+
+    function bit idle();
+      return current == null;
+    endfunction
+
+    static function int llr_at(bit [LLR_DW_MAX-1:0] data, int slot);
+      return int'($signed(data[LLR_W*slot+:LLR_W]));
+    endfunction
+
+    // one symbol error flag for the slip detector
+    function void slip_push(int pol, bit wrong);
+      int count = 0;
+      history[pol].push_back(wrong);
+      if (history[pol].size() > SLIP_WINDOW) void'(history[pol].pop_front());
+      foreach (history[pol][i]) count += int'(history[pol][i]);
+      if (!slip_state[pol] && count >= SLIP_ENTER) begin
+        slip_state[pol] = 1'b1;
+        slip_count[pol]++;
+      end else if (slip_state[pol] && count <= SLIP_LEAVE) begin
+        slip_state[pol] = 1'b0;
+      end
+    endfunction
+
+    function void start_burst(longint cycle, bit [LLR_UW_MAX-1:0] user);
+      int tag = int'(user[2*p+:8]);
+      int onu = int'(user[2*p+8+:8]);
+      int s0 = -1;
+      int found = -1;
+      for (int s = p - 1; s >= 0; s--) if (user[s]) s0 = s;
+      foreach (pending[i]) begin
+        if (found < 0 && pending[i].grant.tag == tag && pending[i].grant.onu == onu) found = i;
+      end
+      if (found < 0) begin
+        osd_tb_log::error($sformatf(
+                          "LLR burst with tag %0d onu %0d matches no pending grant", tag, onu));
+        return;
+      end
+      for (int i = 0; i < found; i++) pending[i].llr_skipped = 1'b1;
+      current = pending[found];
+      for (int i = 0; i <= found; i++) void'(pending.pop_front());
+      if (s0 < 0) begin
+        osd_tb_log::error($sformatf("%s first beat has no valid symbol", current.name()));
+        s0 = 0;
+      end
+      current.llr_started = 1'b1;
+      $display("LLR    %s first beat at %0d, payload symbol 0 in lane %0d", current.name(), cycle,
+               s0);
+      lin0       = cycle * p + s0;
+      last_cycle = cycle - 1;
+      total      = (int'(current.grant.length) - PRE_CYCLES) * p;
+      seen       = 0;
+      foreach (slip_count[i]) begin
+        slip_count[i] = 0;
+        slip_state[i] = 1'b0;
+        history[i].delete();
+      end
+    endfunction
+
+    // every LLR beat, in the cycle it is on the port
+    function void beat(longint cycle, bit [LLR_DW_MAX-1:0] data, bit [LLR_UW_MAX-1:0] user,
+                       bit last);
+      bit     first = user[2*p+17];
+      bit     all_zero = 1'b1;
+      longint n;
+      bit     exp_valid;
+      bit     exp_first = 1'b0;
+      bit     exp_last = 1'b0;
+      int     trunc_n;
+
+      beats_total++;
+      if (current == null) begin
+        if (!first) begin
+          osd_tb_log::error($sformatf("LLR beat at %0d outside a burst", cycle));
+          return;
+        end
+        start_burst(cycle, user);
+        if (current == null) return;
+      end else if (first) begin
+        osd_tb_log::error($sformatf(
+                          "%s interrupted by a new first beat at %0d", current.name(), cycle));
+      end
+
+      // framing
+      if (cycle != last_cycle + 1)
+        osd_tb_log::error(
+            $sformatf("%s beats not consecutive (%0d after %0d)", current.name(), cycle, last_cycle
+            ));
+      last_cycle = cycle;
+      if (int'(user[2*p+:8]) != int'(current.grant.tag) ||
+          int'(user[2*p+8+:8]) != int'(current.grant.onu) || user[2*p+16] != current.grant.fmt)
+        osd_tb_log::error($sformatf(
+                          "%s beat at %0d carries tag %0d onu %0d fmt %0d",
+                          current.name(),
+                          cycle,
+                          user[2*p+:8],
+                          user[2*p+8+:8],
+                          user[2*p+16]
+                          ));
+      trunc_n = (current.trunc_symbol < 0) ? total + TRUNC_MARGIN :
+          current.trunc_symbol - PRE_CYCLES * p;
+
+      // symbols
+      for (int s = 0; s < p; s++) begin
+        n = cycle * p + s - lin0;
+        exp_valid = (n >= 0) && (n < total);
+        if (n == 0) exp_first = 1'b1;
+        if (n == total - 1) exp_last = 1'b1;
+        if (user[s] != exp_valid)
+          osd_tb_log::error($sformatf(
+                            "%s sym_valid[%0d]=%0d at %0d, payload symbol %0d",
+                            current.name(),
+                            s,
+                            user[s],
+                            cycle,
+                            n
+                            ));
+        if (user[p+s] != (exp_valid && (n % PILOT_PERIOD == 0)))
+          osd_tb_log::error(
+              $sformatf(
+              "%s pilot[%0d]=%0d at %0d, payload symbol %0d", current.name(), s, user[p+s], cycle, n
+              ));
+        for (int pol = 0; pol < 2; pol++) begin
+          int pos = s + pol * p;
+          int llr[LLR_BITS];
+          for (int b = 0; b < LLR_BITS; b++) llr[b] = llr_at(data, LLR_BITS * pos + b);
+          for (int b = 0; b < LLR_BITS; b++) begin
+            if (llr[b] < -15 || llr[b] > 15)
+              osd_tb_log::error($sformatf("%s LLR %0d out of range", current.name(), llr[b]));
+            if ((!exp_valid || b >= 2) && llr[b] != 0)
+              osd_tb_log::error(
+                  $sformatf(
+                  "%s nonzero LLR in slot %0d at %0d", current.name(), LLR_BITS * pos + b, cycle));
+          end
+          if (exp_valid) begin
+            if (llr[0] != 0 || llr[1] != 0) all_zero = 1'b0;
+            if (current.h >= 0 && current.check_ber && n < trunc_n - TRUNC_MARGIN) begin
+              bit wrong = 1'b0;
+              for (int b = 0; b < 2; b++) begin
+                int tx = osd_model_bit(current.h, pol, int'(n), b);
+                if (llr[b] == 0) current.errors2 += 1;
+                else if ((llr[b] < 0) != (tx != 0)) begin
+                  current.errors2 += 2;
+                  wrong = 1'b1;
+                end
+                current.bits++;
+              end
+              slip_push(pol, wrong);
+            end
+          end
+        end
+        if (exp_valid) begin
+          // latency of the centre sample of this symbol
+          if (current.h >= 0) begin
+            real    centre = real'(current.start_sample) + current.frac
+                             + 2.0 * real'(PRE_CYCLES * p + n);
+            longint t = longint'($floor(centre / real'(2 * p)));
+            int lat = int'(cycle - t);
+            if (current.latency < 0 || lat < current.latency) current.latency = lat;
+            if (lat > current.latency_max) current.latency_max = lat;
+            for (int side = 0; side < 2; side++) begin
+              real moved = centre + ((side == 0) ? -EDGE_TOL : EDGE_TOL);
+              int  edge_lat = int'(cycle - longint'($floor(moved / real'(2 * p))));
+              if (current.edge_min[side] < 0 || edge_lat < current.edge_min[side])
+                current.edge_min[side] = edge_lat;
+              if (edge_lat > current.edge_max[side]) current.edge_max[side] = edge_lat;
+            end
+          end
+          seen++;
+        end
+      end
+
+      // trailing zero run
+      if (all_zero) begin
+        if (current.zero_from < 0) current.zero_from = int'(cycle * p - lin0);
+        if (current.zero_from < 0) current.zero_from = 0;
+      end else begin
+        current.zero_from   = -1;
+        current.any_nonzero = 1'b1;
+      end
+
+      if (first != exp_first)
+        osd_tb_log::error($sformatf("%s first flag %0d at %0d", current.name(), first, cycle));
+      if (last != exp_last)
+        osd_tb_log::error($sformatf("%s tlast %0d at %0d", current.name(), last, cycle));
+      current.beats++;
+
+      if (exp_last || last) begin
+        current.symbols  = seen;
+        current.slips    = slip_count[0] + slip_count[1];
+        current.llr_done = 1'b1;
+        $display("LLR    %s last beat at %0d, %0d beats, %0d symbols, tlast %0d", current.name(),
+                 cycle, current.beats, seen, last);
+        if (seen != total)
+          osd_tb_log::error(
+              $sformatf(
+              "%s delivered %0d payload symbols, expected %0d", current.name(), seen, total));
+        current = null;
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Report checker
+  // ---------------------------------------------------------------------------
+  class osd_tb_report_checker;
+    int          p;
+    osd_tb_burst expected    [$];  // in acceptance order
+    int          received;
+    int          status_count[8];
+
+    function new(int p_value);
+      p = p_value;
+    endfunction
+
+    function void reset();
+      expected.delete();
+    endfunction
+
+    function void add(osd_tb_burst b);
+      expected.push_back(b);
+    endfunction
+
+    static function bit has_data(osd_report_t r);
+      case (r.status)
+        ST_OK, ST_TRUNCATED, ST_SYNC_FAIL, ST_LOW_CONF: return 1'b1;
+        ST_COLLISION: return r.llr_beats != 0;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    function void report(osd_report_t r);
+      osd_tb_burst b;
+      received++;
+      status_count[r.status[2:0]]++;
+      if (expected.size() == 0) begin
+        osd_tb_log::error(
+            $sformatf(
+            "report tag %0d onu %0d status %0d with no grant outstanding", r.tag, r.onu, r.status));
+        return;
+      end
+      b = expected.pop_front();
+      b.reported = 1'b1;
+      b.report = r;
+      $display(
+          "REPORT %s status %0d invalid %0d flags %08b t_detect %0d beats %0d conf %0d gain %0d freq %0d clk %0d evm %0d snr %0.2f pdl %0.2f reseeds %0d slips %0d",
+          b.name(), r.status, r.invalid, r.flags, r.t_detect, r.llr_beats, r.conf_ratio, r.gain,
+          freq_code(r), r.clk_phase, r.evm, q8_8(r.snr), q8_8(r.pdl), r.reseeds, r.slips);
+      if (b.h >= 0)
+        $display(
+            "MODEL  %s freq %0.6f gain %0.1f tau %0.3f pdl %0.2f dgd %0.3f lock %0d",
+            b.name(),
+            osd_model_true(
+                b.h, 0
+            ),
+            osd_model_true(
+                b.h, 1
+            ),
+            osd_model_true(
+                b.h, 2
+            ),
+            osd_model_true(
+                b.h, 6
+            ),
+            osd_model_true(
+                b.h, 7
+            ),
+            osd_model_predict_lock(
+                b.h
+            )
+        );
+      if (r.tag != b.grant.tag || r.onu != b.grant.onu || r.fmt != b.grant.fmt) begin
+        osd_tb_log::error(
+            $sformatf(
+            "%s report out of order: tag %0d onu %0d fmt %0d", b.name(), r.tag, r.onu, r.fmt));
+        return;
+      end
+      if (!b.allow[r.status[2:0]] || r.status > 4'd7)
+        osd_tb_log::error(
+            $sformatf(
+            "%s status %0d, allowed mask %08b (flags %08b)", b.name(), r.status, b.allow, r.flags));
+      if (r.status == ST_INVALID) begin
+        if (int'(r.invalid) != b.exp_invalid)
+          osd_tb_log::error(
+              $sformatf("%s invalid code %0d, expected %0d", b.name(), r.invalid, b.exp_invalid));
+      end else if (r.invalid != 0) begin
+        osd_tb_log::error($sformatf(
+                          "%s invalid code %0d with status %0d", b.name(), r.invalid, r.status));
+      end
+      if (r.reserved0 != 0 || r.reserved2 != 0)
+        osd_tb_log::error($sformatf("%s reserved report bits set", b.name()));
+      if (r.dgd != 0)
+        osd_tb_log::error($sformatf("%s dgd %0d, zero in this release", b.name(), r.dgd));
+      if (has_data(r)) check_received(b, r);
+      else check_empty(b, r);
+    endfunction
+
+    // reports without data carry zeros beyond the identity fields
+    function void check_empty(osd_tb_burst b, osd_report_t r);
+      osd_report_t z = r;
+      z.tag     = '0;
+      z.onu     = '0;
+      z.fmt     = '0;
+      z.status  = '0;
+      z.invalid = '0;
+      if (r.status == ST_COLLISION && r.flags == 8'(1 << FLAG_COLLISION)) z.flags = '0;
+      if (z != '0)
+        osd_tb_log::error($sformatf(
+                          "%s status %0d report carries nonzero fields %h", b.name(), r.status, z));
+    endfunction
+
+    function void check_received(osd_tb_burst b, osd_report_t r);
+      osd_status_e exp_status;
+      real         s0;
+      longint lo, hi;
+
+      // status follows the flags in priority order
+      if (r.flags[FLAG_SYNC_FAIL]) exp_status = ST_SYNC_FAIL;
+      else if (r.flags[FLAG_TRUNC]) exp_status = ST_TRUNCATED;
+      else if (r.flags[FLAG_COLLISION]) exp_status = ST_COLLISION;
+      else if (r.flags[FLAG_LOW_CONF]) exp_status = ST_LOW_CONF;
+      else exp_status = ST_OK;
+      if (r.status != exp_status)
+        osd_tb_log::error($sformatf(
+                          "%s status %0d disagrees with flags %08b", b.name(), r.status, r.flags));
+      if (b.h < 0) begin
+        osd_tb_log::error($sformatf("%s received with no burst on the ADC", b.name()));
+        return;
+      end
+
+      // placed start within 16 symbols of the true one
+      s0 = (real'(b.start_sample) + b.frac) / 2.0;
+      lo = longint'($floor((s0 - 17.0) / real'(p)));
+      hi = longint'($floor((s0 + 17.0) / real'(p)));
+      if (longint'(r.t_detect) < lo || longint'(r.t_detect) > hi)
+        osd_tb_log::error($sformatf("%s t_detect %0d outside %0d..%0d", b.name(), r.t_detect, lo, hi
+                          ));
+      if (!b.check_fields) return;
+
+      if (b.expect_lock && !r.flags[FLAG_LOCKED])
+        osd_tb_log::error($sformatf("%s not locked (flags %08b)", b.name(), r.flags));
+      begin
+        real g_true = osd_model_true(b.h, 1);
+        real g_err = 20.0 * $log10((real'(r.gain) + 0.5) / (g_true + 0.5));
+        if (g_err > GAIN_TOL_DB || g_err < -GAIN_TOL_DB)
+          osd_tb_log::error(
+              $sformatf("%s gain %0d, model %0.1f (%0.2f dB)", b.name(), r.gain, g_true, g_err));
+      end
+      if (!r.flags[FLAG_CLK_FBK]) begin
+        real tau = osd_model_true(b.h, 2);
+        real d = real'(r.clk_phase) / 65536.0 - tau;
+        d = d - $floor(d + 0.5);
+        if (d > PHASE_TOL || d < -PHASE_TOL)
+          osd_tb_log::error(
+              $sformatf(
+              "%s clock phase %0.3f, model %0.3f", b.name(), real'(r.clk_phase) / 65536.0, tau));
+      end
+      begin
+        real f_true = osd_model_true(b.h, 0);
+        real f = freq_turns(r);
+        real tol = FREQ_TOL_HZ / (CYCLE_HZ * 64.0);
+        if (f - f_true > tol || f_true - f > tol)
+          osd_tb_log::error(
+              $sformatf("%s frequency %0.6f, model %0.6f turns per symbol", b.name(), f, f_true));
+      end
+      if (b.check_monitor) begin
+        real evm = real'(r.evm) / 65536.0;
+        real snr = q8_8(r.snr);
+        real gap = snr + 20.0 * $log10(evm + 1.0e-6);
+        if (evm > EVM_MAX)
+          osd_tb_log::error($sformatf("%s EVM %0.3f at Es/N0 %0.1f dB", b.name(), evm, b.esn0_db));
+        else if (gap > SNR_TOL_DB || gap < -SNR_TOL_DB)
+          osd_tb_log::error($sformatf(
+                            "%s SNR %0.2f dB does not follow EVM %0.4f", b.name(), snr, evm));
+      end
+    endfunction
+
+    // after the LLR stream and the report of a grant are both complete
+    function void cross_check(osd_tb_burst b);
+      bool_check(b.reported, $sformatf("%s has no report", b.name()));
+      if (!b.reported) return;
+      if (has_data(b.report)) begin
+        bool_check(b.llr_done, $sformatf(
+                   "%s status %0d but no complete LLR burst", b.name(), b.report.status));
+        if (int'(b.report.llr_beats) != b.beats)
+          osd_tb_log::error(
+              $sformatf(
+              "%s report says %0d beats, stream had %0d", b.name(), b.report.llr_beats, b.beats));
+        // a failed frame sync places the payload at the detected start
+        if (b.check_latency && b.report.status != ST_SYNC_FAIL && b.h >= 0 && !b.latency_ok())
+          osd_tb_log::error($sformatf(
+                            "%s latency %0d to %0d cycles", b.name(), b.latency, b.latency_max));
+        if (b.report.status == ST_SYNC_FAIL && b.any_nonzero)
+          osd_tb_log::error($sformatf("%s SYNC_FAIL with nonzero LLRs", b.name()));
+        if (b.report.status == ST_OK && b.check_ber && b.ber() > b.max_ber)
+          osd_tb_log::error($sformatf("%s BER %0.2e above %0.1e", b.name(), b.ber(), b.max_ber));
+      end else begin
+        bool_check(!b.llr_started, $sformatf(
+                   "%s status %0d but LLRs were delivered", b.name(), b.report.status));
+      end
+    endfunction
+
+    static function void bool_check(bit ok, string msg);
+      if (!ok) osd_tb_log::error(msg);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run top-level tests on one testbench build
+# =============================================================================
+# usage: run_tests.sh [-j jobs] [-s seed] BUILD_DIR LIST_FILE|TEST...
+set -uo pipefail
+
+jobs=1
+seed=1
+while getopts "j:s:" opt; do
+  case "$opt" in
+    j) jobs="$OPTARG" ;;
+    s) seed="$OPTARG" ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+[ $# -ge 2 ] || { echo "usage: $0 [-j jobs] [-s seed] BUILD_DIR LIST_FILE|TEST..."; exit 2; }
+
+build="$1"
+shift
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+known_file="$root/dv/tests/known_failures.txt"
+binary="$build/Vosd_tb_top"
+logs="$build/logs"
+label="$(basename "$build")"
+mkdir -p "$logs"
+
+# test names from a list file or the command line
+tests=()
+if [ $# -eq 1 ] && [ -f "$1" ]; then
+  while read -r name _; do
+    [ -n "$name" ] && [ "${name#\#}" = "$name" ] && tests+=("$name")
+  done < "$1"
+else
+  tests=("$@")
+fi
+
+run_one() {
+  local name="$1"
+  local log="$logs/$name.log"
+  local extra=()
+  if [ "$name" = penalty ]; then
+    extra=(+penalty_csv="$logs/penalty.csv")
+  fi
+  if [ ! -x "$binary" ]; then
+    echo "TEST $name FAIL no testbench binary in $build" > "$log"
+    return
+  fi
+  "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    "${extra[@]}" > "$log" 2>&1
+  local rc=$?
+  if ! grep -q "^TEST $name " "$log"; then
+    local cause
+    cause="$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' "$log" | cut -c1-160)"
+    echo "TEST $name FAIL no result line, exit code $rc ${cause}" >> "$log"
+  fi
+  if [ "$name" = penalty ] && grep -q "^TEST penalty PASS" "$log"; then
+    if ! "${PYTHON:-python3}" "$root/dv/model/osd_ber_theory.py" penalty "$logs/penalty.csv" \
+        0.6 >> "$log" 2>&1; then
+      echo "TEST penalty FAIL penalty above 0.6 dB or judge failed" >> "$log"
+    fi
+  fi
+}
+export -f run_one
+export binary logs seed root PYTHON
+
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+passed=0
+failed=0
+unexpected=0
+for name in "${tests[@]}"; do
+  line="$(grep "^TEST $name " "$logs/$name.log" | tail -n 1)"
+  grep "^FIGURE $name " "$logs/$name.log" | sed "s/^FIGURE $name /  $label $name: /"
+  if [ "${line#TEST $name PASS}" != "$line" ]; then
+    echo "PASS  $label $name"
+    passed=$((passed + 1))
+  else
+    reason="${line#TEST $name FAIL }"
+    failed=$((failed + 1))
+    if [ -f "$known_file" ] && grep -Eq "^($name|$label:$name)([[:space:]]|$)" "$known_file"; then
+      echo "KNOWN $label $name: $reason"
+    else
+      echo "FAIL  $label $name: $reason"
+      unexpected=$((unexpected + 1))
+    fi
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$unexpected" -eq 0 ]

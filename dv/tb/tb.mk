@@ -1,0 +1,103 @@
+# =============================================================================
+# tb.mk : top-level testbench build and test targets
+# =============================================================================
+
+TB_DIR      := dv/tb
+TB_BUILD    := build
+TB_SEED     ?= 1
+TB_JOBS     ?= $(or $(JOBS),4)
+TB_VERILATOR ?= verilator
+
+# design sources, package and interfaces first
+TB_RTL_COMMON := rtl/common/osd_pkg.sv $(sort $(wildcard rtl/common/*_if.sv))
+TB_RTL_ALL    := $(filter-out $(TB_RTL_COMMON),$(sort $(wildcard rtl/common/*.sv rtl/*/*.sv)))
+TB_RTL_PKGS   := $(filter %_tables_pkg.sv,$(TB_RTL_ALL)) \
+                 $(filter-out %_tables_pkg.sv,$(filter %_pkg.sv,$(TB_RTL_ALL)))
+TB_RTL_UNITS  := $(TB_RTL_PKGS) $(filter-out %_pkg.sv,$(TB_RTL_ALL))
+TB_RTL_LIST   ?= rtl/osd.f
+TB_RTL        ?= $(if $(wildcard $(TB_RTL_LIST)),-f $(TB_RTL_LIST),$(TB_RTL_COMMON) $(TB_RTL_UNITS))
+TB_SVA        ?= $(sort $(wildcard dv/sva/*.sv))
+
+# reference model over DPI-C, the archive of model.mk when it is included
+TB_MODEL_INC  ?= dv/model
+TB_MODEL_SRCS ?= $(filter-out %_stats.c %_selftest.c,$(sort $(wildcard dv/model/*.c)))
+
+TB_MODEL_LIB  ?= $(or $(MODEL_LIB),$(TB_BUILD)/tb_model/libosd_tb_model.a)
+TB_VL_ROOT    := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+TB_CFLAGS     ?= -O2 -fPIC -I$(TB_VL_ROOT)/include -I$(TB_VL_ROOT)/include/vltstd -I$(TB_MODEL_INC)
+
+TB_SOURCES := $(TB_RTL) $(TB_SVA) $(TB_DIR)/osd_tb_pkg.sv $(TB_DIR)/osd_tb_top.sv
+TB_DEPS    := $(filter-out -f,$(TB_RTL)) $(wildcard rtl/*/*.sv) $(TB_SVA) $(TB_DIR)/osd_tb_pkg.sv \
+              $(TB_DIR)/osd_tb_top.sv $(TB_DIR)/osd_tb_tests.svh
+
+# The generated C++ of the full design is large. Splitting its functions keeps
+# -O1 within minutes, and the run-once code stays at -O0.
+TB_OPT      ?= -O1
+TB_OPT_SLOW ?= -O0
+TB_SPLIT    ?= 3000
+
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique \
+             --top-module osd_tb_top +incdir+$(TB_DIR) +incdir+$(TB_MODEL_INC) \
+             --output-split-cfuncs $(TB_SPLIT) \
+             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT_SLOW)" \
+             --build-jobs $(TB_JOBS)
+
+TEST_TARGETS += test-top
+
+.PHONY: tb tb-p64 tb-p8 test-top test-top-p64 test-top-p8 test-acq test-penalty test-tracking
+
+tb: tb-p64 tb-p8
+
+tb-p64: $(TB_BUILD)/tb_p64/Vosd_tb_top
+tb-p8: $(TB_BUILD)/tb_p8/Vosd_tb_top
+
+# The model is C, so it is compiled apart from the C++ of the simulator. This
+# rule serves only when model.mk is not included.
+$(TB_BUILD)/tb_model/libosd_tb_model.a: $(TB_MODEL_SRCS) $(wildcard $(TB_MODEL_INC)/*.h)
+	mkdir -p $(dir $@)
+	rm -f $@
+	for src in $(TB_MODEL_SRCS); do \
+	  $(CC) $(TB_CFLAGS) -c $$src -o $(dir $@)$$(basename $$src .c).o || exit 1; \
+	done
+	ar rcs $@ $(dir $@)*.o
+
+$(TB_BUILD)/tb_p%/Vosd_tb_top: $(TB_DEPS) $(TB_MODEL_LIB)
+	mkdir -p $(TB_BUILD)/tb_p$*
+	$(TB_VERILATOR) $(TB_VFLAGS) -GP=$* -Mdir $(TB_BUILD)/tb_p$* \
+	  $(TB_SOURCES) $(abspath $(TB_MODEL_LIB)) -LDFLAGS "-lm -lpthread" -o Vosd_tb_top
+
+TB_RUN := PYTHON=$(abspath $(or $(PYTHON),/usr/bin/python3)) $(TB_DIR)/run_tests.sh
+
+# Default list at both sizes. The two builds and the two runs go side by side
+# even in a serial make, because the builds are most of the time.
+TB_RUN_JOBS ?= $(shell echo $$(( ($(TB_JOBS) + 1) / 2 )))
+
+# The model archive is made here first, so the sub-make and the model's own
+# targets never write it at the same time under make -j.
+test-top: $(TB_MODEL_LIB)
+	$(MAKE) --no-print-directory -j2 tb-p64 tb-p8
+	status=0; \
+	for p in 64 8; do \
+	  $(TB_RUN) -j $(TB_RUN_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p$$p $(TB_DIR)/tests.txt \
+	    > $(TB_BUILD)/tb_p$$p/summary.txt 2>&1 & \
+	done; \
+	for p in 64 8; do wait -n || status=1; done; \
+	cat $(TB_BUILD)/tb_p64/summary.txt $(TB_BUILD)/tb_p8/summary.txt; \
+	exit $$status
+
+test-top-p64: tb-p64
+	$(TB_RUN) -j $(TB_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p64 $(TB_DIR)/tests.txt
+
+test-top-p8: tb-p8
+	$(TB_RUN) -j $(TB_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p8 $(TB_DIR)/tests.txt
+
+# long target runs, kept out of the default list
+test-acq: tb-p64
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 acquisition
+
+test-penalty: tb-p64 $(if $(PYTHON),$(PYTHON))
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 penalty
+
+test-tracking: tb-p64
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 tracking
