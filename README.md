@@ -104,7 +104,7 @@ requirements' figure, and the make target named is the one that measured it.
 | Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | 0.80 dB (theory 9.80 dB from SciPy) | `make test-penalty` |
 | Tracking, 1 Mrad/s | no loss of lock at 8 dB | 4 of 6 bursts, the two losses at DGD 0.46 and 0.49 symbol | `make test-tracking` |
 | Latency | fixed, at most 224 cycles | 220 cycles (220 to 221 at a clock phase next to a symbol edge) | `make test` (`smoke`) |
-| Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.354 degrees and 2.3 LSB worst over the solver cases | `make test` (Stokes unit testbench) |
+| Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 16 of 18 at P = 64, 14 of 18 at P = 8 | `make test` |
 | Mutants | every mutant killed | 16 killed, 13 survived, 1 classified as not built (its log shows a kill) on the first run | `make mutants` |
 | Timing at P = 8 | 2,500 ps at the slow corner | burst_seq +421 ps, stokes +76 ps, timing -172 ps, carrier +199 ps, frontend +330 ps, other units met; mimo, freq and tap_update not completed | `make syn-units` (run unit by unit from a wrapper) |
@@ -141,6 +141,9 @@ found by a helper or a probe, with its reason.
   did not finish synthesis on this machine, and the full-size `make synth`
   did not complete. No layout was routed (`make pnr` reached floorplan for
   two units only).
+- The lag unwrapping of the frequency estimator has no committed test of
+  its own at the range edges (+/-3.2 GHz). Offsets up to +/-2 GHz are
+  covered by `acquisition` against the model's true frequency.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
 - A power step after window cycle 0 does not reach the report's COLLISION
