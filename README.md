@@ -35,7 +35,8 @@ P = 8 from the same sources.
 
 ## Build and test
 
-The test command is
+A full run of `.ci/run` from a clean clone with an empty HOME took 15
+minutes on 8 cores. The test command is
 
 ```
 make lint test elab mutants
@@ -106,8 +107,8 @@ requirements' figure, and the make target named is the one that measured it.
 | Latency | fixed, at most 224 cycles | 220 cycles (220 to 221 at a clock phase next to a symbol edge) | `make test` (`smoke`) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 16 of 18 at P = 64, 14 of 18 at P = 8 | `make test` |
-| Mutants | every mutant killed | 16 killed, 13 survived, 1 classified as not built (its log shows a kill) on the first run | `make mutants` |
-| Timing at P = 8 | 2,500 ps at the slow corner | burst_seq +421 ps, stokes +76 ps, timing -172 ps, carrier +199 ps, frontend +330 ps, other units met; mimo, freq and tap_update not completed | `make syn-units` (run unit by unit from a wrapper) |
+| Mutants | every mutant killed | 17 killed, 13 survived (listed below), none waived | `make mutants` |
+| Timing at P = 8 | 2,500 ps at the slow corner | burst_seq +421 ps, stokes +76 ps, carrier +199 ps, frontend +330 ps, monitor, demapper and regfile met; timing -172 ps before its last edits, not re-run; mimo, freq and tap_update not completed | `make syn-units` (run unit by unit from a wrapper) |
 
 ## Known issues
 
@@ -136,8 +137,9 @@ found by a helper or a probe, with its reason.
   falls across a symbol edge from the true phase.
 - 13 mutants survive (listed with reasons in `dv/tests/known_failures.txt`);
   none is proved equivalent yet and none is waived.
-- Timing at P = 8: osd_timing fails by 172 ps (variable shift ahead of a
-  multiplier in the clock estimator). osd_mimo, osd_freq and osd_tap_update
+- Timing at P = 8: osd_timing failed by 172 ps (variable shift ahead of a
+  multiplier in the clock estimator) and was not re-timed after its last
+  edits. osd_mimo, osd_freq and osd_tap_update
   did not finish synthesis on this machine, and the full-size `make synth`
   did not complete. No layout was routed (`make pnr` reached floorplan for
   two units only).
