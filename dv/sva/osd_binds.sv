@@ -5,173 +5,183 @@
 // Every checker is bound at the top, where each interface is seen whole.
 
 bind osd_top osd_burst_seq_sva u_burst_seq_sva (
-  .clk             (clk),
-  .rst             (rst),
-  .rsv_valid       (rpt.rsv_valid && rpt.rsv_ready),
-  .rsv_slot        (rpt.rsv_slot),
-  .seq_valid       (rpt.seq_valid),
-  .seq_ready       (rpt.seq_ready),
-  .seq_slot        (rpt.seq_slot),
-  .mon_valid       (rpt.mon_valid),
-  .mon_ready       (rpt.mon_ready),
-  .mon_slot        (rpt.mon_slot),
-  .acq_start       (acq.start),
-  .acq_ctx         (acq.ctx),
-  .stk_valid       (acq.stk_valid),
-  .stk_ctx         (acq.stk_ctx),
-  .match_nocontext (u_burst_seq.match_nocontext),
-  .hov_valid       (hov.valid),
-  .dly_active      (dly.sb.active),
-  .dly_first       (dly.sb.first),
-  .dly_last        (dly.sb.last),
-  .dly_cycle       (dly.sb.cycle),
-  .ram_read        (u_burst_seq.ram_read),
-  .ram_write       (u_burst_seq.ram_write),
-  .ram_read_written(u_burst_seq.ram_read_written),
-  .fill_overflow   (u_burst_seq.fill_overflow),
-  .wb_overflow     (u_burst_seq.wb_overflow),
-  .ctx_req         (ctx.req),
-  .ctx_ack         (ctx.ack)
+    .clk             (clk),
+    .rst             (rst),
+    .rsv_valid       (rpt.rsv_valid && rpt.rsv_ready),
+    .rsv_slot        (rpt.rsv_slot),
+    .seq_valid       (rpt.seq_valid),
+    .seq_ready       (rpt.seq_ready),
+    .seq_slot        (rpt.seq_slot),
+    .mon_valid       (rpt.mon_valid),
+    .mon_ready       (rpt.mon_ready),
+    .mon_slot        (rpt.mon_slot),
+    .acq_start       (acq.start),
+    .acq_ctx         (acq.ctx),
+    .stk_valid       (acq.stk_valid),
+    .stk_ctx         (acq.stk_ctx),
+    .match_nocontext (u_burst_seq.match_nocontext),
+    .hov_valid       (hov.valid),
+    .dly_active      (dly.sb.active),
+    .dly_first       (dly.sb.first),
+    .dly_last        (dly.sb.last),
+    .dly_cycle       (dly.sb.cycle),
+    .ram_read        (u_burst_seq.ram_read),
+    .ram_write       (u_burst_seq.ram_write),
+    .ram_read_written(u_burst_seq.ram_read_written),
+    .fill_overflow   (u_burst_seq.fill_overflow),
+    .wb_overflow     (u_burst_seq.wb_overflow),
+    .ctx_req         (ctx.req),
+    .ctx_ack         (ctx.ack)
 );
 
 bind osd_top osd_regfile_sva u_regfile_sva (
-  .clk      (clk),
-  .rst      (rst),
-  .psel     (psel),
-  .penable  (penable),
-  .pready   (pready),
-  .rsv_valid(rpt.rsv_valid),
-  .rsv_ready(rpt.rsv_ready),
-  .rsv_slot (rpt.rsv_slot),
-  .seq_valid(rpt.seq_valid && rpt.seq_ready),
-  .seq_slot (rpt.seq_slot),
-  .mon_valid(rpt.mon_valid && rpt.mon_ready),
-  .mon_slot (rpt.mon_slot),
-  .tvalid   (rpt_tvalid),
-  .tready   (rpt_tready),
-  .tdata    (rpt_tdata),
-  .tlast    (rpt_tlast)
+    .clk      (clk),
+    .rst      (rst),
+    .psel     (psel),
+    .penable  (penable),
+    .pready   (pready),
+    .rsv_valid(rpt.rsv_valid),
+    .rsv_ready(rpt.rsv_ready),
+    .rsv_slot (rpt.rsv_slot),
+    .seq_valid(rpt.seq_valid && rpt.seq_ready),
+    .seq_slot (rpt.seq_slot),
+    .mon_valid(rpt.mon_valid && rpt.mon_ready),
+    .mon_slot (rpt.mon_slot),
+    .tvalid   (rpt_tvalid),
+    .tready   (rpt_tready),
+    .tdata    (rpt_tdata),
+    .tlast    (rpt_tlast)
 );
 
 bind osd_top osd_monitor_sva u_monitor_sva (
-  .clk       (clk),
-  .rst       (rst),
-  .hov_valid (hov.valid),
-  .dem_valid (dem.valid),
-  .dem_active(dem.sb.active),
-  .dem_first (dem.sb.first),
-  .dem_last  (dem.sb.last),
-  .mon_valid (rpt.mon_valid),
-  .mon_ready (rpt.mon_ready),
-  .wb_valid  (wb.valid)
+    .clk       (clk),
+    .rst       (rst),
+    .hov_valid (hov.valid),
+    .dem_valid (dem.valid),
+    .dem_active(dem.sb.active),
+    .dem_first (dem.sb.first),
+    .dem_last  (dem.sb.last),
+    .mon_valid (rpt.mon_valid),
+    .mon_ready (rpt.mon_ready),
+    .wb_valid  (wb.valid)
 );
 
-bind osd_top osd_frontend_sva #(.P(P)) u_frontend_sva (
-  .clk       (clk),
-  .rst       (rst),
-  .live_valid(live.valid),
-  .pwr_valid (det.pwr_valid),
-  .live_sb   (live.sb),
-  .agc_start (det.agc_start),
-  .agc_done  (det.agc_done)
+bind osd_top osd_frontend_sva #(
+    .P(P)
+) u_frontend_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .live_valid(live.valid),
+    .pwr_valid (det.pwr_valid),
+    .live_sb   (live.sb),
+    .agc_start (det.agc_start),
+    .agc_done  (det.agc_done)
 );
 
-bind osd_top osd_timing_sva #(.P(P)) u_timing_sva (
-  .clk      (clk),
-  .rst      (rst),
-  .acq_start(acq.start),
-  .clk_valid(acq.clk_valid),
-  .dly_valid(dly.valid),
-  .dly_sb   (dly.sb),
-  .hov_valid(hov.valid),
-  .out_valid(smp.valid),
-  .out_sb   (smp.sb),
-  .track_offset(u_timing.offset),
-  .track_centre(u_timing.centre)
+bind osd_top osd_timing_sva #(
+    .P(P)
+) u_timing_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .acq_start   (acq.start),
+    .clk_valid   (acq.clk_valid),
+    .dly_valid   (dly.valid),
+    .dly_sb      (dly.sb),
+    .hov_valid   (hov.valid),
+    .out_valid   (smp.valid),
+    .out_sb      (smp.sb),
+    .track_offset(u_timing.offset),
+    .track_centre(u_timing.centre)
 );
 
-bind osd_top osd_stokes_sva #(.P(P)) u_stokes_sva (
-  .clk             (clk),
-  .rst             (rst),
-  .acq_start       (acq.start),
-  .acq_ctx         (acq.ctx),
-  .stk_valid       (acq.stk_valid),
-  .stk_ctx         (acq.stk_ctx),
-  .stk_a_re        (acq.stk_a_re),
-  .stk_a_im        (acq.stk_a_im),
-  .stk_b_re        (acq.stk_b_re),
-  .stk_b_im        (acq.stk_b_im),
-  .stk_confident   (acq.stk_confident),
-  .reseed_valid    (reseed.valid),
-  .reseed_confident(reseed.confident),
-  .reseed_a_re     (reseed.a_re),
-  .reseed_a_im     (reseed.a_im),
-  .reseed_b_re     (reseed.b_re),
-  .reseed_b_im     (reseed.b_im),
-  .solver_in_valid (u_stokes.u_solver.in_valid),
-  .solver_in_kind  (u_stokes.u_solver.in_kind),
-  .solver_a_start  (u_stokes.u_solver.a_start),
-  .solver_a_busy   (u_stokes.u_solver.a_busy),
-  .solver_a_done   (u_stokes.u_solver.a_done),
-  .solver_b_busy   (u_stokes.u_solver.b_busy),
-  .solver_drop     (u_stokes.u_solver.drop_payload)
+bind osd_top osd_stokes_sva #(
+    .P(P)
+) u_stokes_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .acq_start       (acq.start),
+    .acq_ctx         (acq.ctx),
+    .stk_valid       (acq.stk_valid),
+    .stk_ctx         (acq.stk_ctx),
+    .stk_a_re        (acq.stk_a_re),
+    .stk_a_im        (acq.stk_a_im),
+    .stk_b_re        (acq.stk_b_re),
+    .stk_b_im        (acq.stk_b_im),
+    .stk_confident   (acq.stk_confident),
+    .reseed_valid    (reseed.valid),
+    .reseed_confident(reseed.confident),
+    .reseed_a_re     (reseed.a_re),
+    .reseed_a_im     (reseed.a_im),
+    .reseed_b_re     (reseed.b_re),
+    .reseed_b_im     (reseed.b_im),
+    .solver_in_valid (u_stokes.u_solver.in_valid),
+    .solver_in_kind  (u_stokes.u_solver.in_kind),
+    .solver_a_start  (u_stokes.u_solver.a_start),
+    .solver_a_busy   (u_stokes.u_solver.a_busy),
+    .solver_a_done   (u_stokes.u_solver.a_done),
+    .solver_b_busy   (u_stokes.u_solver.b_busy),
+    .solver_drop     (u_stokes.u_solver.drop_payload)
 );
 
 bind osd_top osd_mimo_sva u_mimo_sva (
-  .clk       (clk),
-  .rst       (rst),
-  .in_valid  (smp.valid),
-  .in_sb     (smp.sb),
-  .taps_load (taps.load),
-  .taps_epoch(taps.epoch),
-  .out_valid (eq.valid),
-  .out_sb    (eq.sb)
+    .clk       (clk),
+    .rst       (rst),
+    .in_valid  (smp.valid),
+    .in_sb     (smp.sb),
+    .taps_load (taps.load),
+    .taps_epoch(taps.epoch),
+    .out_valid (eq.valid),
+    .out_sb    (eq.sb)
 );
 
 bind osd_top osd_freq_sva u_freq_sva (
-  .clk           (clk),
-  .rst           (rst),
-  .eq_valid      (eq.valid),
-  .eq_sb         (eq.sb),
-  .out_valid     (nco.valid),
-  .out_sb        (nco.sb),
-  .rot_step_valid(rot.step_valid),
-  .evt_frq_valid (evt.frq_valid)
+    .clk           (clk),
+    .rst           (rst),
+    .eq_valid      (eq.valid),
+    .eq_sb         (eq.sb),
+    .out_valid     (nco.valid),
+    .out_sb        (nco.sb),
+    .rot_step_valid(rot.step_valid),
+    .evt_frq_valid (evt.frq_valid)
 );
 
-bind osd_top osd_demapper_sva #(.P(P)) u_demapper_sva (
-  .clk          (clk),
-  .rst          (rst),
-  .in_valid     (dem.valid),
-  .in_sym_valid (dem.sym_valid),
-  .in_beat_first(dem.beat_first),
-  .in_beat_last (dem.beat_last),
-  .llr_tvalid   (llr_tvalid),
-  .llr_tlast    (llr_tlast),
-  .llr_tuser    (llr_tuser)
+bind osd_top osd_demapper_sva #(
+    .P(P)
+) u_demapper_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .in_valid     (dem.valid),
+    .in_sym_valid (dem.sym_valid),
+    .in_beat_first(dem.beat_first),
+    .in_beat_last (dem.beat_last),
+    .llr_tvalid   (llr_tvalid),
+    .llr_tlast    (llr_tlast),
+    .llr_tuser    (llr_tuser)
 );
 
 bind osd_tap_update osd_tap_update_sva #(.P(P)) u_tap_update_sva (.*);
 
-bind osd_top osd_carrier_sva #(.P(P)) u_carrier_sva (
-  .clk            (clk),
-  .rst            (rst),
-  .in_valid       (nco.valid),
-  .in_sb          (nco.sb),
-  .out_valid      (dem.valid),
-  .out_sb         (dem.sb),
-  .out_sym_valid  (dem.sym_valid),
-  .out_pilot      (dem.pilot),
-  .out_beat_first (dem.beat_first),
-  .out_beat_last  (dem.beat_last),
-  .evt_sync_done  (evt.car_sync_done),
-  .evt_sync_ok    (evt.car_sync_ok),
-  .evt_noise_valid(evt.car_noise_valid),
-  .evt_locked     (evt.car_locked),
-  .ffb_valid      (ffb.valid),
-  .ffb_delta      (ffb.delta),
-  .sync_done      (u_carrier.sync_done),
-  .vv_phase_valid (u_carrier.vv_phase_valid),
-  .vv_phase_x     (u_carrier.vv_phase_x),
-  .vv_phase_y     (u_carrier.vv_phase_y)
+bind osd_top osd_carrier_sva #(
+    .P(P)
+) u_carrier_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .in_valid       (nco.valid),
+    .in_sb          (nco.sb),
+    .out_valid      (dem.valid),
+    .out_sb         (dem.sb),
+    .out_sym_valid  (dem.sym_valid),
+    .out_pilot      (dem.pilot),
+    .out_beat_first (dem.beat_first),
+    .out_beat_last  (dem.beat_last),
+    .evt_sync_done  (evt.car_sync_done),
+    .evt_sync_ok    (evt.car_sync_ok),
+    .evt_noise_valid(evt.car_noise_valid),
+    .evt_locked     (evt.car_locked),
+    .ffb_valid      (ffb.valid),
+    .ffb_delta      (ffb.delta),
+    .sync_done      (u_carrier.sync_done),
+    .vv_phase_valid (u_carrier.vv_phase_valid),
+    .vv_phase_x     (u_carrier.vv_phase_x),
+    .vv_phase_y     (u_carrier.vv_phase_y)
 );

@@ -10,16 +10,34 @@ interface osd_apb_if;
   logic              pwrite;
   logic [APB_AW-1:0] paddr;
   logic [APB_DW-1:0] pwdata;
-  logic [3:0]        pstrb;
-  logic [2:0]        pprot;
+  logic [       3:0] pstrb;
+  logic [       2:0] pprot;
   logic [APB_DW-1:0] prdata;
   logic              pready;
   logic              pslverr;
 
-  modport requester(output psel, output penable, output pwrite, output paddr,
-                    output pwdata, output pstrb, output pprot,
-                    input prdata, input pready, input pslverr);
-  modport completer(input psel, input penable, input pwrite, input paddr,
-                    input pwdata, input pstrb, input pprot,
-                    output prdata, output pready, output pslverr);
+  modport requester(
+      output psel,
+      output penable,
+      output pwrite,
+      output paddr,
+      output pwdata,
+      output pstrb,
+      output pprot,
+      input prdata,
+      input pready,
+      input pslverr
+  );
+  modport completer(
+      input psel,
+      input penable,
+      input pwrite,
+      input paddr,
+      input pwdata,
+      input pstrb,
+      input pprot,
+      output prdata,
+      output pready,
+      output pslverr
+  );
 endinterface

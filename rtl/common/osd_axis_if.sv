@@ -3,8 +3,8 @@
 // =============================================================================
 
 interface osd_axis_if #(
-  parameter int DW = 64,
-  parameter int UW = 1
+    parameter int DW = 64,
+    parameter int UW = 1
 );
   logic          tvalid;
   logic          tready;

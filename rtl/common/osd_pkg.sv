@@ -7,86 +7,86 @@ package osd_pkg;
   // ---------------------------------------------------------------------------
   // Sample and coefficient formats
   // ---------------------------------------------------------------------------
-  localparam int ADC_W      = 8;   // ADC code, signed
-  localparam int FE_W       = 10;  // front-end sample, signed, LSB = ADC LSB / 4
-  localparam int SMP_W      = 12;  // gained sample, signed, 1.0 = 2**SMP_FRAC
-  localparam int SMP_FRAC   = 9;
-  localparam int SYM_W      = 12;  // symbol, signed, 1.0 = 2**SYM_FRAC
-  localparam int SYM_FRAC   = 9;
-  localparam int TAP_W      = 16;  // equalizer tap, signed, 1.0 = 2**TAP_FRAC
-  localparam int TAP_FRAC   = 13;
-  localparam int JONES_W    = 16;  // Jones seed element, signed, 1.0 = 2**JONES_FRAC
+  localparam int ADC_W = 8;  // ADC code, signed
+  localparam int FE_W = 10;  // front-end sample, signed, LSB = ADC LSB / 4
+  localparam int SMP_W = 12;  // gained sample, signed, 1.0 = 2**SMP_FRAC
+  localparam int SMP_FRAC = 9;
+  localparam int SYM_W = 12;  // symbol, signed, 1.0 = 2**SYM_FRAC
+  localparam int SYM_FRAC = 9;
+  localparam int TAP_W = 16;  // equalizer tap, signed, 1.0 = 2**TAP_FRAC
+  localparam int TAP_FRAC = 13;
+  localparam int JONES_W = 16;  // Jones seed element, signed, 1.0 = 2**JONES_FRAC
   localparam int JONES_FRAC = 14;
-  localparam int GAIN_W     = 16;  // burst gain, unsigned, 1.0 = 2**GAIN_FRAC
-  localparam int GAIN_FRAC  = 11;
-  localparam int PHASE_W    = 16;  // phase or clock phase, unsigned turns
-  localparam int FREQ_W     = 20;  // frequency, signed turns per symbol, LSB 2**-22
-  localparam int FREQ_FRAC  = 22;
-  localparam int LLR_W      = 5;   // LLR, signed, saturated
-  localparam int LLR_BITS   = 4;   // LLR slots per symbol
-  localparam int NTAPS      = 9;   // half-symbol-spaced taps per filter
-  localparam int NFILT      = 4;   // butterfly filters xx, xy, yx, yy
-  localparam int PWR_W      = 24;  // sub-block power, unsigned
+  localparam int GAIN_W = 16;  // burst gain, unsigned, 1.0 = 2**GAIN_FRAC
+  localparam int GAIN_FRAC = 11;
+  localparam int PHASE_W = 16;  // phase or clock phase, unsigned turns
+  localparam int FREQ_W = 20;  // frequency, signed turns per symbol, LSB 2**-22
+  localparam int FREQ_FRAC = 22;
+  localparam int LLR_W = 5;  // LLR, signed, saturated
+  localparam int LLR_BITS = 4;  // LLR slots per symbol
+  localparam int NTAPS = 9;  // half-symbol-spaced taps per filter
+  localparam int NFILT = 4;  // butterfly filters xx, xy, yx, yy
+  localparam int PWR_W = 24;  // sub-block power, unsigned
 
   // ---------------------------------------------------------------------------
   // Burst, grant and time base
   // ---------------------------------------------------------------------------
-  localparam int TIME_W        = 32;
-  localparam int ONU_W         = 8;
-  localparam int TAG_W         = 8;
-  localparam int LEN_W         = 12;
-  localparam int WIN_W         = 16;
-  localparam int CYC_W         = 13;  // cycle index inside a burst window
-  localparam int DSAMP_W       = 9;   // detected start, samples from window cycle 0
-  localparam int EPOCH_W       = 4;
-  localparam int PRE_CYCLES    = 32;
-  localparam int DELAY_CYCLES  = 160;
-  localparam int GUARD_MIN     = 32;
-  localparam int LEN_MIN       = 48;
-  localparam int LEN_MAX       = 4095;
-  localparam int PLACE_TOL     = 16;  // symbols
-  localparam int GRANT_LEAD    = 16;  // cycles between acceptance and window
-  localparam int PILOT_PERIOD  = 64;  // payload symbols per pilot
-  localparam int SUBBLOCK_SYMS = 8;   // symbols per detector sub-block
-  localparam int NCTX          = 2;
-  localparam int NONU          = 256;
-  localparam int GRANT_W       = 96;
-  localparam int GRANT_DEPTH   = 16;
+  localparam int TIME_W = 32;
+  localparam int ONU_W = 8;
+  localparam int TAG_W = 8;
+  localparam int LEN_W = 12;
+  localparam int WIN_W = 16;
+  localparam int CYC_W = 13;  // cycle index inside a burst window
+  localparam int DSAMP_W = 9;  // detected start, samples from window cycle 0
+  localparam int EPOCH_W = 4;
+  localparam int PRE_CYCLES = 32;
+  localparam int DELAY_CYCLES = 160;
+  localparam int GUARD_MIN = 32;
+  localparam int LEN_MIN = 48;
+  localparam int LEN_MAX = 4095;
+  localparam int PLACE_TOL = 16;  // symbols
+  localparam int GRANT_LEAD = 16;  // cycles between acceptance and window
+  localparam int PILOT_PERIOD = 64;  // payload symbols per pilot
+  localparam int SUBBLOCK_SYMS = 8;  // symbols per detector sub-block
+  localparam int NCTX = 2;
+  localparam int NONU = 256;
+  localparam int GRANT_W = 96;
+  localparam int GRANT_DEPTH = 16;
 
   // ---------------------------------------------------------------------------
   // Stage latencies in cycles, fixed in every build
   // ---------------------------------------------------------------------------
-  localparam int LAT_FE      = 8;    // ADC port to front-end output bus
-  localparam int LAT_TIMING  = 9;    // delay-line output to Farrow output
-  localparam int LAT_MIMO    = 9;
-  localparam int LAT_NCO     = 5;
+  localparam int LAT_FE = 8;  // ADC port to front-end output bus
+  localparam int LAT_TIMING = 9;  // delay-line output to Farrow output
+  localparam int LAT_MIMO = 9;
+  localparam int LAT_NCO = 5;
   localparam int LAT_CARRIER = 24;
-  localparam int LAT_DEMAP   = 5;    // demapper input to LLR port
+  localparam int LAT_DEMAP = 5;  // demapper input to LLR port
   localparam int LAT_TOTAL   = LAT_FE + DELAY_CYCLES + LAT_TIMING + LAT_MIMO
                                + LAT_NCO + LAT_CARRIER + LAT_DEMAP;
 
   // ---------------------------------------------------------------------------
   // Acquisition timeline, cycles after t0 on the front-end output bus
   // ---------------------------------------------------------------------------
-  localparam int T_JOB_START  = 2;    // start pulse, first window cycle
-  localparam int T_AGC_LAST   = 5;
-  localparam int T_AGC_DONE   = 16;
-  localparam int T_STK_LAST   = 16;
-  localparam int T_CLK_LAST   = 30;
-  localparam int T_CLK_DONE   = 40;
-  localparam int T_STK_DONE   = 150;
-  localparam int T_FRQ_FIRST  = 1;    // preamble window cycles at the equalizer
-  localparam int T_FRQ_LAST   = 8;
-  localparam int T_NCO_VALID  = 24;
-  localparam int T_PAYLOAD    = 32;
+  localparam int T_JOB_START = 2;  // start pulse, first window cycle
+  localparam int T_AGC_LAST = 5;
+  localparam int T_AGC_DONE = 16;
+  localparam int T_STK_LAST = 16;
+  localparam int T_CLK_LAST = 30;
+  localparam int T_CLK_DONE = 40;
+  localparam int T_STK_DONE = 150;
+  localparam int T_FRQ_FIRST = 1;  // preamble window cycles at the equalizer
+  localparam int T_FRQ_LAST = 8;
+  localparam int T_NCO_VALID = 24;
+  localparam int T_PAYLOAD = 32;
 
   // ---------------------------------------------------------------------------
   // Report queue
   // ---------------------------------------------------------------------------
-  localparam int RPT_SLOTS  = 16;
+  localparam int RPT_SLOTS = 16;
   localparam int RPT_SLOT_W = 4;
-  localparam int RPT_BEATS  = 4;
-  localparam int RPT_W      = 64 * RPT_BEATS;
+  localparam int RPT_BEATS = 4;
+  localparam int RPT_W = 64 * RPT_BEATS;
 
   // ---------------------------------------------------------------------------
   // APB
@@ -158,19 +158,19 @@ package osd_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [GAIN_W-1:0]         gain;
-    logic [PHASE_W-1:0]        clk_phase;    // symbol centre, turns of T
-    logic                      clk_fallback; // phase came from the context
+    logic [PHASE_W-1:0]        clk_phase;         // symbol centre, turns of T
+    logic                      clk_fallback;      // phase came from the context
     logic signed [JONES_W-1:0] a_re;
     logic signed [JONES_W-1:0] a_im;
     logic signed [JONES_W-1:0] b_re;
     logic signed [JONES_W-1:0] b_im;
     logic                      confident;
-    logic [15:0]               conf_ratio;   // smallest / middle eigenvalue, U0.16
-    logic signed [15:0]        pdl;          // dB, Q8.8
+    logic [15:0]               conf_ratio;        // smallest / middle eigenvalue, U0.16
+    logic signed [15:0]        pdl;               // dB, Q8.8
     logic signed [FREQ_W-1:0]  freq_prior;
     logic                      freq_prior_valid;
     logic                      collision;
-    logic [TIME_W-1:0]         t_detect;     // time base at the ADC port
+    logic [TIME_W-1:0]         t_detect;          // time base at the ADC port
   } osd_acq_t;
 
   // ---------------------------------------------------------------------------
@@ -216,59 +216,59 @@ package osd_pkg;
   } osd_report_t;
 
   // report flag bits
-  localparam int FLAG_LOCKED    = 0;
-  localparam int FLAG_LOW_CONF  = 1;
-  localparam int FLAG_CLK_FBK   = 2;
-  localparam int FLAG_TRUNC     = 3;
+  localparam int FLAG_LOCKED = 0;
+  localparam int FLAG_LOW_CONF = 1;
+  localparam int FLAG_CLK_FBK = 2;
+  localparam int FLAG_TRUNC = 3;
   localparam int FLAG_COLLISION = 4;
   localparam int FLAG_SYNC_FAIL = 5;
-  localparam int FLAG_SWAP      = 6;
-  localparam int FLAG_FREQ_PRI  = 7;
+  localparam int FLAG_SWAP = 6;
+  localparam int FLAG_FREQ_PRI = 7;
 
   // ---------------------------------------------------------------------------
   // Control registers seen by the units
   // ---------------------------------------------------------------------------
   typedef struct packed {
     // front end
-    logic                     rx_enable;
-    logic                     dc_enable;
-    logic                     iq_enable;
-    logic [3:0]               dc_shift;
-    logic [3:0]               iq_shift;
-    logic signed [3:0][15:0]  deskew;        // per lane, samples, Q0.15
-    logic [GAIN_W-1:0]        agc_target;    // target power, see spec
+    logic rx_enable;
+    logic dc_enable;
+    logic iq_enable;
+    logic [3:0] dc_shift;
+    logic [3:0] iq_shift;
+    logic signed [3:0][15:0] deskew;  // per lane, samples, Q0.15
+    logic [GAIN_W-1:0] agc_target;  // target power, see spec
     // burst sequencer
-    logic [PWR_W-1:0]         det_on;        // sub-block power to declare a start
-    logic [PWR_W-1:0]         det_off;       // sub-block power to declare a loss
-    logic [3:0]               det_count;     // consecutive sub-blocks above det_on
-    logic [7:0]               loss_count;    // consecutive sub-blocks below det_off
-    logic [3:0]               step_shift;    // power step factor for collision
+    logic [PWR_W-1:0] det_on;  // sub-block power to declare a start
+    logic [PWR_W-1:0] det_off;  // sub-block power to declare a loss
+    logic [3:0] det_count;  // consecutive sub-blocks above det_on
+    logic [7:0] loss_count;  // consecutive sub-blocks below det_off
+    logic [3:0] step_shift;  // power step factor for collision
     // timing
-    logic                     clk_track_enable;
-    logic [15:0]              clk_line_min;  // weak-line threshold
-    logic [3:0]               clk_track_shift;
+    logic clk_track_enable;
+    logic [15:0] clk_line_min;  // weak-line threshold
+    logic [3:0] clk_track_shift;
     // Stokes estimator
-    logic [15:0]              conf_min;      // least middle / largest eigenvalue, U0.16
-    logic [15:0]              conf_power_min; // least largest eigenvalue / mean s0^2, U0.16
-    logic                     payload_stokes_enable;
+    logic [15:0] conf_min;  // least middle / largest eigenvalue, U0.16
+    logic [15:0] conf_power_min;  // least largest eigenvalue / mean s0^2, U0.16
+    logic payload_stokes_enable;
     // frequency estimator and NCO
-    logic                     freq_track_enable;
-    logic                     freq_prior_enable;
-    logic [3:0]               freq_track_shift;
+    logic freq_track_enable;
+    logic freq_prior_enable;
+    logic [3:0] freq_track_shift;
     // equalizer and tap update
     logic signed [NTAPS-1:0][1:0][TAP_W-1:0] precomp;  // [tap][re,im]
-    logic [3:0]               cma_shift;
-    logic [3:0]               dd_shift;
-    logic                     dd_enable;
-    logic                     reseed_enable;
-    logic [15:0]              singular_min;
-    logic [15:0]              diverge_max;
+    logic [3:0] cma_shift;
+    logic [3:0] dd_shift;
+    logic dd_enable;
+    logic reseed_enable;
+    logic [15:0] singular_min;
+    logic [15:0] diverge_max;
     // carrier recovery and demapper
-    logic [15:0]              sync_min;
-    logic [3:0]               vv_half;       // sliding window half-width, sub-blocks
-    logic [3:0]               freq_fb_shift;
-    logic [2:0]               slip_pilots;   // pilots that must agree on a slip
-    logic [15:0]              llr_scale_man; // manual LLR scale, U8.8, when nonzero
+    logic [15:0] sync_min;
+    logic [3:0] vv_half;  // sliding window half-width, sub-blocks
+    logic [3:0] freq_fb_shift;
+    logic [2:0] slip_pilots;  // pilots that must agree on a slip
+    logic [15:0] llr_scale_man;  // manual LLR scale, U8.8, when nonzero
   } osd_cfg_t;
 
 endpackage

@@ -3,17 +3,17 @@
 // =============================================================================
 
 interface osd_sym_if #(
-  parameter int P = 64,
-  parameter int W = osd_pkg::SYM_W
+    parameter int P = 64,
+    parameter int W = osd_pkg::SYM_W
 );
   import osd_pkg::*;
 
-  logic                valid;
-  logic [P-1:0][W-1:0] x_re;
-  logic [P-1:0][W-1:0] x_im;
-  logic [P-1:0][W-1:0] y_re;
-  logic [P-1:0][W-1:0] y_im;
-  osd_sb_t             sb;
+  logic                   valid;
+  logic    [P-1:0][W-1:0] x_re;
+  logic    [P-1:0][W-1:0] x_im;
+  logic    [P-1:0][W-1:0] y_re;
+  logic    [P-1:0][W-1:0] y_im;
+  osd_sb_t                sb;
 
   modport src(output valid, output x_re, output x_im, output y_re, output y_im, output sb);
   modport snk(input valid, input x_re, input x_im, input y_re, input y_im, input sb);

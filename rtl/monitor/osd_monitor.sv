@@ -5,33 +5,33 @@
 module osd_monitor
   import osd_pkg::*;
 #(
-  parameter int P = 64
+    parameter int P = 64
 ) (
-  input  logic         clk,
-  input  logic         rst,
-  osd_cfg_if.unit      cfg,
-  osd_handover_if.snk  hov,
-  osd_dem_if.snk       dem,
-  osd_evt_if.mon       evt,
-  osd_tap_if.snk       taps,
-  osd_rpt_if.mon       rpt,
-  osd_wb_if.src        wb
+    input logic               clk,
+    input logic               rst,
+          osd_cfg_if.unit     cfg,
+          osd_handover_if.snk hov,
+          osd_dem_if.snk      dem,
+          osd_evt_if.mon      evt,
+          osd_tap_if.snk      taps,
+          osd_rpt_if.mon      rpt,
+          osd_wb_if.src       wb
 );
 
-  localparam int NE       = (P < 8) ? P : 8;  // EVM lanes per polarization
-  localparam int NSYM     = 2 * NE;
-  localparam int STRIDE   = P / NE;
-  localparam int ERR_W    = SYM_W + 1;
-  localparam int SQ_W     = 2 * ERR_W;
-  localparam int SUM_W    = 48;
-  localparam int CNT_W    = 24;
+  localparam int NE = (P < 8) ? P : 8;  // EVM lanes per polarization
+  localparam int NSYM = 2 * NE;
+  localparam int STRIDE = P / NE;
+  localparam int ERR_W = SYM_W + 1;
+  localparam int SQ_W = 2 * ERR_W;
+  localparam int SUM_W = 48;
+  localparam int CNT_W = 24;
   localparam int TREE_LAT = 4;
-  localparam int Q_W      = 32;
-  localparam int QPSK_A   = 362;               // 1/sqrt(2) in SYM format
-  localparam int SNR_MAX  = 32'h7FFF;
-  localparam int DB_PER_LOG2 = 771;            // 10 log10(2) in Q8.8, times 256
+  localparam int Q_W = 32;
+  localparam int QPSK_A = 362;  // 1/sqrt(2) in SYM format
+  localparam int SNR_MAX = 32'h7FFF;
+  localparam int DB_PER_LOG2 = 771;  // 10 log10(2) in Q8.8, times 256
   localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
-  localparam int NCO_LEAD  = LAT_NCO + LAT_CARRIER;
+  localparam int NCO_LEAD = LAT_NCO + LAT_CARRIER;
 
   typedef enum logic [2:0] {
     FIN_IDLE,
@@ -47,12 +47,12 @@ module osd_monitor
   // A burst's handover comes about 47 cycles before its window ends on the
   // demapper bus, and the next burst's handover may come before that end, so
   // two records are kept.
-  osd_acq_t   rec_acq  [2];
-  logic [1:0] rec_valid;
-  logic       rec_wr;
-  logic       rec_rd;
-  logic       win_end;
-  osd_acq_t   end_acq;
+  osd_acq_t       rec_acq   [2];
+  logic     [1:0] rec_valid;
+  logic           rec_wr;
+  logic           rec_rd;
+  logic           win_end;
+  osd_acq_t       end_acq;
 
   assign win_end = dem.valid && dem.sb.active && dem.sb.last;
 
@@ -86,7 +86,7 @@ module osd_monitor
   // ---------------------------------------------------------------------------
   logic signed [NSYM-1:0][ERR_W-1:0] err_re;
   logic signed [NSYM-1:0][ERR_W-1:0] err_im;
-  logic [NSYM-1:0]                   err_valid;
+  logic        [NSYM-1:0]            err_valid;
   logic                              meas;
 
   assign meas = dem.valid && dem.sb.active && !dem.zero;
@@ -96,10 +96,10 @@ module osd_monitor
 
   always_comb begin
     for (int g = 0; g < NE; g++) begin
-      pick_re[g]      = dem.x_re[g*STRIDE];
-      pick_im[g]      = dem.x_im[g*STRIDE];
-      pick_re[NE + g] = dem.y_re[g*STRIDE];
-      pick_im[NE + g] = dem.y_im[g*STRIDE];
+      pick_re[g]    = dem.x_re[g*STRIDE];
+      pick_im[g]    = dem.x_im[g*STRIDE];
+      pick_re[NE+g] = dem.y_re[g*STRIDE];
+      pick_im[NE+g] = dem.y_im[g*STRIDE];
     end
   end
 
@@ -107,8 +107,12 @@ module osd_monitor
   // goes through $signed.
   always_ff @(posedge clk) begin
     for (int s = 0; s < NSYM; s++) begin
-      err_re[s] <= ERR_W'($signed(pick_re[s])) - (pick_re[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
-      err_im[s] <= ERR_W'($signed(pick_im[s])) - (pick_im[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
+      err_re[s] <= ERR_W'($signed(
+          pick_re[s]
+      )) - (pick_re[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
+      err_im[s] <= ERR_W'($signed(
+          pick_im[s]
+      )) - (pick_im[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
     end
   end
 
@@ -117,8 +121,8 @@ module osd_monitor
       err_valid <= '0;
     end else begin
       for (int g = 0; g < NE; g++) begin
-        err_valid[g]      <= meas && dem.sym_valid[g*STRIDE];
-        err_valid[NE + g] <= meas && dem.sym_valid[g*STRIDE];
+        err_valid[g]    <= meas && dem.sym_valid[g*STRIDE];
+        err_valid[NE+g] <= meas && dem.sym_valid[g*STRIDE];
       end
     end
   end
@@ -145,7 +149,7 @@ module osd_monitor
 
   // magnitudes and first tree level
   logic [NSYM/2-1:0][SQ_W+1:0] pair_sum;
-  logic [4:0]                  cnt_stage;
+  logic [       4:0]           cnt_stage;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NSYM / 2; s++) begin
@@ -164,7 +168,7 @@ module osd_monitor
 
   // remaining tree
   logic [SUM_W-1:0] cycle_sum;
-  logic [4:0]       cycle_cnt;
+  logic [      4:0] cycle_cnt;
 
   always_ff @(posedge clk) begin
     automatic logic [SUM_W-1:0] acc = '0;
@@ -187,12 +191,12 @@ module osd_monitor
   // ---------------------------------------------------------------------------
   logic [TREE_LAT-1:0] end_pipe;
   logic [TREE_LAT-1:0] first_pipe;
-  logic [SUM_W-1:0]    sum_e2;
-  logic [CNT_W-1:0]    sum_cnt;
-  logic [15:0]         beats;
+  logic [   SUM_W-1:0] sum_e2;
+  logic [   CNT_W-1:0] sum_cnt;
+  logic [        15:0] beats;
   logic                trunc_seen;
-  logic [15:0]         slips;
-  logic [7:0]          reseeds;
+  logic [        15:0] slips;
+  logic [         7:0] reseeds;
   logic                sync_ok;
   logic                sync_seen;
   logic                swap;
@@ -272,7 +276,7 @@ module osd_monitor
   // reach it before this window ends here, so its frequency is taken while it
   // still works on the last cycles of this window.
   logic signed [FREQ_W-1:0] freq_pick;
-  logic [CYC_W-1:0]         pick_cycle;
+  logic        [ CYC_W-1:0] pick_cycle;
 
   assign pick_cycle = CYC_W'(dem.sb.length) + CYC_W'(WIN_EXTRA - 2 - NCO_LEAD);
 
@@ -285,22 +289,22 @@ module osd_monitor
   // ---------------------------------------------------------------------------
   // Window end capture
   // ---------------------------------------------------------------------------
-  osd_report_t              report;
-  osd_acq_t                 fin_acq;
-  logic signed [FREQ_W-1:0] fin_freq;
-  logic                     fin_locked;
-  logic [ONU_W-1:0]         fin_onu;
-  logic [RPT_SLOT_W-1:0]    fin_slot;
-  logic                     fin_sync_fail;
-  logic                     fin_trunc;
-  logic                     fin_swap;
-  logic [15:0]              fin_slips;
-  logic [7:0]               fin_reseeds;
-  logic [15:0]              fin_beats;
-  logic [TAG_W-1:0]         fin_tag;
-  logic                     fin_fmt;
-  logic [SUM_W-1:0]         fin_sum;
-  logic [CNT_W-1:0]         fin_cnt;
+  osd_report_t                  report;
+  osd_acq_t                     fin_acq;
+  logic signed [    FREQ_W-1:0] fin_freq;
+  logic                         fin_locked;
+  logic        [     ONU_W-1:0] fin_onu;
+  logic        [RPT_SLOT_W-1:0] fin_slot;
+  logic                         fin_sync_fail;
+  logic                         fin_trunc;
+  logic                         fin_swap;
+  logic        [          15:0] fin_slips;
+  logic        [           7:0] fin_reseeds;
+  logic        [          15:0] fin_beats;
+  logic        [     TAG_W-1:0] fin_tag;
+  logic                         fin_fmt;
+  logic        [     SUM_W-1:0] fin_sum;
+  logic        [     CNT_W-1:0] fin_cnt;
 
   always_ff @(posedge clk) begin
     if (win_end) begin
@@ -333,58 +337,58 @@ module osd_monitor
   // squaring (one bit per cycle) run side by side. The whole sequence must
   // end within the shortest window, about 48 cycles, because windows that
   // close closer than that would otherwise queue.
-  fin_state_e         fin_state;
-  logic [4:0]         step;
-  logic [63:0]        dividend;
-  logic [CNT_W-1:0]   remainder;
-  logic [Q_W-1:0]     quotient;
-  logic               saturate;
-  logic [Q_W-1:0]     radicand;
-  logic [17:0]        root_rem;
-  logic [15:0]        root;
-  logic [15:0]        mant;
-  logic [4:0]         exponent;
-  logic [7:0]         log_frac;
-  logic [15:0]        evm;
-  logic signed [15:0] snr;
-  logic [CNT_W:0]     div_shift_1;
-  logic [CNT_W-1:0]   div_rem_1;
-  logic               div_bit_1;
-  logic [CNT_W:0]     div_shift_2;
-  logic [CNT_W-1:0]   div_rem_2;
-  logic               div_bit_2;
-  logic [19:0]        sqrt_shift_1;
-  logic [19:0]        sqrt_trial_1;
-  logic [17:0]        sqrt_rem_1;
-  logic [15:0]        sqrt_root_1;
-  logic [19:0]        sqrt_shift_2;
-  logic [19:0]        sqrt_trial_2;
-  logic [17:0]        sqrt_rem_2;
-  logic [15:0]        sqrt_root_2;
-  logic [31:0]        mant_sq;
-  logic [15:0]        log2_q88;
-  logic [31:0]        snr_wide;
-  logic [4:0]         lead;
+  fin_state_e              fin_state;
+  logic        [      4:0] step;
+  logic        [     63:0] dividend;
+  logic        [CNT_W-1:0] remainder;
+  logic        [  Q_W-1:0] quotient;
+  logic                    saturate;
+  logic        [  Q_W-1:0] radicand;
+  logic        [     17:0] root_rem;
+  logic        [     15:0] root;
+  logic        [     15:0] mant;
+  logic        [      4:0] exponent;
+  logic        [      7:0] log_frac;
+  logic        [     15:0] evm;
+  logic signed [     15:0] snr;
+  logic        [  CNT_W:0] div_shift_1;
+  logic        [CNT_W-1:0] div_rem_1;
+  logic                    div_bit_1;
+  logic        [  CNT_W:0] div_shift_2;
+  logic        [CNT_W-1:0] div_rem_2;
+  logic                    div_bit_2;
+  logic        [     19:0] sqrt_shift_1;
+  logic        [     19:0] sqrt_trial_1;
+  logic        [     17:0] sqrt_rem_1;
+  logic        [     15:0] sqrt_root_1;
+  logic        [     19:0] sqrt_shift_2;
+  logic        [     19:0] sqrt_trial_2;
+  logic        [     17:0] sqrt_rem_2;
+  logic        [     15:0] sqrt_root_2;
+  logic        [     31:0] mant_sq;
+  logic        [     15:0] log2_q88;
+  logic        [     31:0] snr_wide;
+  logic        [      4:0] lead;
 
   // divider, two bits
   assign div_shift_1 = {remainder, dividend[31]};
-  assign div_bit_1   = div_shift_1 >= (CNT_W + 1)'(fin_cnt);
-  assign div_rem_1   = CNT_W'(div_bit_1 ? div_shift_1 - (CNT_W + 1)'(fin_cnt) : div_shift_1);
+  assign div_bit_1 = div_shift_1 >= (CNT_W + 1)'(fin_cnt);
+  assign div_rem_1 = CNT_W'(div_bit_1 ? div_shift_1 - (CNT_W + 1)'(fin_cnt) : div_shift_1);
   assign div_shift_2 = {div_rem_1, dividend[30]};
-  assign div_bit_2   = div_shift_2 >= (CNT_W + 1)'(fin_cnt);
-  assign div_rem_2   = CNT_W'(div_bit_2 ? div_shift_2 - (CNT_W + 1)'(fin_cnt) : div_shift_2);
+  assign div_bit_2 = div_shift_2 >= (CNT_W + 1)'(fin_cnt);
+  assign div_rem_2 = CNT_W'(div_bit_2 ? div_shift_2 - (CNT_W + 1)'(fin_cnt) : div_shift_2);
 
   // square root, two bits
   assign sqrt_shift_1 = {root_rem, radicand[31:30]};
   assign sqrt_trial_1 = {2'b00, root, 2'b01};
   assign sqrt_rem_1   = 18'(sqrt_shift_1 >= sqrt_trial_1 ? sqrt_shift_1 - sqrt_trial_1 : sqrt_shift_1);
-  assign sqrt_root_1  = {root[14:0], sqrt_shift_1 >= sqrt_trial_1};
+  assign sqrt_root_1 = {root[14:0], sqrt_shift_1 >= sqrt_trial_1};
   assign sqrt_shift_2 = {sqrt_rem_1, radicand[29:28]};
   assign sqrt_trial_2 = {2'b00, sqrt_root_1, 2'b01};
   assign sqrt_rem_2   = 18'(sqrt_shift_2 >= sqrt_trial_2 ? sqrt_shift_2 - sqrt_trial_2 : sqrt_shift_2);
-  assign sqrt_root_2  = {sqrt_root_1[14:0], sqrt_shift_2 >= sqrt_trial_2};
+  assign sqrt_root_2 = {sqrt_root_1[14:0], sqrt_shift_2 >= sqrt_trial_2};
 
-  assign mant_sq  = mant * mant;
+  assign mant_sq = mant * mant;
   assign log2_q88 = {3'd0, exponent, log_frac};
   assign snr_wide = (32'd8192 - 32'(log2_q88)) * DB_PER_LOG2;
 
@@ -496,30 +500,30 @@ module osd_monitor
 
   // report fields
   always_comb begin
-    report                          = '0;
-    report.tag                      = fin_tag;
-    report.onu                      = fin_onu;
-    report.fmt                      = fin_fmt;
-    report.reseeds                  = fin_reseeds;
-    report.slips                    = fin_slips;
-    report.t_detect                 = fin_acq.t_detect;
-    report.llr_beats                = fin_beats;
-    report.conf_ratio               = fin_acq.conf_ratio;
-    report.freq                     = fin_freq;
-    report.gain                     = fin_acq.gain;
-    report.clk_phase                = fin_acq.clk_phase;
-    report.evm                      = fin_cnt == '0 ? 16'hFFFF : evm;
-    report.snr                      = fin_cnt == '0 ? 16'sd0 : snr;
-    report.pdl                      = fin_acq.pdl;
-    report.dgd                      = '0;
-    report.flags[FLAG_LOCKED]       = fin_locked;
-    report.flags[FLAG_LOW_CONF]     = !fin_acq.confident;
-    report.flags[FLAG_CLK_FBK]      = fin_acq.clk_fallback;
-    report.flags[FLAG_TRUNC]        = fin_trunc;
-    report.flags[FLAG_COLLISION]    = fin_acq.collision;
-    report.flags[FLAG_SYNC_FAIL]    = fin_sync_fail;
-    report.flags[FLAG_SWAP]         = fin_swap;
-    report.flags[FLAG_FREQ_PRI]     = fin_acq.freq_prior_valid;
+    report                       = '0;
+    report.tag                   = fin_tag;
+    report.onu                   = fin_onu;
+    report.fmt                   = fin_fmt;
+    report.reseeds               = fin_reseeds;
+    report.slips                 = fin_slips;
+    report.t_detect              = fin_acq.t_detect;
+    report.llr_beats             = fin_beats;
+    report.conf_ratio            = fin_acq.conf_ratio;
+    report.freq                  = fin_freq;
+    report.gain                  = fin_acq.gain;
+    report.clk_phase             = fin_acq.clk_phase;
+    report.evm                   = fin_cnt == '0 ? 16'hFFFF : evm;
+    report.snr                   = fin_cnt == '0 ? 16'sd0 : snr;
+    report.pdl                   = fin_acq.pdl;
+    report.dgd                   = '0;
+    report.flags[FLAG_LOCKED]    = fin_locked;
+    report.flags[FLAG_LOW_CONF]  = !fin_acq.confident;
+    report.flags[FLAG_CLK_FBK]   = fin_acq.clk_fallback;
+    report.flags[FLAG_TRUNC]     = fin_trunc;
+    report.flags[FLAG_COLLISION] = fin_acq.collision;
+    report.flags[FLAG_SYNC_FAIL] = fin_sync_fail;
+    report.flags[FLAG_SWAP]      = fin_swap;
+    report.flags[FLAG_FREQ_PRI]  = fin_acq.freq_prior_valid;
     if (fin_sync_fail) begin
       report.status = ST_SYNC_FAIL;
     end else if (fin_trunc) begin
@@ -533,9 +537,9 @@ module osd_monitor
     end
   end
 
-  assign rpt.mon_valid  = fin_state == FIN_FILL;
-  assign rpt.mon_slot   = fin_slot;
-  assign rpt.mon_report = report;
+  assign rpt.mon_valid    = fin_state == FIN_FILL;
+  assign rpt.mon_slot     = fin_slot;
+  assign rpt.mon_report   = report;
 
   // ---------------------------------------------------------------------------
   // Context write-back, only after a locked burst

@@ -7,82 +7,82 @@
 module osd_regfile
   import osd_pkg::*;
 #(
-  parameter int P = 64
+    parameter int P = 64
 ) (
-  input  logic           clk,
-  input  logic           rst,
-  osd_apb_if.completer   apb,
-  osd_cfg_if.reg_side    cfg,
-  osd_stat_if.reg_side   stat,
-  osd_ctx_if.reg_side    ctx,
-  osd_rpt_if.queue       rpt,
-  osd_axis_if.tx         rpt_out
+    input logic                clk,
+    input logic                rst,
+          osd_apb_if.completer apb,
+          osd_cfg_if.reg_side  cfg,
+          osd_stat_if.reg_side stat,
+          osd_ctx_if.reg_side  ctx,
+          osd_rpt_if.queue     rpt,
+          osd_axis_if.tx       rpt_out
 );
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
-  localparam logic [APB_AW-1:0] ADDR_ID         = 12'h000;
-  localparam logic [APB_AW-1:0] ADDR_CTRL       = 12'h004;
-  localparam logic [APB_AW-1:0] ADDR_STATUS     = 12'h008;
-  localparam logic [APB_AW-1:0] ADDR_FE_CFG     = 12'h00C;
-  localparam logic [APB_AW-1:0] ADDR_DESKEW_X   = 12'h010;
-  localparam logic [APB_AW-1:0] ADDR_DESKEW_Y   = 12'h014;
+  localparam logic [APB_AW-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_AW-1:0] ADDR_CTRL = 12'h004;
+  localparam logic [APB_AW-1:0] ADDR_STATUS = 12'h008;
+  localparam logic [APB_AW-1:0] ADDR_FE_CFG = 12'h00C;
+  localparam logic [APB_AW-1:0] ADDR_DESKEW_X = 12'h010;
+  localparam logic [APB_AW-1:0] ADDR_DESKEW_Y = 12'h014;
   localparam logic [APB_AW-1:0] ADDR_AGC_TARGET = 12'h018;
-  localparam logic [APB_AW-1:0] ADDR_DET_ON     = 12'h01C;
-  localparam logic [APB_AW-1:0] ADDR_DET_OFF    = 12'h020;
-  localparam logic [APB_AW-1:0] ADDR_DET_CFG    = 12'h024;
-  localparam logic [APB_AW-1:0] ADDR_TIM_CFG    = 12'h028;
-  localparam logic [APB_AW-1:0] ADDR_STK_CFG    = 12'h02C;
-  localparam logic [APB_AW-1:0] ADDR_FRQ_CFG    = 12'h030;
-  localparam logic [APB_AW-1:0] ADDR_TAP_CFG    = 12'h034;
+  localparam logic [APB_AW-1:0] ADDR_DET_ON = 12'h01C;
+  localparam logic [APB_AW-1:0] ADDR_DET_OFF = 12'h020;
+  localparam logic [APB_AW-1:0] ADDR_DET_CFG = 12'h024;
+  localparam logic [APB_AW-1:0] ADDR_TIM_CFG = 12'h028;
+  localparam logic [APB_AW-1:0] ADDR_STK_CFG = 12'h02C;
+  localparam logic [APB_AW-1:0] ADDR_FRQ_CFG = 12'h030;
+  localparam logic [APB_AW-1:0] ADDR_TAP_CFG = 12'h034;
   localparam logic [APB_AW-1:0] ADDR_TAP_LIMITS = 12'h038;
-  localparam logic [APB_AW-1:0] ADDR_CAR_CFG    = 12'h03C;
-  localparam logic [APB_AW-1:0] ADDR_LLR_CFG    = 12'h040;
-  localparam logic [APB_AW-1:0] ADDR_PRECOMP    = 12'h044;
-  localparam logic [APB_AW-1:0] ADDR_CNT_GRANT  = 12'h080;
+  localparam logic [APB_AW-1:0] ADDR_CAR_CFG = 12'h03C;
+  localparam logic [APB_AW-1:0] ADDR_LLR_CFG = 12'h040;
+  localparam logic [APB_AW-1:0] ADDR_PRECOMP = 12'h044;
+  localparam logic [APB_AW-1:0] ADDR_CNT_GRANT = 12'h080;
   localparam logic [APB_AW-1:0] ADDR_CNT_STATUS = 12'h084;
   localparam logic [APB_AW-1:0] ADDR_CNT_DETECT = 12'h0A4;
-  localparam logic [APB_AW-1:0] ADDR_CNT_UNMAT  = 12'h0A8;
-  localparam logic [APB_AW-1:0] ADDR_CTX_BASE   = 12'h800;
+  localparam logic [APB_AW-1:0] ADDR_CNT_UNMAT = 12'h0A8;
+  localparam logic [APB_AW-1:0] ADDR_CTX_BASE = 12'h800;
 
-  localparam logic [31:0] ID_VALUE        = 32'h05D0_0001;
-  localparam logic [31:0] RST_CTRL        = 32'h0000_01DF;
-  localparam logic [31:0] RST_FE_CFG      = 32'h0000_00CC;
-  localparam logic [31:0] RST_AGC_TARGET  = 32'h0000_0200;
-  localparam logic [31:0] RST_DET_ON      = 32'h0000_4000;
-  localparam logic [31:0] RST_DET_OFF     = 32'h0000_2000;
-  localparam logic [31:0] RST_DET_CFG     = 32'h0002_1002;
-  localparam logic [31:0] RST_TIM_CFG     = 32'h0008_0400;
-  localparam logic [31:0] RST_STK_CFG     = 32'h6000_C800;
-  localparam logic [31:0] RST_FRQ_CFG     = 32'h0000_0005;
-  localparam logic [31:0] RST_TAP_CFG     = 32'h0000_0097;
-  localparam logic [31:0] RST_TAP_LIMITS  = 32'hC000_1000;
-  localparam logic [31:0] RST_CAR_CFG     = 32'h0408_4000;
+  localparam logic [31:0] ID_VALUE = 32'h05D0_0001;
+  localparam logic [31:0] RST_CTRL = 32'h0000_01DF;
+  localparam logic [31:0] RST_FE_CFG = 32'h0000_00CC;
+  localparam logic [31:0] RST_AGC_TARGET = 32'h0000_0200;
+  localparam logic [31:0] RST_DET_ON = 32'h0000_4000;
+  localparam logic [31:0] RST_DET_OFF = 32'h0000_2000;
+  localparam logic [31:0] RST_DET_CFG = 32'h0002_1002;
+  localparam logic [31:0] RST_TIM_CFG = 32'h0008_0400;
+  localparam logic [31:0] RST_STK_CFG = 32'h6000_C800;
+  localparam logic [31:0] RST_FRQ_CFG = 32'h0000_0005;
+  localparam logic [31:0] RST_TAP_CFG = 32'h0000_0097;
+  localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
+  localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
 
-  localparam int NRW      = 17 + NTAPS;  // read-write registers
-  localparam int NSTATUS  = 8;
-  localparam int CTX_ADDR = 11;          // 0x800 to 0xFFF
+  localparam int NRW = 17 + NTAPS;  // read-write registers
+  localparam int NSTATUS = 8;
+  localparam int CTX_ADDR = 11;  // 0x800 to 0xFFF
 
   // read-write register indices
-  localparam int R_CTRL       = 0;
-  localparam int R_FE_CFG     = 1;
-  localparam int R_DESKEW_X   = 2;
-  localparam int R_DESKEW_Y   = 3;
+  localparam int R_CTRL = 0;
+  localparam int R_FE_CFG = 1;
+  localparam int R_DESKEW_X = 2;
+  localparam int R_DESKEW_Y = 3;
   localparam int R_AGC_TARGET = 4;
-  localparam int R_DET_ON     = 5;
-  localparam int R_DET_OFF    = 6;
-  localparam int R_DET_CFG    = 7;
-  localparam int R_TIM_CFG    = 8;
-  localparam int R_STK_CFG    = 9;
-  localparam int R_FRQ_CFG    = 10;
-  localparam int R_TAP_CFG    = 11;
+  localparam int R_DET_ON = 5;
+  localparam int R_DET_OFF = 6;
+  localparam int R_DET_CFG = 7;
+  localparam int R_TIM_CFG = 8;
+  localparam int R_STK_CFG = 9;
+  localparam int R_FRQ_CFG = 10;
+  localparam int R_TAP_CFG = 11;
   localparam int R_TAP_LIMITS = 12;
-  localparam int R_CAR_CFG    = 13;
-  localparam int R_LLR_CFG    = 14;
-  localparam int R_PRECOMP    = 17;
+  localparam int R_CAR_CFG = 13;
+  localparam int R_LLR_CFG = 14;
+  localparam int R_PRECOMP = 17;
 
   typedef enum logic [1:0] {
     APB_IDLE,
@@ -93,39 +93,39 @@ module osd_regfile
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic [31:0]       rw_reg    [NRW];
-  logic [31:0]       rw_reset  [NRW];
-  logic [NRW-1:0]    rw_hit;
-  logic              ctx_hit;
-  logic              ro_hit;
-  logic [31:0]       ro_data;
-  logic              mapped;
-  logic [31:0]       reg_rdata;
-  logic [31:0]       wmask;
+  logic [        31:0] rw_reg        [    NRW];
+  logic [        31:0] rw_reset      [    NRW];
+  logic [     NRW-1:0] rw_hit;
+  logic                ctx_hit;
+  logic                ro_hit;
+  logic [        31:0] ro_data;
+  logic                mapped;
+  logic [        31:0] reg_rdata;
+  logic [        31:0] wmask;
 
-  logic [31:0]       cnt_grant;
-  logic [31:0]       cnt_status [NSTATUS];
-  logic [31:0]       cnt_detect;
-  logic [31:0]       cnt_unmatched;
+  logic [        31:0] cnt_grant;
+  logic [        31:0] cnt_status    [NSTATUS];
+  logic [        31:0] cnt_detect;
+  logic [        31:0] cnt_unmatched;
   logic [RPT_SLOT_W:0] rpt_level;
 
   always_comb begin
     for (int r = 0; r < NRW; r++) begin
       rw_reset[r] = 32'd0;
     end
-    rw_reset[R_CTRL]       = RST_CTRL;
-    rw_reset[R_FE_CFG]     = RST_FE_CFG;
-    rw_reset[R_AGC_TARGET] = RST_AGC_TARGET;
-    rw_reset[R_DET_ON]     = RST_DET_ON;
-    rw_reset[R_DET_OFF]    = RST_DET_OFF;
-    rw_reset[R_DET_CFG]    = RST_DET_CFG;
-    rw_reset[R_TIM_CFG]    = RST_TIM_CFG;
-    rw_reset[R_STK_CFG]    = RST_STK_CFG;
-    rw_reset[R_FRQ_CFG]    = RST_FRQ_CFG;
-    rw_reset[R_TAP_CFG]    = RST_TAP_CFG;
-    rw_reset[R_TAP_LIMITS] = RST_TAP_LIMITS;
-    rw_reset[R_CAR_CFG]    = RST_CAR_CFG;
-    rw_reset[R_PRECOMP + NTAPS / 2] = RST_PRECOMP_MID;
+    rw_reset[R_CTRL]            = RST_CTRL;
+    rw_reset[R_FE_CFG]          = RST_FE_CFG;
+    rw_reset[R_AGC_TARGET]      = RST_AGC_TARGET;
+    rw_reset[R_DET_ON]          = RST_DET_ON;
+    rw_reset[R_DET_OFF]         = RST_DET_OFF;
+    rw_reset[R_DET_CFG]         = RST_DET_CFG;
+    rw_reset[R_TIM_CFG]         = RST_TIM_CFG;
+    rw_reset[R_STK_CFG]         = RST_STK_CFG;
+    rw_reset[R_FRQ_CFG]         = RST_FRQ_CFG;
+    rw_reset[R_TAP_CFG]         = RST_TAP_CFG;
+    rw_reset[R_TAP_LIMITS]      = RST_TAP_LIMITS;
+    rw_reset[R_CAR_CFG]         = RST_CAR_CFG;
+    rw_reset[R_PRECOMP+NTAPS/2] = RST_PRECOMP_MID;
   end
 
   always_comb begin
@@ -198,9 +198,9 @@ module osd_regfile
   // ---------------------------------------------------------------------------
   // APB transfer
   // ---------------------------------------------------------------------------
-  apb_state_e  apb_state;
-  logic        access;
-  logic [31:0] ctx_rdata_q;
+  apb_state_e        apb_state;
+  logic              access;
+  logic       [31:0] ctx_rdata_q;
 
   assign access = apb.psel && apb.penable && !rst;
 
@@ -323,16 +323,16 @@ module osd_regfile
   // ---------------------------------------------------------------------------
   // Report queue
   // ---------------------------------------------------------------------------
-  logic [RPT_W-1:0]      slot_data [RPT_SLOTS];
-  logic [RPT_SLOTS-1:0]  slot_filled;
+  logic [     RPT_W-1:0] slot_data   [RPT_SLOTS];
+  logic [ RPT_SLOTS-1:0] slot_filled;
   logic [RPT_SLOT_W-1:0] head;
   logic [RPT_SLOT_W-1:0] tail;
   logic                  reserve;
   logic                  pop;
   logic                  sending;
-  logic [1:0]            beat;
-  logic [RPT_W-1:0]      out_report;
-  logic [3:0]            out_status;
+  logic [           1:0] beat;
+  logic [     RPT_W-1:0] out_report;
+  logic [           3:0] out_status;
 
   assign rpt.rsv_ready = !rst && (rpt_level != (RPT_SLOT_W + 1)'(RPT_SLOTS));
   assign rpt.rsv_slot  = tail;
@@ -395,11 +395,11 @@ module osd_regfile
     end
   end
 
-  assign out_status      = out_report[19:16];
-  assign rpt_out.tvalid  = sending && !rst;
-  assign rpt_out.tdata   = out_report[64*beat+:64];
-  assign rpt_out.tuser   = 1'b0;
-  assign rpt_out.tlast   = beat == 2'(RPT_BEATS - 1);
+  assign out_status     = out_report[19:16];
+  assign rpt_out.tvalid = sending && !rst;
+  assign rpt_out.tdata  = out_report[64*beat+:64];
+  assign rpt_out.tuser  = 1'b0;
+  assign rpt_out.tlast  = beat == 2'(RPT_BEATS - 1);
 
   // ---------------------------------------------------------------------------
   // Counters

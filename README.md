@@ -113,7 +113,7 @@ requirements' figure, and the make target named is the one that measured it.
 ## Known issues
 
 Each line is a test that fails, a target that is missed, or a weakness
-found by a helper or a probe, with its reason.
+found by a probe or by reasoning, with its reason.
 
 - Acquisition misses the 99% target (81% RTL, 83% model). Bursts with DGD
   near half a symbol fail: the seed convolves only the inverse Jones matrix
