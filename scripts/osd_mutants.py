@@ -143,7 +143,12 @@ def run_one(row, build):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "LINE-GONE"
+        # a line moved by an edit above it is found again by its text, when
+        # that text stands exactly once in the file
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "LINE-GONE"
+        number = matches[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
