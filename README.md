@@ -35,7 +35,7 @@ P = 8 from the same sources.
 
 ## Build and test
 
-A full run of `.ci/run` from a clean clone with an empty HOME took 15
+A full run of `.ci/run` from a clean clone with an empty HOME took 15 to 17
 minutes on 8 cores. The test command is
 
 ```
