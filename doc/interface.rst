@@ -434,9 +434,29 @@ Bursts are never interleaved, and there is no backpressure.
 8.3 Latency
 -----------
 
-A symbol whose centre sample arrives at time t leaves in the beat of cycle
-t + 220 or t + 221, where the choice depends only on the burst's clock phase
-and is the same for all its symbols.
+The receiver places symbol n of a burst at the input sample position
+2 n + o, counted from the placed start, where the offset o lies in [0, 2)
+samples. It is twice the clock phase of the report (``clk_phase``), which
+already contains the half-symbol choice. A symbol whose position o falls in
+the ADC cycle t leaves in the beat of cycle t + 220. The figure is the same
+for every symbol of every burst. For a burst whose polarizations are placed
+one symbol apart (8.4), the position is that of the later polarization.
+
+The position differs from the true symbol centre by the clock-phase error
+only. Slow tracking moves the interpolation point by up to half a sample
+inside a burst but never the symbol-to-lane mapping, so it does not change
+the latency.
+
+8.4 Polarization placement
+--------------------------
+
+A DGD near half a symbol with the principal states on the transmitted
+polarizations can leave the equalizer's X and Y outputs one symbol apart.
+Frame sync therefore places each polarization on its own, within one symbol
+of the other, and carrier recovery delays the earlier polarization by one
+symbol. Slot 4 s + b of a beat then holds symbol n of both polarizations, as
+for any other burst, and nothing of the placement is visible on the LLR
+stream except the latency reference of 8.3.
 
 9. Report stream
 ================
@@ -640,10 +660,10 @@ hexadecimal.
    * - 0x004
      - CTRL
      - RW
-     - 000001DF
+     - 000003DF
      - 0 rx_enable, 1 dc_enable, 2 iq_enable, 3 clk_track_enable,
        4 freq_track_enable, 5 freq_prior_enable, 6 dd_enable,
-       7 reseed_enable, 8 payload_stokes_enable
+       7 reseed_enable, 8 payload_stokes_enable, 9 trial_enable
    * - 0x008
      - STATUS
      - RO
@@ -704,8 +724,9 @@ hexadecimal.
    * - 0x034
      - TAP_CFG
      - RW
-     - 00000097
-     - 3:0 cma_shift, 7:4 dd_shift
+     - 00008597
+     - 3:0 cma_shift, 7:4 dd_shift, 11:8 cma_fast_shift,
+       15:12 cma_fast_cycles
    * - 0x038
      - TAP_LIMITS
      - RW

@@ -93,6 +93,10 @@ sample 0 of window cycle 0.
 The sideband ``osd_sb_t`` travels with the data through every stage and is
 delayed with it. ``epoch`` is meaningless ahead of the equalizer, and the
 equalizer stamps it with the epoch of the taps that produced each cycle.
+``trial`` marks the snapshot cycles of the half-symbol trial (4.1), which
+are never ``active``. ``shift`` is the equalizer's input shift in samples.
+It is set by the timing unit on trial replay cycles, and the equalizer stamps
+every output cycle with the shift it applied.
 
 4. Acquisition timeline
 =======================
@@ -129,10 +133,31 @@ cycle by which its result is ready. The names are the constants of
      - stokes
      - shared solver
      - t0 + 150 (``T_STK_DONE``)
+   * - Snapshot of the preamble (``T_SNAP_FIRST``, ``SNAP_CYCLES``)
+     - burst_seq
+     - t0 + 4 and t0 + 5
+     - t0 + 6
+   * - Snapshot interpolation through gain and Farrow, held in timing
+     - burst_seq, timing
+     - two free delay-line cycles after t0 + 40, at the latest t0 + 138
+       and t0 + 139
+     - t0 + 149
    * - Context freed, results in the handover register
      - burst_seq
      -
      - t0 + 150
+   * - Trial seed (``trial.seed_valid``)
+     - burst_seq
+     -
+     - t0 + 151 (``T_TRIAL_SEED``)
+   * - Trial taps loaded, snapshot replayed at both halves
+     - tap_update, timing, mimo
+     - four cycles from ``trial.seed_valid`` + 3
+     - t0 + 157 at the equalizer input
+   * - Half-symbol decision (``trial.decided``)
+     - tap_update
+     -
+     - window cycle 0 in the equalizer's window stage (t0 + 171)
    * - Handover with window cycle 0 at the delay-line output
      - burst_seq
      -
@@ -153,6 +178,86 @@ cycle by which its result is ready. The names are the constants of
      - tap_update, carrier
      - from the first payload symbol
      -
+
+4.1 Half-symbol trial
+---------------------
+
+The clock phase of the timing unit is exact only modulo half a symbol, and
+near half a symbol of DGD its tie-break fades. The half is therefore chosen
+by passing a snapshot of the preamble through the seeded equalizer at both
+half-symbol positions before the burst reaches the equalizer. The steps are
+given below in order. Cycles are counted from t0 on the live bus.
+
+Snapshot. When an acquisition context is allocated, the sequencer copies
+live cycles t0 + 4 and t0 + 5 into that context's snapshot buffer, both
+polarizations and all 2P samples. There are two buffers, one per context,
+behind ``osd_ram_1p``.
+
+Interpolation. The sequencer places the two snapshot cycles on the
+delay-line bus in two consecutive cycles c and c + 1, with ``valid`` high,
+``sb.trial`` set, ``sb.active`` clear and ``sb.cycle`` the snapshot index 0
+or 1. The burst's gain and clock phase (the values the handover will carry)
+are on ``trial.gain`` and ``trial.clk_phase`` in both cycles. The delay-line
+data of those two cycles is dropped. The sequencer picks the first c after
+the burst's clock phase is settled (t0 + 40, or the context phase when the
+line is weak) for which c - 1 to c + 2 hold no window cycle on the
+delay-line bus. Consecutive legal starts leave the previous window's last
+cycle on the delay-line bus by t0 + 136, so c is at most t0 + 138. The timing
+unit interpolates the two cycles with ``trial.gain`` and the offset
+o = 2 tau of ``trial.clk_phase``, without tracking, and keeps the two output
+cycles in a hold register. On ``out`` those cycles leave as ordinary guard
+cycles with ``sb.trial`` clear.
+
+Seed. The sequencer pulses ``trial.seed_valid`` with the burst's seed
+(``a``, ``b``, ``confident``, as the handover will carry them) in the first
+cycle in which the Stokes result is in the handover register and c + 11 has
+passed, so the hold register is full. That is at most t0 + 151
+(``T_TRIAL_SEED``). No pulse is given when ``trial_enable`` is clear or when
+the snapshot was not interpolated.
+
+Replay. Three cycles after ``trial.seed_valid`` (``TRIAL_SEED_LAT``) the tap
+update presents the seed taps with ``taps.load`` and a new epoch, and the
+timing unit puts the held cycles on ``out`` in four consecutive cycles:
+snapshot 0 and 1 with ``sb.shift`` = 0, then snapshot 0 and 1 with
+``sb.shift`` = h. Here h = +1 when o < 1 sample and h = -1 otherwise, so
+o + h stays in [0, 2) and the latency of 8.3 of the interface
+specification does not depend on the choice. Replay cycles have ``valid``
+high, ``sb.trial`` set and ``sb.active`` clear, and they meet no window
+cycle: the previous window has left ``out`` by t0 + 145, and window cycle
+0 arrives at t0 + 169.
+
+Equalizer. A trial cycle is filtered at its own ``sb.shift``: output lane l
+is the sum over k of h[k] x[2 l + 4 - k + shift]. The equalizer window
+therefore reaches five samples into the previous and next cycles. Every
+output cycle carries in ``sb.shift`` the shift that produced it.
+
+Decision. For each replay output with the current epoch, the tap update
+takes lanes l = g P / NG (NG = min(P, 16)) with l >= 3 for snapshot 0 and
+l <= P - 5 for snapshot 1, where the Farrow and equalizer windows lie inside
+the snapshot. It sums d = abs(abs(y)^2 - 2^18) over those lanes and both
+polarizations (y in symbol codes, 1.0 = 512), giving D_0 for the two cycles
+with shift 0 and D_h for the two with shift h. The burst's shift is h when
+D_h < D_0 and 0 otherwise. It is given on ``trial.shift`` with a
+one-cycle ``trial.decided`` pulse, at the latest in the cycle in which window
+cycle 0 of the burst is in the equalizer's window stage (t0 + 171).
+
+Use of the decision. The equalizer applies to every cycle of a window the
+decision pending when window cycle 0 is in its window stage, or 0 if no
+decision is pending, and clears the pending decision. The tap update builds
+its gradients at the same shift, and a mid-burst re-seed keeps it. The
+report's ``clk_phase`` is the handover phase plus h / 2 symbol when the
+shift is set.
+
+Isolation. Trial cycles never leave the NCO, so no carrier, monitor or LLR
+logic sees them. The trial load advances the seed epoch, so decision-directed
+updates of the previous burst that land after it are dropped. After the
+trial load no re-seed of the previous burst is loaded. The handover still
+loads the seed 4 cycles after ``hov.valid`` with a further epoch, which
+gives the same taps.
+
+Reset. A reset clears the hold register, pending replays and the pending
+decision. A burst whose trial was cut by a reset is not received anyway,
+because the reset also clears its context.
 
 5. Latency
 ==========
@@ -241,6 +346,10 @@ each one with its source and its sinks.
      - carrier
      - freq
      - residual frequency
+   * - ``osd_trial_if``
+     - burst_seq, tap_update
+     - timing, tap_update, mimo, monitor
+     - half-symbol trial: snapshot gain and phase, trial seed, decision
    * - ``osd_reseed_if``
      - stokes
      - tap_update

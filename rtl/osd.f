@@ -18,6 +18,7 @@ rtl/common/osd_rot_if.sv
 rtl/common/osd_rpt_if.sv
 rtl/common/osd_samp_if.sv
 rtl/common/osd_stat_if.sv
+rtl/common/osd_trial_if.sv
 rtl/common/osd_sym_if.sv
 rtl/common/osd_tap_if.sv
 rtl/common/osd_wb_if.sv

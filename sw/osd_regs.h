@@ -45,6 +45,7 @@
 #define OSD_CTRL_DD_ENABLE              (1u << 6)
 #define OSD_CTRL_RESEED_ENABLE          (1u << 7)
 #define OSD_CTRL_PAYLOAD_STOKES_ENABLE  (1u << 8)
+#define OSD_CTRL_TRIAL_ENABLE           (1u << 9)
 
 /* STATUS */
 #define OSD_STATUS_GRANT_LEVEL_SHIFT    0u
@@ -77,6 +78,8 @@
 /* TAP_CFG and TAP_LIMITS */
 #define OSD_TAP_CFG_CMA_SHIFT           0u
 #define OSD_TAP_CFG_DD_SHIFT            4u
+#define OSD_TAP_CFG_CMA_FAST_SHIFT      8u
+#define OSD_TAP_CFG_CMA_FAST_CYCLES     12u
 #define OSD_TAP_CFG_SHIFT_MASK          0xFu
 #define OSD_TAP_LIMITS_SINGULAR_SHIFT   0u
 #define OSD_TAP_LIMITS_DIVERGE_SHIFT    16u

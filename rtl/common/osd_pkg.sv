@@ -81,6 +81,15 @@ package osd_pkg;
   localparam int T_PAYLOAD = 32;
 
   // ---------------------------------------------------------------------------
+  // Half-symbol trial, cycles after t0 unless stated
+  // ---------------------------------------------------------------------------
+  localparam int T_SNAP_FIRST = 4;  // first live cycle kept in the snapshot
+  localparam int SNAP_CYCLES = 2;  // live cycles per snapshot
+  localparam int T_TRIAL_SEED = 151;  // latest trial.seed_valid
+  localparam int TRIAL_SEED_LAT = 3;  // trial.seed_valid to taps.load and replay
+  localparam int TRIAL_CYCLES = 2 * SNAP_CYCLES;  // replay cycles, both halves
+
+  // ---------------------------------------------------------------------------
   // Report queue
   // ---------------------------------------------------------------------------
   localparam int RPT_SLOTS = 16;
@@ -151,6 +160,8 @@ package osd_pkg;
     logic [RPT_SLOT_W-1:0] slot;
     logic [DSAMP_W-1:0]    det_sample;  // detected start, samples from cycle 0
     logic [EPOCH_W-1:0]    epoch;
+    logic                  trial;       // half-symbol trial cycle, never active
+    logic signed [1:0]     shift;       // equalizer input shift, samples
   } osd_sb_t;
 
   // ---------------------------------------------------------------------------
@@ -261,6 +272,9 @@ package osd_pkg;
     logic [3:0] dd_shift;
     logic dd_enable;
     logic reseed_enable;
+    logic trial_enable;  // half-symbol trial
+    logic [3:0] cma_fast_shift;  // CMA step over the first window cycles
+    logic [3:0] cma_fast_cycles;  // window cycles at cma_fast_shift
     logic [15:0] singular_min;
     logic [15:0] diverge_max;
     // carrier recovery and demapper

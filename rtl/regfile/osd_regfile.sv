@@ -48,7 +48,7 @@ module osd_regfile
   localparam logic [APB_AW-1:0] ADDR_CTX_BASE = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h05D0_0001;
-  localparam logic [31:0] RST_CTRL = 32'h0000_01DF;
+  localparam logic [31:0] RST_CTRL = 32'h0000_03DF;
   localparam logic [31:0] RST_FE_CFG = 32'h0000_00CC;
   localparam logic [31:0] RST_AGC_TARGET = 32'h0000_0200;
   localparam logic [31:0] RST_DET_ON = 32'h0000_4000;
@@ -57,7 +57,7 @@ module osd_regfile
   localparam logic [31:0] RST_TIM_CFG = 32'h0008_0400;
   localparam logic [31:0] RST_STK_CFG = 32'h6000_C800;
   localparam logic [31:0] RST_FRQ_CFG = 32'h0000_0005;
-  localparam logic [31:0] RST_TAP_CFG = 32'h0000_0097;
+  localparam logic [31:0] RST_TAP_CFG = 32'h0000_8597;
   localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
   localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
@@ -288,6 +288,7 @@ module osd_regfile
     cfg.cfg.dd_enable             = rw_reg[R_CTRL][6];
     cfg.cfg.reseed_enable         = rw_reg[R_CTRL][7];
     cfg.cfg.payload_stokes_enable = rw_reg[R_CTRL][8];
+    cfg.cfg.trial_enable          = rw_reg[R_CTRL][9];
     cfg.cfg.dc_shift              = rw_reg[R_FE_CFG][3:0];
     cfg.cfg.iq_shift              = rw_reg[R_FE_CFG][7:4];
     cfg.cfg.deskew[0]             = rw_reg[R_DESKEW_X][15:0];
@@ -307,6 +308,8 @@ module osd_regfile
     cfg.cfg.freq_track_shift      = rw_reg[R_FRQ_CFG][3:0];
     cfg.cfg.cma_shift             = rw_reg[R_TAP_CFG][3:0];
     cfg.cfg.dd_shift              = rw_reg[R_TAP_CFG][7:4];
+    cfg.cfg.cma_fast_shift        = rw_reg[R_TAP_CFG][11:8];
+    cfg.cfg.cma_fast_cycles       = rw_reg[R_TAP_CFG][15:12];
     cfg.cfg.singular_min          = rw_reg[R_TAP_LIMITS][15:0];
     cfg.cfg.diverge_max           = rw_reg[R_TAP_LIMITS][31:16];
     cfg.cfg.sync_min              = rw_reg[R_CAR_CFG][15:0];
