@@ -18,6 +18,7 @@ module osd_burst_seq
            osd_acq_if.seq                   acq,
            osd_samp_if.src                  dly,
            osd_handover_if.src              hov,
+           osd_trial_if.seq                 trial,
            osd_wb_if.snk                    wb,
            osd_ctx_if.seq                   ctx,
            osd_rpt_if.seq                   rpt,
@@ -334,5 +335,17 @@ module osd_burst_seq
   logic unused;
   assign unused = ^{grant.tuser, grant.tlast, wb.mask, live.sb, cfg.cfg, ctx_age,
                     wb_overflow, fill_overflow, ram_read, ram_write, ram_read_written};
+
+  // ---------------------------------------------------------------------------
+  // Half-symbol trial, not yet driven
+  // ---------------------------------------------------------------------------
+  assign trial.gain       = '0;
+  assign trial.clk_phase  = '0;
+  assign trial.seed_valid = 1'b0;
+  assign trial.a_re       = '0;
+  assign trial.a_im       = '0;
+  assign trial.b_re       = '0;
+  assign trial.b_im       = '0;
+  assign trial.confident  = 1'b0;
 
 endmodule

@@ -9,6 +9,7 @@ module osd_mimo #(
     input logic rst,
     osd_samp_if.snk in,
     osd_tap_if.snk taps,
+    osd_trial_if.mimo trial,
     osd_sym_if.src out
 );
   import osd_pkg::*;
@@ -294,5 +295,9 @@ module osd_mimo #(
 
   assign out.valid = valid_pipe[LAT_MIMO-1];
   assign out.sb    = sb_pipe[LAT_MIMO-1];
+
+  // half-symbol decision, not yet applied
+  logic unused_trial;
+  assign unused_trial = ^{trial.decided, trial.shift};
 
 endmodule

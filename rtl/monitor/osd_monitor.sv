@@ -14,6 +14,7 @@ module osd_monitor
           osd_dem_if.snk      dem,
           osd_evt_if.mon      evt,
           osd_tap_if.snk      taps,
+          osd_trial_if.mon    trial,
           osd_rpt_if.mon      rpt,
           osd_wb_if.src       wb
 );
@@ -565,5 +566,9 @@ module osd_monitor
                     dem.sb.cycle, dem.sb.length, dem.sb.det_sample, dem.sb.epoch,
                     fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
                     fin_acq.freq_prior, mant_sq[14:0], snr_wide[7:0], saturate};
+
+  // half-symbol decision, not yet reported
+  logic unused_trial;
+  assign unused_trial = ^{trial.decided, trial.shift};
 
 endmodule

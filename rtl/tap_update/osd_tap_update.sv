@@ -13,6 +13,7 @@ module osd_tap_update #(
           osd_sym_if.snk      eq,
           osd_err_if.snk      err,
           osd_reseed_if.snk   reseed,
+          osd_trial_if.tap    trial,
           osd_tap_if.src      taps,
           osd_evt_if.tap      evt
 );
@@ -460,5 +461,12 @@ module osd_tap_update #(
   logic unused;
   assign unused = ^{in.sb, eq.sb, hov.sb, hov.acq, reseed.cycle, err.cycle[CYC_W-1:6], cfg.cfg};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // half-symbol trial, not yet run
+  logic unused_trial;
+  assign unused_trial  = ^{trial.seed_valid, trial.a_re, trial.a_im, trial.b_re, trial.b_im,
+                           trial.confident};
+  assign trial.decided = 1'b0;
+  assign trial.shift   = '0;
 
 endmodule

@@ -12,6 +12,7 @@ module osd_timing #(
           osd_acq_if.timing   acq,
           osd_samp_if.snk     dly,
           osd_handover_if.snk hov,
+          osd_trial_if.timing trial,
           osd_samp_if.src     out
 );
   import osd_pkg::*;
@@ -147,7 +148,8 @@ module osd_timing #(
   logic unused_centre;
 
   assign unused_inputs = ^{cfg.cfg, live.valid, live.sb, acq.lane, acq.live_active,
-                           acq.live_cycle, hov.sb, hov.acq};
+                           acq.live_cycle, hov.sb, hov.acq,
+                           trial.gain, trial.clk_phase, trial.seed_valid};
 
   // The tracking centre is read only by the bound checker
   assign unused_centre = ^centre;

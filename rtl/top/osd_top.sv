@@ -79,6 +79,7 @@ module osd_top
       .W(FE_W)
   ) dly ();
   osd_handover_if hov ();
+  osd_trial_if trial ();
   osd_samp_if #(
       .P(P),
       .W(SMP_W)
@@ -165,6 +166,7 @@ module osd_top
       .acq      (acq),
       .dly      (dly),
       .hov      (hov),
+      .trial    (trial),
       .wb       (wb),
       .ctx      (ctx),
       .rpt      (rpt),
@@ -193,9 +195,10 @@ module osd_top
       .cfg (cfg),
       .live(live),
       .acq (acq),
-      .dly (dly),
-      .hov (hov),
-      .out (smp)
+      .dly  (dly),
+      .hov  (hov),
+      .trial(trial),
+      .out  (smp)
   );
 
   osd_mimo #(
@@ -203,9 +206,10 @@ module osd_top
   ) u_mimo (
       .clk (clk),
       .rst (rst),
-      .in  (smp),
-      .taps(taps),
-      .out (eq)
+      .in   (smp),
+      .taps (taps),
+      .trial(trial),
+      .out  (eq)
   );
 
   osd_tap_update #(
@@ -219,6 +223,7 @@ module osd_top
       .eq    (eq),
       .err   (err),
       .reseed(reseed),
+      .trial (trial),
       .taps  (taps),
       .evt   (evt)
   );
@@ -273,9 +278,10 @@ module osd_top
       .hov (hov),
       .dem (dem),
       .evt (evt),
-      .taps(taps),
-      .rpt (rpt),
-      .wb  (wb)
+      .taps (taps),
+      .trial(trial),
+      .rpt  (rpt),
+      .wb   (wb)
   );
 
   osd_regfile #(

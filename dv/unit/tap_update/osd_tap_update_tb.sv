@@ -38,6 +38,7 @@ module osd_tap_update_tb #(
   osd_reseed_if reseed ();
   osd_tap_if taps ();
   osd_evt_if evt ();
+  osd_trial_if trial ();
 
   osd_tap_update #(
       .P(P)
@@ -50,9 +51,20 @@ module osd_tap_update_tb #(
       .eq    (eq.snk),
       .err   (err.snk),
       .reseed(reseed.snk),
+      .trial (trial.tap),
       .taps  (taps.src),
       .evt   (evt.tap)
   );
+
+  // no half-symbol trial in these cases
+  assign trial.seed_valid = 1'b0;
+  assign trial.a_re       = '0;
+  assign trial.a_im       = '0;
+  assign trial.b_re       = '0;
+  assign trial.b_im       = '0;
+  assign trial.confident  = 1'b0;
+  assign trial.gain       = '0;
+  assign trial.clk_phase  = '0;
 
   // ---------------------------------------------------------------------------
   // Burst plan
