@@ -438,7 +438,7 @@ The receiver places symbol n of a burst at the input sample position
 2 n + o, counted from the placed start, where the offset o lies in [0, 2)
 samples. It is twice the clock phase of the report (``clk_phase``), which
 already contains the half-symbol choice. A symbol whose position o falls in
-the ADC cycle t leaves in the beat of cycle t + 220. The figure is the same
+the ADC cycle t leaves in the beat of cycle t + 222. The figure is the same
 for every symbol of every burst. For a burst whose polarizations are placed
 one symbol apart (8.4), the position is that of the later polarization.
 
@@ -455,8 +455,8 @@ polarizations can leave the equalizer's X and Y outputs one symbol apart.
 Frame sync therefore places each polarization on its own, within one symbol
 of the other, and carrier recovery delays the earlier polarization by one
 symbol. Slot 4 s + b of a beat then holds symbol n of both polarizations, as
-for any other burst, and nothing of the placement is visible on the LLR
-stream except the latency reference of 8.3.
+for any other burst. The report's ``pol_skew`` field (9) says which
+polarization was delayed, and the latency of 8.3 refers to the other one.
 
 9. Report stream
 ================
@@ -507,7 +507,12 @@ table.
      - ``slips``
      - corrected cycle slips, saturating
    * - 0
-     - 63:56
+     - 57:56
+     - ``pol_skew``
+     - 0 polarizations not skewed, 1 X delayed by one symbol, 2 Y delayed by
+       one symbol (8.4)
+   * - 0
+     - 63:58
      - reserved
      - zero
    * - 1
@@ -856,7 +861,7 @@ figures measured and the test that measured each.
      - no loss of lock
    * - Latency
      - every burst
-     - fixed, 220 cycles (8.3), at most 224
+     - fixed, 222 cycles (8.3), at most 224
    * - Seed
      - every confident preamble
      - normal within 0.5 degrees of the double-precision fit, seed unitary

@@ -139,8 +139,7 @@ cycle by which its result is ready. The names are the constants of
      - t0 + 6
    * - Snapshot interpolation through gain and Farrow, held in timing
      - burst_seq, timing
-     - two free delay-line cycles after t0 + 40, at the latest t0 + 138
-       and t0 + 139
+     - t0 + 137 and t0 + 138 on the delay-line bus
      - t0 + 149
    * - Context freed, results in the handover register
      - burst_seq
@@ -152,27 +151,27 @@ cycle by which its result is ready. The names are the constants of
      - t0 + 151 (``T_TRIAL_SEED``)
    * - Trial taps loaded, snapshot replayed at both halves
      - tap_update, timing, mimo
-     - four cycles from ``trial.seed_valid`` + 3
-     - t0 + 157 at the equalizer input
+     - t0 + 154 to t0 + 157 at the equalizer input
+     - t0 + 166 on ``eq``
    * - Half-symbol decision (``trial.decided``)
      - tap_update
      -
-     - window cycle 0 in the equalizer's window stage (t0 + 171)
+     - t0 + 171 (``T_TRIAL_DECIDE``)
    * - Handover with window cycle 0 at the delay-line output
      - burst_seq
      -
      - window cycle 0
-   * - Fourth-power frequency estimate at the equalizer output
+   * - Fourth-power frequency search at the equalizer output
      - freq
-     - window cycles 1 to 8
-     - applied from window cycle 24 (``T_NCO_VALID``)
+     - window cycles 1 to 7 (``T_FRQ_FIRST``, ``T_FRQ_LAST``)
+     - applied from window cycle 28 (``T_NCO_VALID``)
    * - Frame sync and polarization order
      - carrier
      - from window cycle 0
-     - before window cycle 24
+     - before window cycle 28
    * - Quadrant and noise estimate
      - carrier
-     - window cycles 24 to 27
+     - window cycles 28 to 31
      - before the payload
    * - Decision-directed tracking
      - tap_update, carrier
@@ -185,35 +184,80 @@ cycle by which its result is ready. The names are the constants of
 The clock phase of the timing unit is exact only modulo half a symbol, and
 near half a symbol of DGD its tie-break fades. The half is therefore chosen
 by passing a snapshot of the preamble through the seeded equalizer at both
-half-symbol positions before the burst reaches the equalizer. The steps are
-given below in order. Cycles are counted from t0 on the live bus.
+half-symbol positions before the burst reaches the equalizer. Every step
+runs at a fixed cycle after t0, so one trial is in flight at a time and it
+always ends before the next burst's snapshot is interpolated (legal starts
+are at least 76 cycles apart). Window cycle 0 (w0 below) lies at t0 - 2 at
+P = 8, and at t0 - 1 or t0 at P = 64, depending on the sub-block of the
+placed start. The steps are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+     - Unit
+   * - t0 + 4, t0 + 5
+     - live cycles copied into the context's snapshot buffer
+       (``T_SNAP_FIRST``, ``SNAP_CYCLES``)
+     - burst_seq
+   * - t0 + 137, t0 + 138
+     - snapshot cycles 0 and 1 on the delay-line bus (``T_SNAP_INTERP``)
+     - burst_seq
+   * - t0 + 148, t0 + 149
+     - interpolated snapshot at the timing output, kept in the hold register
+     - timing
+   * - t0 + 151
+     - ``trial.seed_valid`` with the burst's seed (``T_TRIAL_SEED``)
+     - burst_seq
+   * - t0 + 154
+     - trial seed taps with ``taps.load`` and a new epoch
+       (``TRIAL_SEED_LAT``)
+     - tap_update
+   * - t0 + 154 to t0 + 157
+     - replay at the equalizer input, snapshot 0 and 1 at shift 0, then at
+       shift h
+     - timing, mimo
+   * - t0 + 163 to t0 + 166
+     - replay outputs on ``eq``
+     - mimo
+   * - t0 + 171 at the latest
+     - ``trial.decided`` and ``trial.shift`` (``T_TRIAL_DECIDE``)
+     - tap_update
+   * - w0 + 171
+     - window cycle 0 at the equalizer input (t0 + 169 to t0 + 171)
+     - timing
+   * - w0 + 173
+     - window cycle 0 in the equalizer's window stage, shift applied
+       (t0 + 171 to t0 + 173)
+     - mimo
 
 Snapshot. When an acquisition context is allocated, the sequencer copies
 live cycles t0 + 4 and t0 + 5 into that context's snapshot buffer, both
 polarizations and all 2P samples. There are two buffers, one per context,
 behind ``osd_ram_1p``.
 
-Interpolation. The sequencer places the two snapshot cycles on the
-delay-line bus in two consecutive cycles c and c + 1, with ``valid`` high,
-``sb.trial`` set, ``sb.active`` clear and ``sb.cycle`` the snapshot index 0
-or 1. The burst's gain and clock phase (the values the handover will carry)
-are on ``trial.gain`` and ``trial.clk_phase`` in both cycles. The delay-line
-data of those two cycles is dropped. The sequencer picks the first c after
-the burst's clock phase is settled (t0 + 40, or the context phase when the
-line is weak) for which c - 1 to c + 2 hold no window cycle on the
-delay-line bus. Consecutive legal starts leave the previous window's last
-cycle on the delay-line bus by t0 + 136, so c is at most t0 + 138. The timing
+Interpolation. At t0 + 137 and t0 + 138 the sequencer places the two
+snapshot cycles on the delay-line bus, with ``valid`` high, ``sb.trial`` set,
+``sb.active`` clear and ``sb.cycle`` the snapshot index 0 or 1. The burst's
+gain and clock phase (the values the handover will carry) are on
+``trial.gain`` and ``trial.clk_phase`` in both cycles. The delay-line data of
+those two cycles is dropped. Consecutive legal starts leave the previous
+window's last cycle on the delay-line bus by t0 + 135, so t0 + 136 to
+t0 + 139 hold no window cycle. When that does not hold (an illegal start),
+or the context was freed, the trial of the burst is skipped. The timing
 unit interpolates the two cycles with ``trial.gain`` and the offset
-o = 2 tau of ``trial.clk_phase``, without tracking, and keeps the two output
-cycles in a hold register. On ``out`` those cycles leave as ordinary guard
-cycles with ``sb.trial`` clear.
+o = 2 tau of ``trial.clk_phase``, without tracking and without touching the
+tracker, and keeps the two output cycles in a hold register. On ``out``
+those cycles leave as ordinary guard cycles with ``sb.trial`` clear.
 
-Seed. The sequencer pulses ``trial.seed_valid`` with the burst's seed
-(``a``, ``b``, ``confident``, as the handover will carry them) in the first
-cycle in which the Stokes result is in the handover register and c + 11 has
-passed, so the hold register is full. That is at most t0 + 151
-(``T_TRIAL_SEED``). No pulse is given when ``trial_enable`` is clear or when
-the snapshot was not interpolated.
+Seed. At t0 + 151 the sequencer pulses ``trial.seed_valid`` with the burst's
+seed (``a``, ``b``, ``confident``, as the handover will carry them). The
+Stokes result is in the handover register by t0 + 150 and the hold register
+is full from t0 + 150. No pulse is given when ``trial_enable`` is clear or
+the trial was skipped. The fixed cycle keeps the trial clear of the previous
+burst: its window has left the equalizer input by t0 + 146 and the
+equalizer's product stage by t0 + 148.
 
 Replay. Three cycles after ``trial.seed_valid`` (``TRIAL_SEED_LAT``) the tap
 update presents the seed taps with ``taps.load`` and a new epoch, and the
@@ -222,9 +266,9 @@ snapshot 0 and 1 with ``sb.shift`` = 0, then snapshot 0 and 1 with
 ``sb.shift`` = h. Here h = +1 when o < 1 sample and h = -1 otherwise, so
 o + h stays in [0, 2) and the latency of 8.3 of the interface
 specification does not depend on the choice. Replay cycles have ``valid``
-high, ``sb.trial`` set and ``sb.active`` clear, and they meet no window
-cycle: the previous window has left ``out`` by t0 + 145, and window cycle
-0 arrives at t0 + 169.
+high, ``sb.trial`` set, ``sb.active`` clear and ``sb.cycle`` the snapshot
+index. The trial load wins over any other tap write in its cycle, and a
+write carrying an older epoch is dropped.
 
 Equalizer. A trial cycle is filtered at its own ``sb.shift``: output lane l
 is the sum over k of h[k] x[2 l + 4 - k + shift]. The equalizer window
@@ -237,27 +281,30 @@ l <= P - 5 for snapshot 1, where the Farrow and equalizer windows lie inside
 the snapshot. It sums d = abs(abs(y)^2 - 2^18) over those lanes and both
 polarizations (y in symbol codes, 1.0 = 512), giving D_0 for the two cycles
 with shift 0 and D_h for the two with shift h. The burst's shift is h when
-D_h < D_0 and 0 otherwise. It is given on ``trial.shift`` with a
-one-cycle ``trial.decided`` pulse, at the latest in the cycle in which window
-cycle 0 of the burst is in the equalizer's window stage (t0 + 171).
+D_h < D_0 and 0 otherwise. It is given on ``trial.shift`` with a one-cycle
+``trial.decided`` pulse by t0 + 171 (``T_TRIAL_DECIDE``), which is no later
+than the cycle in which window cycle 0 is in the equalizer's window stage.
 
-Use of the decision. The equalizer applies to every cycle of a window the
-decision pending when window cycle 0 is in its window stage, or 0 if no
-decision is pending, and clears the pending decision. The tap update builds
-its gradients at the same shift, and a mid-burst re-seed keeps it. The
-report's ``clk_phase`` is the handover phase plus h / 2 symbol when the
-shift is set.
+Use of the decision. The equalizer keeps a decision pending for at most
+``TRIAL_HOLD`` = 4 cycles. The window whose cycle 0 reaches the window stage
+in that time runs at the pending shift for all its cycles, and a window that
+finds no pending decision runs at shift 0. A pending decision that meets no
+window cycle 0 is dropped, so it can never reach a later burst. The tap
+update builds its gradients at the shift the equalizer applied, and a
+mid-burst re-seed keeps it. The report's ``clk_phase`` is the handover
+phase plus shift / 2 symbol, with the shift the equalizer applied, which
+reaches the monitor in ``sb.shift`` on the main path.
 
 Isolation. Trial cycles never leave the NCO, so no carrier, monitor or LLR
 logic sees them. The trial load advances the seed epoch, so decision-directed
-updates of the previous burst that land after it are dropped. After the
+updates of the previous burst that land after it are dropped, and after the
 trial load no re-seed of the previous burst is loaded. The handover still
-loads the seed 4 cycles after ``hov.valid`` with a further epoch, which
-gives the same taps.
+loads the seed 4 cycles after ``hov.valid`` with a further epoch, which gives
+the same taps.
 
-Reset. A reset clears the hold register, pending replays and the pending
-decision. A burst whose trial was cut by a reset is not received anyway,
-because the reset also clears its context.
+Reset. A reset clears the hold register, the pending replay and the pending
+decision. The delay line delivers nothing that was written before the reset
+(7.2.4), so no window of a burst cut by the reset reaches the main path.
 
 5. Latency
 ==========
@@ -276,8 +323,8 @@ be integrated by count. The counts are the ``LAT_*`` constants of
      - 8
    * - Delay line
      - 160
-   * - Burst gain and Farrow interpolator
-     - 9
+   * - Burst gain, Farrow interpolator and trial alignment
+     - 11
    * - MIMO equalizer
      - 9
    * - NCO derotation
@@ -287,7 +334,7 @@ be integrated by count. The counts are the ``LAT_*`` constants of
    * - Demapper and output register
      - 5
    * - Total
-     - 220
+     - 222
 
 6. Unit boundaries
 ==================

@@ -596,6 +596,7 @@ module osd_carrier
   assign evt.car_noise_valid = evt_noise_valid;
   assign evt.car_noise       = evt_noise;
   assign evt.car_locked      = locked;
+  assign evt.car_skew        = 2'b00;
 
   // ===========================================================================
   // Residual frequency feedback

@@ -13,6 +13,7 @@ interface osd_evt_if;
   logic                     car_noise_valid;  // pulse
   logic        [      15:0] car_noise;  // noise power per symbol, U4.12
   logic                     car_locked;  // decision-directed lock
+  logic        [       1:0] car_skew;  // polarization delayed by one symbol
 
   // tap update
   logic                     tap_reseed;  // pulse per re-seed
@@ -29,7 +30,8 @@ interface osd_evt_if;
       output car_slip,
       output car_noise_valid,
       output car_noise,
-      output car_locked
+      output car_locked,
+      output car_skew
   );
   modport tap(output tap_reseed, output tap_dd);
   modport frq(output frq_valid, output frq_value);
@@ -41,6 +43,7 @@ interface osd_evt_if;
       input car_noise_valid,
       input car_noise,
       input car_locked,
+      input car_skew,
       input tap_reseed,
       input tap_dd,
       input frq_valid,

@@ -57,7 +57,7 @@ package osd_pkg;
   // Stage latencies in cycles, fixed in every build
   // ---------------------------------------------------------------------------
   localparam int LAT_FE = 8;  // ADC port to front-end output bus
-  localparam int LAT_TIMING = 9;  // delay-line output to Farrow output
+  localparam int LAT_TIMING = 11;  // delay-line output to Farrow output
   localparam int LAT_MIMO = 9;
   localparam int LAT_NCO = 5;
   localparam int LAT_CARRIER = 24;
@@ -85,9 +85,12 @@ package osd_pkg;
   // ---------------------------------------------------------------------------
   localparam int T_SNAP_FIRST = 4;  // first live cycle kept in the snapshot
   localparam int SNAP_CYCLES = 2;  // live cycles per snapshot
-  localparam int T_TRIAL_SEED = 151;  // latest trial.seed_valid
+  localparam int T_SNAP_INTERP = 137;  // snapshot on the delay-line bus
+  localparam int T_TRIAL_SEED = 151;  // trial.seed_valid
   localparam int TRIAL_SEED_LAT = 3;  // trial.seed_valid to taps.load and replay
   localparam int TRIAL_CYCLES = 2 * SNAP_CYCLES;  // replay cycles, both halves
+  localparam int T_TRIAL_DECIDE = 171;  // latest trial.decided
+  localparam int TRIAL_HOLD = 4;  // cycles a decision waits for window cycle 0
 
   // ---------------------------------------------------------------------------
   // Report queue
@@ -215,7 +218,8 @@ package osd_pkg;
     logic [15:0]              llr_beats;
     logic [TIME_W-1:0]        t_detect;
     // beat 0
-    logic [7:0]               reserved0;
+    logic [5:0]               reserved0;
+    logic [1:0]               pol_skew;
     logic [15:0]              slips;
     logic [7:0]               reseeds;
     logic [7:0]               flags;
