@@ -201,6 +201,7 @@ module osd_monitor
   logic                sync_ok;
   logic                sync_seen;
   logic                swap;
+  logic        [1:0]   skew;
   logic                tree_end;
   logic                tree_first;
 
@@ -240,6 +241,7 @@ module osd_monitor
       sync_ok   <= 1'b0;
       sync_seen <= 1'b0;
       swap      <= 1'b0;
+      skew      <= '0;
     end else begin
       if (evt.car_slip && slips != '1) begin
         slips <= slips + 1'b1;
@@ -251,18 +253,25 @@ module osd_monitor
         sync_seen <= 1'b1;
         sync_ok   <= evt.car_sync_ok;
         swap      <= evt.car_swap;
+        skew      <= evt.car_skew;
       end
     end
   end
+
+  // The equalizer's half-symbol shift moves the symbol centre by half a
+  // symbol in either direction, which is the same phase modulo one symbol.
+  logic shift_seen;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       beats      <= '0;
       trunc_seen <= 1'b0;
+      shift_seen <= 1'b0;
     end else if (dem.valid && dem.sb.active) begin
       if (dem.sb.first) begin
         beats      <= 16'(|dem.sym_valid);
         trunc_seen <= dem.sb.trunc;
+        shift_seen <= dem.sb.shift != '0;
       end else begin
         beats      <= beats + 16'(|dem.sym_valid);
         trunc_seen <= trunc_seen || dem.sb.trunc;
@@ -299,6 +308,8 @@ module osd_monitor
   logic                         fin_sync_fail;
   logic                         fin_trunc;
   logic                         fin_swap;
+  logic        [           1:0] fin_skew;
+  logic        [   PHASE_W-1:0] fin_phase;
   logic        [          15:0] fin_slips;
   logic        [           7:0] fin_reseeds;
   logic        [          15:0] fin_beats;
@@ -319,6 +330,8 @@ module osd_monitor
       fin_sync_fail <= !(sync_seen && sync_ok) && !(evt.car_sync_done && evt.car_sync_ok);
       fin_trunc     <= trunc_seen || dem.sb.trunc;
       fin_swap      <= sync_seen ? swap : evt.car_swap;
+      fin_skew      <= sync_seen ? skew : evt.car_skew;
+      fin_phase     <= end_acq.clk_phase ^ {shift_seen, {(PHASE_W - 1) {1'b0}}};
       fin_slips     <= slips;
       fin_reseeds   <= reseeds;
       fin_beats     <= beats + 16'(|dem.sym_valid);
@@ -512,7 +525,8 @@ module osd_monitor
     report.conf_ratio            = fin_acq.conf_ratio;
     report.freq                  = fin_freq;
     report.gain                  = fin_acq.gain;
-    report.clk_phase             = fin_acq.clk_phase;
+    report.clk_phase             = fin_phase;
+    report.pol_skew              = fin_skew;
     report.evm                   = fin_cnt == '0 ? 16'hFFFF : evm;
     report.snr                   = fin_cnt == '0 ? 16'sd0 : snr;
     report.pdl                   = fin_acq.pdl;
@@ -550,7 +564,7 @@ module osd_monitor
   assign wb.mask          = 3'b111;
   assign wb.ctx.valid     = 1'b1;
   assign wb.ctx.freq      = fin_freq;
-  assign wb.ctx.clk_phase = fin_acq.clk_phase;
+  assign wb.ctx.clk_phase = fin_phase;
   assign wb.ctx.gain      = fin_acq.gain;
 
   // ---------------------------------------------------------------------------
@@ -565,9 +579,9 @@ module osd_monitor
                     rec_valid, dem.llr_scale, dem.pilot, dem.beat_first, dem.beat_last,
                     dem.sb.cycle, dem.sb.length, dem.sb.det_sample, dem.sb.epoch,
                     fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
-                    fin_acq.freq_prior, mant_sq[14:0], snr_wide[7:0], saturate};
+                    fin_acq.freq_prior, fin_acq.clk_phase, mant_sq[14:0], snr_wide[7:0], saturate};
 
-  // half-symbol decision, not yet reported
+  // The applied shift reaches this unit in the main-path sideband.
   logic unused_trial;
   assign unused_trial = ^{trial.decided, trial.shift};
 
