@@ -438,7 +438,7 @@ The receiver places symbol n of a burst at the input sample position
 2 n + o, counted from the placed start, where the offset o lies in [0, 2)
 samples. It is twice the clock phase of the report (``clk_phase``), which
 already contains the half-symbol choice. A symbol whose position o falls in
-the ADC cycle t leaves in the beat of cycle t + 222. The figure is the same
+the ADC cycle t leaves in the beat of cycle t + 224. The figure is the same
 for every symbol of every burst. For a burst whose polarizations are placed
 one symbol apart (8.4), the position is that of the later polarization.
 
@@ -861,7 +861,7 @@ figures measured and the test that measured each.
      - no loss of lock
    * - Latency
      - every burst
-     - fixed, 222 cycles (8.3), at most 224
+     - fixed, 224 cycles (8.3), at most 224
    * - Seed
      - every confident preamble
      - normal within 0.5 degrees of the double-precision fit, seed unitary

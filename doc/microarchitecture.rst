@@ -140,7 +140,7 @@ cycle by which its result is ready. The names are the constants of
    * - Snapshot interpolation through gain and Farrow, held in timing
      - burst_seq, timing
      - t0 + 137 and t0 + 138 on the delay-line bus
-     - t0 + 149
+     - t0 + 151
    * - Context freed, results in the handover register
      - burst_seq
      -
@@ -156,7 +156,7 @@ cycle by which its result is ready. The names are the constants of
    * - Half-symbol decision (``trial.decided``)
      - tap_update
      -
-     - t0 + 171 (``T_TRIAL_DECIDE``)
+     - t0 + 173 (``T_TRIAL_DECIDE``)
    * - Handover with window cycle 0 at the delay-line output
      - burst_seq
      -
@@ -204,7 +204,7 @@ placed start. The steps are listed in the following table.
    * - t0 + 137, t0 + 138
      - snapshot cycles 0 and 1 on the delay-line bus (``T_SNAP_INTERP``)
      - burst_seq
-   * - t0 + 148, t0 + 149
+   * - t0 + 150, t0 + 151
      - interpolated snapshot at the timing output, kept in the hold register
      - timing
    * - t0 + 151
@@ -221,15 +221,15 @@ placed start. The steps are listed in the following table.
    * - t0 + 163 to t0 + 166
      - replay outputs on ``eq``
      - mimo
-   * - t0 + 171 at the latest
+   * - t0 + 173 at the latest
      - ``trial.decided`` and ``trial.shift`` (``T_TRIAL_DECIDE``)
      - tap_update
-   * - w0 + 171
-     - window cycle 0 at the equalizer input (t0 + 169 to t0 + 171)
-     - timing
    * - w0 + 173
+     - window cycle 0 at the equalizer input (t0 + 171 to t0 + 173)
+     - timing
+   * - w0 + 175
      - window cycle 0 in the equalizer's window stage, shift applied
-       (t0 + 171 to t0 + 173)
+       (t0 + 173 to t0 + 175)
      - mimo
 
 Snapshot. When an acquisition context is allocated, the sequencer copies
@@ -254,10 +254,10 @@ those cycles leave as ordinary guard cycles with ``sb.trial`` clear.
 Seed. At t0 + 151 the sequencer pulses ``trial.seed_valid`` with the burst's
 seed (``a``, ``b``, ``confident``, as the handover will carry them). The
 Stokes result is in the handover register by t0 + 150 and the hold register
-is full from t0 + 150. No pulse is given when ``trial_enable`` is clear or
+is full from t0 + 152, before the replay at t0 + 154. No pulse is given when ``trial_enable`` is clear or
 the trial was skipped. The fixed cycle keeps the trial clear of the previous
-burst: its window has left the equalizer input by t0 + 146 and the
-equalizer's product stage by t0 + 148.
+burst: its window has left the equalizer input by t0 + 148 and the
+equalizer's product stage by t0 + 150.
 
 Replay. Three cycles after ``trial.seed_valid`` (``TRIAL_SEED_LAT``) the tap
 update presents the seed taps with ``taps.load`` and a new epoch, and the
@@ -275,15 +275,19 @@ is the sum over k of h[k] x[2 l + 4 - k + shift]. The equalizer window
 therefore reaches five samples into the previous and next cycles. Every
 output cycle carries in ``sb.shift`` the shift that produced it.
 
-Decision. For each replay output with the current epoch, the tap update
-takes lanes l = g P / NG (NG = min(P, 16)) with l >= 3 for snapshot 0 and
-l <= P - 5 for snapshot 1, where the Farrow and equalizer windows lie inside
-the snapshot. It sums d = abs(abs(y)^2 - 2^18) over those lanes and both
+Decision. For each replay output carrying the epoch of the trial load (the
+handover's own seed load can fall among the replay outputs), the tap update
+takes every lane l with l >= 3 for snapshot 0 and l <= P - 5 for snapshot 1,
+where the Farrow and equalizer windows lie inside the snapshot. The
+reference model showed that the NG gradient lanes alone (about 60 terms per
+shift at P = 64) pick the wrong half too often at 7 dB. It sums d = abs(abs(y)^2 - 2^18) over those lanes and both
 polarizations (y in symbol codes, 1.0 = 512), giving D_0 for the two cycles
 with shift 0 and D_h for the two with shift h. The burst's shift is h when
 D_h < D_0 and 0 otherwise. It is given on ``trial.shift`` with a one-cycle
-``trial.decided`` pulse by t0 + 171 (``T_TRIAL_DECIDE``), which is no later
+``trial.decided`` pulse by t0 + 173 (``T_TRIAL_DECIDE``), which is no later
 than the cycle in which window cycle 0 is in the equalizer's window stage.
+The timing main path is 13 cycles long (``LAT_TIMING``) to give the
+decision's sums over both polarizations and about 2P lanes their stages.
 
 Use of the decision. The equalizer keeps a decision pending for at most
 ``TRIAL_HOLD`` = 4 cycles. The window whose cycle 0 reaches the window stage
@@ -324,7 +328,7 @@ be integrated by count. The counts are the ``LAT_*`` constants of
    * - Delay line
      - 160
    * - Burst gain, Farrow interpolator and trial alignment
-     - 11
+     - 13
    * - MIMO equalizer
      - 9
    * - NCO derotation
@@ -334,7 +338,7 @@ be integrated by count. The counts are the ``LAT_*`` constants of
    * - Demapper and output register
      - 5
    * - Total
-     - 222
+     - 224
 
 6. Unit boundaries
 ==================

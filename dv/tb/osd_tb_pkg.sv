@@ -14,8 +14,8 @@ package osd_tb_pkg;
   localparam int PMAX = 64;
   localparam int LLR_DW_MAX = LLR_W * LLR_BITS * 2 * PMAX;
   localparam int LLR_UW_MAX = 2 * PMAX + 18;
-  localparam int LAT_MIN = 222;
-  localparam int LAT_MAX = 223;
+  localparam int LAT_MIN = 224;
+  localparam int LAT_MAX = 225;
   localparam int SLIP_WINDOW = 32;  // symbols per polarization
   localparam int SLIP_ENTER = 16;  // symbol errors in the window
   localparam int SLIP_LEAVE = 4;

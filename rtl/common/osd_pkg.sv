@@ -57,7 +57,7 @@ package osd_pkg;
   // Stage latencies in cycles, fixed in every build
   // ---------------------------------------------------------------------------
   localparam int LAT_FE = 8;  // ADC port to front-end output bus
-  localparam int LAT_TIMING = 11;  // delay-line output to Farrow output
+  localparam int LAT_TIMING = 13;  // delay-line output to Farrow output
   localparam int LAT_MIMO = 9;
   localparam int LAT_NCO = 5;
   localparam int LAT_CARRIER = 24;
@@ -89,7 +89,7 @@ package osd_pkg;
   localparam int T_TRIAL_SEED = 151;  // trial.seed_valid
   localparam int TRIAL_SEED_LAT = 3;  // trial.seed_valid to taps.load and replay
   localparam int TRIAL_CYCLES = 2 * SNAP_CYCLES;  // replay cycles, both halves
-  localparam int T_TRIAL_DECIDE = 171;  // latest trial.decided
+  localparam int T_TRIAL_DECIDE = 173;  // latest trial.decided
   localparam int TRIAL_HOLD = 4;  // cycles a decision waits for window cycle 0
 
   // ---------------------------------------------------------------------------
