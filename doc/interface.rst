@@ -729,7 +729,7 @@ hexadecimal.
    * - 0x034
      - TAP_CFG
      - RW
-     - 00008597
+     - 00008697
      - 3:0 cma_shift, 7:4 dd_shift, 11:8 cma_fast_shift,
        15:12 cma_fast_cycles
    * - 0x038

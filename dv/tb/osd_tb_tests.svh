@@ -556,7 +556,7 @@ task automatic test_registers();
   regs.push_back('{12'h028, 32'h0008_0400, 32'h000F_FFFF});
   regs.push_back('{12'h02C, 32'h6000_C800, 32'hFFFF_FFFF});
   regs.push_back('{12'h030, 32'h0000_0005, 32'h0000_000F});
-  regs.push_back('{12'h034, 32'h0000_8597, 32'h0000_FFFF});
+  regs.push_back('{12'h034, 32'h0000_8697, 32'h0000_FFFF});
   regs.push_back('{12'h038, 32'hC000_1000, 32'hFFFF_FFFF});
   regs.push_back('{12'h03C, 32'h0408_4000, 32'h07FF_FFFF});
   regs.push_back('{12'h040, 32'h0000_0000, 32'h0000_FFFF});

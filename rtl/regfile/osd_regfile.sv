@@ -57,7 +57,7 @@ module osd_regfile
   localparam logic [31:0] RST_TIM_CFG = 32'h0008_0400;
   localparam logic [31:0] RST_STK_CFG = 32'h6000_C800;
   localparam logic [31:0] RST_FRQ_CFG = 32'h0000_0005;
-  localparam logic [31:0] RST_TAP_CFG = 32'h0000_8597;
+  localparam logic [31:0] RST_TAP_CFG = 32'h0000_8697;
   localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
   localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
