@@ -93,7 +93,9 @@ sample 0 of window cycle 0.
 The sideband ``osd_sb_t`` travels with the data through every stage and is
 delayed with it. ``epoch`` is meaningless ahead of the equalizer, and the
 equalizer stamps it with the epoch of the taps that produced each cycle.
-``trial`` marks the snapshot cycles of the half-symbol trial (4.1), which
+``collision`` is set on every window cycle from the one in which the
+sequencer sees a power step inside the burst, so a step after window
+cycle 0 still reaches the report. ``trial`` marks the snapshot cycles of the half-symbol trial (4.1), which
 are never ``active``. ``shift`` is the equalizer's input shift in samples.
 It is set by the timing unit on trial replay cycles, and the equalizer stamps
 every output cycle with the shift it applied.

@@ -3,10 +3,11 @@
 
 The burst sequencer keeps the time base, takes the grants, places burst
 starts on the live bus and matches them against the head grant. It owns the
-two acquisition contexts, the handover register, the ONU context table and
-the 160-cycle delay line, and it builds the sideband of the main path. It is
-split into a grant queue, a detector, the contexts, the table, the delay line
-and a queue of reports without data.
+two acquisition contexts with their preamble snapshots, the handover
+register, the ONU context table and the 160-cycle delay line, and it builds
+the sideband of the main path. It is split into a grant queue, a detector,
+the contexts, the table, the delay line and a queue of reports without data.
+It also schedules the sequencer's part of the half-symbol trial (7.2.5).
 
 Grants are checked in the acceptance cycle, in the order of the validity
 table, against the time base and against the end of the previous valid grant
@@ -56,14 +57,19 @@ The first loss of a received burst is judged once. It truncates the burst
 when it is placed more than three sub-blocks (24 symbols) before the placed
 start plus L cycles. A sub-block above the measured burst power shifted left
 by ``step_shift`` sets the collision flag of the burst while it is held, from
-the cycle after the front end delivers the gain measurement.
+the cycle after the front end delivers the gain measurement. The flag is
+written into the burst's event one cycle after the sub-block and reaches the
+report as described in 7.2.4.
 
 7.2.2 Contexts and handover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A matched start takes a free context and writes an entry into a four-deep
-event queue. The context collects the entry armed for the head grant, the
-gain measurement, the clock phase and the Stokes result. The event holds
+event queue. When both contexts are free, the one not taken by the previous
+start is chosen. At legal spacing a burst therefore never takes the snapshot
+buffer of a burst whose trial is still pending (7.2.5). The context collects
+the entry armed for the head grant, the gain measurement, the clock phase and
+the Stokes result. The event holds
 everything the sideband needs (window cycle 0, length, tags, slot,
 ``det_sample``) and later receives the truncation and collision of the burst.
 
@@ -130,7 +136,78 @@ window starts when the live cycle leaving the delay line reaches window cycle
 holding the placed loss. ``hov.valid`` is asserted with window cycle 0, with
 the sideband of that cycle and the handover register.
 
-7.2.5 Timing
+A power step can be seen at any time while the burst is held, up to
+t0 + L, but window cycle 0 leaves the delay line near t0 + 160. The handover
+therefore carries in ``hov.acq.collision`` only a step seen by then. The
+sideband field ``sb.collision`` of every window cycle carries the flag of the
+event as it stands when that cycle leaves the delay line. The last window
+cycle leaves at t0 + L + 159 or later, so its ``sb.collision`` includes every
+step of the burst. The monitor sets the COLLISION flag and status when
+``sb.collision`` of the last window cycle is set.
+
+7.2.5 Half-symbol trial
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each context has a snapshot buffer, an ``osd_ram_1p`` of two words of
+4 x 2P x FE_W bits (5,120 bits a word at P = 64, 640 at P = 8), which holds
+live cycles t0 + 4 and t0 + 5 of its burst in all four lanes. A trial record
+per context keeps the burst's sequence number and its age in cycles since t0,
+and every trial step is taken at a fixed age. The record is rewritten when
+its context is taken by a new burst, which drops the trial of the older one
+(only below the legal spacing).
+
+In the cycle after a start is matched, the window of the previous received
+burst is checked. The snapshot cycles may only be placed when that window's
+last live cycle lies at or before t0 - 25, so that it leaves the delay line
+by t0 + 135 and no window cycle is on ``dly`` from t0 + 136 to t0 + 139. The
+burst's own window starts on ``dly`` at t0 + 158 or later. At legal spacing
+the check always passes.
+
+At t0 + 135 the record decides whether the trial runs. It runs when
+``trial_enable`` is set, the window check passed, and the burst is still
+found by its sequence number in its context or in the handover register. The
+gain and clock phase are then taken as the handover would give them at that
+point (context gain after an early truncation known by then, fallback
+phase when the clock line never came) and held on ``trial.gain`` and
+``trial.clk_phase``. The buffer is read at t0 + 135 and t0 + 136, and the two
+words replace the delay-line output at t0 + 137 and t0 + 138. Those cycles
+have ``valid`` high, ``sb.trial`` set, ``sb.cycle`` the snapshot index and
+every other sideband field zero. The delay-line data of those two cycles is
+dropped, and the window state is not affected.
+
+At t0 + 150 the burst is looked up again, and a Stokes result that arrives
+in that cycle is taken from the Stokes port. At t0 + 151 ``trial.seed_valid``
+is pulsed for one cycle with ``a``, ``b`` and ``confident`` of that result,
+which are the values the handover will carry. No pulse is given when the
+snapshot was not placed, ``trial_enable`` is clear at t0 + 150, or no Stokes
+result has arrived (past the T_STK_DONE bound). A reset clears every record,
+so no snapshot or seed of a burst from before the reset is issued.
+
+The steps are listed with their cycles in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t0 or t0 + 1
+     - record written with the match
+   * - t0 + 1 or t0 + 2
+     - previous window checked against t0 - 25
+   * - t0 + 4, t0 + 5
+     - live cycles written to the snapshot buffer
+   * - t0 + 135
+     - trial decided, gain and clock phase taken, buffer word 0 read
+   * - t0 + 136
+     - buffer word 1 read
+   * - t0 + 137, t0 + 138
+     - snapshot cycles on ``dly``
+   * - t0 + 150
+     - Stokes result looked up
+   * - t0 + 151
+     - ``trial.seed_valid``, record freed
+
+7.2.6 Timing
 ~~~~~~~~~~~~
 
 The cycle counts of the sequencer are listed in the following table. Live
@@ -160,12 +237,14 @@ cycles are counted from t0.
      - 2
    * - Stokes result to handover register
      - 1 when the register is free
+   * - Snapshot cycles on ``dly`` / ``trial.seed_valid``
+     - t0 + 137 and t0 + 138 / t0 + 151
    * - Live bus to delay-line output
      - 160
    * - APB read to ``ack`` / APB write to ``ack``
      - 1 / 1 after the table port is granted
 
-7.2.6 Rules decided in the design
+7.2.7 Rules decided in the design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The specification leaves the following points open, and the sequencer
@@ -192,9 +271,10 @@ resolves them as stated.
   valid, and by zero otherwise.
 * A Stokes result that has not come by window cycle 0 is replaced by the
   identity seed with ``confident`` low, and the context is freed there.
-* A power step reaches the report only when it is seen before window cycle
-  0, because the handover carries the collision flag once. A truncation
-  chooses the context gain only when it is known by then.
+* A power step seen while the burst is held reaches the report at any time,
+  through ``sb.collision`` of the last window cycle. A truncation chooses the
+  context gain only when it is known by window cycle 0, and for the trial
+  only when it is known by t0 + 135.
 * A truncation confirmed after its loss cycle has left the delay line sets
   ``trunc`` from the confirmation onward.
 * A window that would run into the next one ends one cycle before it, with

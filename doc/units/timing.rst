@@ -4,8 +4,10 @@
 The timing unit estimates the clock phase of each burst from the live
 preamble, and on the main path it applies the burst gain and resamples the
 delay-line output with a cubic interpolator, so that the even output samples
-are the symbol centres. The main path is exactly 9 cycles (``LAT_TIMING``)
-long, and the sideband travels with the data.
+are the symbol centres. The main path is exactly 13 cycles (``LAT_TIMING``)
+long, and the sideband travels with the data. The main path also
+interpolates the preamble snapshot of the half-symbol trial, holds it, and
+replays it to the equalizer ahead of the burst.
 
 Clock phase estimate
 ~~~~~~~~~~~~~~~~~~~~
@@ -175,7 +177,7 @@ Main path
 phase of the burst take effect from that cycle, and both are held until the
 next handover. After reset the gain is 1.0 and the offset 0. A reset clears
 the valid and sideband pipeline, so cycles in flight are dropped and
-``out.valid`` stays low for the first 9 cycles after the reset.
+``out.valid`` stays low for the first 13 cycles after the reset.
 
 The stages of the main path are listed in the following table.
 
@@ -185,17 +187,21 @@ The stages of the main path are listed in the following table.
    * - Cycle
      - Step
    * - 1
-     - input register
+     - input register, gain of the cycle chosen (trial gain, handover gain
+       or burst gain)
    * - 2
-     - gain, sample times gain (U5.11), rounded and saturated to SMP_W
+     - sample times gain (U5.11), rounded and saturated to SMP_W
    * - 3
      - hold of the cycle, so that the next cycle's first samples are known
    * - 4
      - four interpolation products per output
    * - 5
      - sum, rounding and saturation to SMP_W
-   * - 6 to 9
+   * - 6 to 12
      - delay to the fixed latency
+   * - 13
+     - output register, which takes a replay cycle in place of the delayed
+       cycle
 
 Output m of a cycle is the gained input interpolated at position m + o, where
 the offset o is a fixed-point number of samples with 16 fractional bits. At a
@@ -206,18 +212,96 @@ The polynomial of the Farrow structure is therefore evaluated once per cycle,
 three cycles ahead of the products. The window reaches three samples back
 and five ahead, which covers integer parts of o from -2 to 3.
 
-Tracking keeps o within half a sample of the value loaded at the handover,
-so o stays in [-0.5, 2.5] samples. The ONU clock is locked to the OLT clock,
-so tracking only refines the phase. Each even output therefore holds the
-same symbol of the burst for the whole burst, and the symbol-to-lane mapping
-and the latency of section 8.3 of the interface specification do not change
-inside a burst. A wider range would let o move by a symbol (two samples) and
-shift the numbering while the burst runs.
+The clock phase is a 16-bit fraction of a symbol, so o = 2 tau lies in
+[0, 2) at every handover. A phase of exactly one symbol is the code 0 and
+gives o = 0. Tracking keeps o within half a sample of the value loaded at
+the handover, so o stays in [-0.5, 2.5) samples and the integer part in
+-1 to 2. The ONU clock is locked to the OLT clock, so tracking only refines
+the phase. Each even output therefore holds the same symbol of the burst for
+the whole burst, and the symbol-to-lane mapping and the latency of section
+8.3 of the interface specification do not change inside a burst. A wider
+range would let o move by a symbol (two samples) and shift the numbering
+while the burst runs.
 
 For noiseless RRC 0.5 samples at two samples per symbol the cubic weights
 leave an interpolation error of 4 to 7 percent rms of the signal at
 fractional offsets, and none at whole-sample offsets. The figure was measured
 on the RTL at P = 8 against an ideal band-limited shift.
+
+Half-symbol trial
+~~~~~~~~~~~~~~~~~
+
+The sequencer places the two snapshot cycles of a burst on ``dly`` at
+t0 + 137 and t0 + 138 with ``sb.trial`` set, and the burst's gain and clock
+phase on ``trial.gain`` and ``trial.clk_phase``. The timing unit interpolates
+them like any other cycle, with that gain and with o = 2 tau of that phase.
+The tracking offset, the burst gain and the tracking loop are not changed,
+and the two cycles enter the tracker as guard cycles. They leave ``out`` at
+t0 + 150 and t0 + 151 as ordinary guard cycles (``valid`` high, sideband
+clear) and are copied into the hold register as they leave. The window of
+the interpolator reaches into the cycles before and after the snapshot, so
+the first output sample of snapshot 0 and the last four of snapshot 1 are
+formed partly from guard samples.
+
+The hold register keeps both output cycles of all four lanes, 2 x 4 x 2P
+samples of SMP_W bits (12,288 bits at P = 64 and 1,536 bits at P = 8),
+and the sign of the second shift. It is full from t0 + 152. When
+``trial.seed_valid`` is asserted with the hold register full, or with
+snapshot 1 on the output register and snapshot 0 held (the seed at t0 + 151
+meets snapshot 1 there), the held cycles
+are replayed on ``out`` from ``TRIAL_SEED_LAT`` cycles later, in the four
+cycles listed below. The hold register is empty after the replay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle on ``out``
+     - Content
+     - ``sb.cycle``
+     - ``sb.shift``
+   * - t0 + 154
+     - snapshot 0
+     - 0
+     - 0
+   * - t0 + 155
+     - snapshot 1
+     - 1
+     - 0
+   * - t0 + 156
+     - snapshot 0
+     - 0
+     - h
+   * - t0 + 157
+     - snapshot 1
+     - 1
+     - h
+
+Here h = +1 when o < 1 sample (clock phase below 0x8000) and h = -1
+otherwise. Replay cycles have ``valid`` high, ``sb.trial`` set and every other
+sideband field zero. They take the place of the cycles that left the delay
+line at t0 + 141 to t0 + 144, which are guard cycles at legal spacing
+because the previous window has left the delay line by t0 + 135. A seed
+pulse that finds the hold register empty starts no replay. A reset empties
+the hold register and ends a replay in progress.
+
+The steps are listed with their cycles in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t0 + 137, t0 + 138
+     - snapshot cycles on ``dly``, trial gain and offset selected
+   * - t0 + 150, t0 + 151
+     - interpolated snapshot on ``out`` as guard cycles, copied to the hold
+       register
+   * - t0 + 152
+     - hold register full
+   * - t0 + 151
+     - ``trial.seed_valid``
+   * - t0 + 154 to t0 + 157
+     - replay on ``out``
 
 Slow tracking
 ~~~~~~~~~~~~~

@@ -25,6 +25,9 @@ bind osd_top osd_burst_seq_sva u_burst_seq_sva (
     .dly_first       (dly.sb.first),
     .dly_last        (dly.sb.last),
     .dly_cycle       (dly.sb.cycle),
+    .dly_trial       (dly.sb.trial),
+    .seed_valid      (trial.seed_valid),
+    .trial_enable    (cfg.cfg.trial_enable),
     .ram_read        (u_burst_seq.ram_read),
     .ram_write       (u_burst_seq.ram_write),
     .ram_read_written(u_burst_seq.ram_read_written),
@@ -90,6 +93,8 @@ bind osd_top osd_timing_sva #(
     .hov_valid   (hov.valid),
     .out_valid   (smp.valid),
     .out_sb      (smp.sb),
+    .seed_valid  (trial.seed_valid),
+    .hold_full   (u_timing.hold_full),
     .track_offset(u_timing.offset),
     .track_centre(u_timing.centre)
 );

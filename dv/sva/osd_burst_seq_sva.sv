@@ -25,6 +25,9 @@ module osd_burst_seq_sva
     input logic                  dly_first,
     input logic                  dly_last,
     input logic [     CYC_W-1:0] dly_cycle,
+    input logic                  dly_trial,
+    input logic                  seed_valid,
+    input logic                  trial_enable,
     input logic                  ram_read,
     input logic                  ram_write,
     input logic                  ram_read_written,
@@ -150,6 +153,52 @@ module osd_burst_seq_sva
   assert property (@(posedge clk) disable iff (rst) !(ram_read && ram_write));
   a_ram_read_written :
   assert property (@(posedge clk) disable iff (rst) ram_read |-> ram_read_written);
+
+  // ---------------------------------------------------------------------------
+  // Half-symbol trial
+  // ---------------------------------------------------------------------------
+  // Window cycle 0 reaches the equalizer's window stage LAT_TIMING + 2 cycles
+  // after the handover, and the decision may come T_TRIAL_DECIDE -
+  // T_TRIAL_SEED cycles after the seed, so the handover must follow the seed
+  // by at least SEED_TO_HOV. It comes at most DELAY_CYCLES - T_TRIAL_SEED
+  // cycles after the seed, because window cycle 0 never lies after t0.
+  localparam int EQ_WINDOW_STAGE = 2;
+  localparam int SEED_TO_HOV = T_TRIAL_DECIDE - T_TRIAL_SEED - LAT_TIMING - EQ_WINDOW_STAGE;
+  localparam int SEED_TO_HOV_MAX = DELAY_CYCLES - T_TRIAL_SEED;
+  localparam int JOB_TO_SNAP = T_SNAP_INTERP - T_JOB_START;
+  localparam int JOB_TO_SEED = T_TRIAL_SEED - T_JOB_START;
+
+  logic snap_first;
+
+  assign snap_first = dly_trial && dly_cycle == '0;
+
+  // Snapshot cycles sit at t0 + 137 and t0 + 138, with no window cycle on the
+  // bus from t0 + 136 to t0 + 139
+  a_snap_cycle :
+  assert property (@(posedge clk) disable iff (rst) snap_first |-> $past(acq_start, JOB_TO_SNAP));
+  a_snap_not_active :
+  assert property (@(posedge clk) disable iff (rst) dly_trial |-> !dly_active);
+  a_snap_off_window :
+  assert property (@(posedge clk) disable iff (rst) snap_first |-> !$past(
+      dly_active
+  ) ##1 dly_trial && dly_cycle == CYC_W'(1) ##1 !dly_active);
+
+  // Trial seed exactly at t0 + T_TRIAL_SEED, after the burst's snapshot
+  a_seed_cycle :
+  assert property (@(posedge clk) disable iff (rst) seed_valid |-> $past(acq_start, JOB_TO_SEED));
+  a_seed_after_snap :
+  assert property (@(posedge clk) disable iff (rst) seed_valid |-> $past(
+      snap_first, T_TRIAL_SEED - T_SNAP_INTERP
+  ));
+  a_seed_enabled :
+  assert property (@(posedge clk) disable iff (rst) seed_valid |-> trial_enable);
+
+  // The decision can reach the equalizer by window cycle 0
+  a_seed_in_time :
+  assert property (@(posedge clk) disable iff (rst) seed_valid |=> !hov_valid [* SEED_TO_HOV - 1]);
+  a_seed_window_follows :
+  assert property (@(posedge clk) disable iff (rst)
+    seed_valid |-> ##[SEED_TO_HOV:SEED_TO_HOV_MAX] hov_valid);
 
   // ---------------------------------------------------------------------------
   // Context table

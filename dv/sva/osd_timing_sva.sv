@@ -16,6 +16,8 @@ module osd_timing_sva #(
     input logic                    hov_valid,
     input logic                    out_valid,
     input osd_pkg::osd_sb_t        out_sb,
+    input logic                    seed_valid,
+    input logic                    hold_full,
     input logic signed      [18:0] track_offset,
     input logic signed      [18:0] track_centre
 );
@@ -23,7 +25,8 @@ module osd_timing_sva #(
   import osd_pkg::*;
 
   localparam int DONE_WITHIN = T_CLK_DONE - T_JOB_START;
-  localparam int TRACK_SPAN = 1 << 15;
+  localparam int TRACK_SPAN = 1 << 15;  // half a sample
+  localparam int TWO_SAMPLES = 1 << 17;
 
   // Cycles since reset
   // Data in the pipeline at a reset is dropped, so the output follows the
@@ -53,20 +56,66 @@ module osd_timing_sva #(
   a_idle_after_reset :
   assert property (@(posedge clk) disable iff (rst) !settled[LAT_TIMING-1] |-> !out_valid);
 
-  // Fixed latency with the sideband
+  // Fixed latency with the sideband. A snapshot cycle leaves as a guard cycle
+  // with a clear sideband, and replay cycles take the place of guard cycles.
+  osd_sb_t dly_sb_seen;
+
+  assign dly_sb_seen = dly_sb.trial ? '0 : dly_sb;
+
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (rst) settled[LAT_TIMING-1] |-> out_valid == $past(
+  assert property (@(posedge clk) disable iff (rst)
+    settled[LAT_TIMING-1] && !out_sb.trial |-> out_valid == $past(
       dly_valid, LAT_TIMING
   ));
 
   a_sideband_latency :
-  assert property (@(posedge clk) disable iff (rst) settled[LAT_TIMING-1] |-> out_sb == $past(
-      dly_sb, LAT_TIMING
+  assert property (@(posedge clk) disable iff (rst)
+    settled[LAT_TIMING-1] && !out_sb.trial |-> out_sb == $past(
+      dly_sb_seen, LAT_TIMING
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Trial replay
+  // ---------------------------------------------------------------------------
+  // The seed at t0 + 151 meets snapshot 1 on the output register, so the
+  // hold is full from the cycle after it.
+  a_seed_finds_hold :
+  assert property (@(posedge clk) disable iff (rst) seed_valid |=> hold_full);
+
+  a_replay_order :
+  assert property (@(posedge clk) disable iff (rst)
+    seed_valid |-> ##TRIAL_SEED_LAT
+      out_valid && out_sb.trial && out_sb.cycle == '0 && out_sb.shift == '0 ##1
+      out_valid && out_sb.trial && out_sb.cycle == CYC_W'(1) && out_sb.shift == '0 ##1
+      out_valid && out_sb.trial && out_sb.cycle == '0 && out_sb.shift != '0 ##1
+      out_valid && out_sb.trial && out_sb.cycle == CYC_W'(1) && out_sb.shift == $past(
+      out_sb.shift
+  ));
+
+  a_replay_after_seed :
+  assert property (@(posedge clk) disable iff (rst)
+    out_sb.trial && out_sb.cycle == '0 && out_sb.shift == '0 |-> $past(
+      seed_valid, TRIAL_SEED_LAT
+  ));
+
+  a_replay_not_active :
+  assert property (@(posedge clk) disable iff (rst) out_sb.trial |-> !out_sb.active);
+
+  // The cycle a replay takes the place of is never a window cycle
+  a_replay_off_window :
+  assert property (@(posedge clk) disable iff (rst)
+    settled[LAT_TIMING-1] && out_sb.trial |-> !$past(
+      dly_sb.active, LAT_TIMING
   ));
 
   // Handover comes with window cycle 0
   a_handover_first :
   assert property (@(posedge clk) disable iff (rst) hov_valid |-> dly_sb.first && dly_sb.active);
+
+  // The handover offset o = 2 tau lies in [0, 2) samples
+  a_handover_offset :
+  assert property (@(posedge clk) disable iff (rst)
+    hov_valid |-> !track_centre[18] && track_centre < 19'(TWO_SAMPLES));
 
   // Tracking never takes the offset more than half a sample from the handover
   // offset, so the symbol numbering is fixed for the whole burst

@@ -182,24 +182,36 @@ module osd_burst_seq
   // ---------------------------------------------------------------------------
   // Acquisition contexts
   // ---------------------------------------------------------------------------
-  logic                  take_valid;
-  logic     [ SEQ_W-1:0] take_seq;
-  logic                  take_ctx;
-  logic                  take_trunc_early;
-  logic                  take_collision;
-  logic     [TIME_W-1:0] take_t_detect;
-  osd_acq_t              take_acq;
+  logic                                take_valid;
+  logic     [ SEQ_W-1:0]               take_seq;
+  logic                                take_ctx;
+  logic                                take_trunc_early;
+  logic                                take_collision;
+  logic     [TIME_W-1:0]               take_t_detect;
+  osd_acq_t                            take_acq;
 
-  osd_burst_seq_ctx u_ctx (
+  logic                                snap_valid;
+  logic                                snap_index;
+  logic     [       3:0][2*P*FE_W-1:0] snap_word;
+
+  osd_burst_seq_ctx #(
+      .P(P)
+  ) u_ctx (
       .clk              (clk),
       .rst              (rst),
       .freq_prior_enable(cfg.cfg.freq_prior_enable),
+      .trial_enable     (cfg.cfg.trial_enable),
       .alloc_valid      (alloc_valid),
       .alloc_ctx        (alloc_ctx),
       .alloc_seq        (alloc_seq),
       .alloc_onu        (alloc_onu),
       .alloc_entry      (alloc_entry),
       .alloc_age        (alloc_age),
+      .alloc_event      (alloc_event),
+      .live_word        ({live.y_im, live.y_re, live.x_im, live.x_re}),
+      .upd_seq          (upd_seq),
+      .upd_trunc        (upd_trunc),
+      .upd_trunc_early  (upd_trunc_early),
       .agc_done         (det.agc_done),
       .agc_gain         (det.agc_gain),
       .clk_valid        (acq.clk_valid),
@@ -225,6 +237,17 @@ module osd_burst_seq
       .take_collision   (take_collision),
       .take_t_detect    (take_t_detect),
       .take_acq         (take_acq),
+      .snap_valid       (snap_valid),
+      .snap_index       (snap_index),
+      .snap_word        (snap_word),
+      .trial_gain       (trial.gain),
+      .trial_clk_phase  (trial.clk_phase),
+      .seed_valid       (trial.seed_valid),
+      .seed_a_re        (trial.a_re),
+      .seed_a_im        (trial.a_im),
+      .seed_b_re        (trial.b_re),
+      .seed_b_im        (trial.b_im),
+      .seed_confident   (trial.confident),
       .busy             (ctx_busy),
       .age              (ctx_age)
   );
@@ -250,6 +273,9 @@ module osd_burst_seq
       .live_x_im       (live.x_im),
       .live_y_re       (live.y_re),
       .live_y_im       (live.y_im),
+      .snap_valid      (snap_valid),
+      .snap_index      (snap_index),
+      .snap_word       (snap_word),
       .dly_valid       (dly.valid),
       .dly_x_re        (dly.x_re),
       .dly_x_im        (dly.x_im),
@@ -335,17 +361,5 @@ module osd_burst_seq
   logic unused;
   assign unused = ^{grant.tuser, grant.tlast, wb.mask, live.sb, cfg.cfg, ctx_age,
                     wb_overflow, fill_overflow, ram_read, ram_write, ram_read_written};
-
-  // ---------------------------------------------------------------------------
-  // Half-symbol trial, not yet driven
-  // ---------------------------------------------------------------------------
-  assign trial.gain       = '0;
-  assign trial.clk_phase  = '0;
-  assign trial.seed_valid = 1'b0;
-  assign trial.a_re       = '0;
-  assign trial.a_im       = '0;
-  assign trial.b_re       = '0;
-  assign trial.b_im       = '0;
-  assign trial.confident  = 1'b0;
 
 endmodule

@@ -1,22 +1,33 @@
 // =============================================================================
-// osd_burst_seq_ctx.sv : acquisition contexts and handover register
+// osd_burst_seq_ctx.sv : acquisition contexts, snapshots and handover register
 // =============================================================================
 
 module osd_burst_seq_ctx
   import osd_pkg::*;
   import osd_burst_seq_pkg::*;
-(
+#(
+    parameter  int P      = 64,
+    localparam int HALF_W = 2 * P * FE_W
+) (
     input logic clk,
     input logic rst,
     input logic freq_prior_enable,
+    input logic trial_enable,
 
     // allocation at a match
-    input logic                 alloc_valid,
-    input logic                 alloc_ctx,
-    input logic     [SEQ_W-1:0] alloc_seq,
-    input logic     [ONU_W-1:0] alloc_onu,
-    input osd_ctx_t             alloc_entry,
-    input logic     [      1:0] alloc_age,
+    input logic                      alloc_valid,
+    input logic                      alloc_ctx,
+    input logic          [SEQ_W-1:0] alloc_seq,
+    input logic          [ONU_W-1:0] alloc_onu,
+    input osd_ctx_t                  alloc_entry,
+    input logic          [      1:0] alloc_age,
+    input osd_bs_event_t             alloc_event,
+
+    // live bus and truncation of the current burst
+    input logic [      3:0][HALF_W-1:0] live_word,
+    input logic [SEQ_W-1:0]             upd_seq,
+    input logic                         upd_trunc,
+    input logic                         upd_trunc_early,
 
     // live results
     input logic                      agc_done,
@@ -48,6 +59,19 @@ module osd_burst_seq_ctx
     input  logic                  take_collision,
     input  logic     [TIME_W-1:0] take_t_detect,
     output osd_acq_t              take_acq,
+
+    // half-symbol trial
+    output logic                                  snap_valid,
+    output logic                                  snap_index,
+    output logic        [        3:0][HALF_W-1:0] snap_word,
+    output logic        [ GAIN_W-1:0]             trial_gain,
+    output logic        [PHASE_W-1:0]             trial_clk_phase,
+    output logic                                  seed_valid,
+    output logic signed [JONES_W-1:0]             seed_a_re,
+    output logic signed [JONES_W-1:0]             seed_a_im,
+    output logic signed [JONES_W-1:0]             seed_b_re,
+    output logic signed [JONES_W-1:0]             seed_b_im,
+    output logic                                  seed_confident,
 
     output logic [NCTX-1:0]      busy,
     output logic [NCTX-1:0][7:0] age
@@ -241,10 +265,206 @@ module osd_burst_seq_ctx
     take_acq.t_detect = take_t_detect;
   end
 
+  // ===========================================================================
+  // Half-symbol trial
+  // ===========================================================================
+  localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
+  localparam int AGE_READ = T_SNAP_INTERP - 2;
+  localparam int AGE_SEED = T_TRIAL_SEED - 1;
+
+  // The previous window must leave the delay-line bus before t0 + 136, that
+  // is, its last live cycle is at most t0 - 25. The limit is kept against
+  // t_detect, which lies LAT_FE cycles before t0.
+  localparam int CLEAR_SLACK = DELAY_CYCLES + 2 - T_SNAP_INTERP;
+  localparam int LIMIT_ADD = WIN_EXTRA - 1 + CLEAR_SLACK - LAT_FE;
+
+  // ---------------------------------------------------------------------------
+  // Previous window against the new start
+  // ---------------------------------------------------------------------------
+  logic              new_valid;
+  logic              new_ctx;
+  logic [TIME_W-1:0] new_t_detect;
+  logic [TIME_W-1:0] new_wc0;
+  logic [ LEN_W-1:0] new_length;
+  logic              prev_valid;
+  logic [TIME_W-1:0] prev_limit;
+  logic              new_clear;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      new_valid  <= 1'b0;
+      prev_valid <= 1'b0;
+    end else begin
+      new_valid <= alloc_valid;
+      if (new_valid) begin
+        prev_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      new_ctx      <= alloc_ctx;
+      new_t_detect <= alloc_event.t_detect;
+      new_wc0      <= alloc_event.wc0;
+      new_length   <= alloc_event.length;
+    end
+    if (new_valid) begin
+      prev_limit <= new_wc0 + TIME_W'(new_length) + TIME_W'(LIMIT_ADD);
+    end
+  end
+
+  assign new_clear = !prev_valid || $signed(new_t_detect - prev_limit) >= 0;
+
+  // ---------------------------------------------------------------------------
+  // Trial records and snapshot buffers, one per context
+  // ---------------------------------------------------------------------------
+  logic        [  NCTX-1:0]                        rec_valid;
+  logic        [  NCTX-1:0][SEQ_W-1:0]             rec_seq;
+  logic        [  NCTX-1:0][      7:0]             rec_age;
+  logic        [  NCTX-1:0]                        rec_clear;
+  logic        [  NCTX-1:0]                        rec_trunc;
+  logic        [  NCTX-1:0]                        rec_trunc_early;
+  logic        [  NCTX-1:0]                        rec_go;
+  logic        [  NCTX-1:0]                        at_read;
+  logic        [  NCTX-1:0]                        at_seed;
+  logic        [  NCTX-1:0]                        at_snap;
+  logic        [  NCTX-1:0][      3:0][HALF_W-1:0] snap_rdata;
+  logic                                            look_ctx;
+  logic                                            look_found;
+  logic                                            look_stk_done;
+  osd_bs_acq_t                                     look;
+  logic                                            look_trunc_early;
+  logic        [GAIN_W-1:0]                        look_gain;
+
+  for (genvar k = 0; k < NCTX; k++) begin : g_trial
+    logic snap_write;
+    logic snap_read;
+    logic snap_addr;
+
+    assign at_read[k] = rec_valid[k] && rec_age[k] == 8'(AGE_READ);
+    assign at_seed[k] = rec_valid[k] && rec_age[k] == 8'(AGE_SEED);
+    assign at_snap[k]  = rec_go[k] && (rec_age[k] == 8'(AGE_READ + 1) || rec_age[k] == 8'(AGE_READ + 2));
+    assign snap_write  = rec_valid[k] && rec_age[k] >= 8'(T_SNAP_FIRST)
+                      && rec_age[k] < 8'(T_SNAP_FIRST + SNAP_CYCLES);
+    assign snap_read = at_read[k] || (rec_valid[k] && rec_age[k] == 8'(AGE_READ + 1));
+    assign snap_addr = snap_write ? 1'(rec_age[k] - 8'(T_SNAP_FIRST)) : !at_read[k];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        rec_valid[k] <= 1'b0;
+        rec_go[k]    <= 1'b0;
+      end else if (alloc_valid && alloc_ctx == 1'(k)) begin
+        rec_valid[k] <= 1'b1;
+        rec_go[k]    <= 1'b0;
+      end else begin
+        if (at_read[k]) begin
+          rec_go[k] <= trial_enable && rec_clear[k] && look_found;
+        end
+        if (rec_age[k] == 8'(T_TRIAL_SEED)) begin
+          rec_valid[k] <= 1'b0;
+          rec_go[k]    <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_valid && alloc_ctx == 1'(k)) begin
+        rec_seq[k]         <= alloc_seq;
+        rec_age[k]         <= 8'(alloc_age);
+        rec_clear[k]       <= 1'b0;
+        rec_trunc[k]       <= 1'b0;
+        rec_trunc_early[k] <= 1'b0;
+      end else begin
+        if (rec_age[k] != '1) begin
+          rec_age[k] <= rec_age[k] + 8'd1;
+        end
+        if (new_valid && new_ctx == 1'(k)) begin
+          rec_clear[k] <= new_clear;
+        end
+        if (upd_trunc && upd_seq == rec_seq[k] && !rec_trunc[k]) begin
+          rec_trunc[k]       <= 1'b1;
+          rec_trunc_early[k] <= upd_trunc_early;
+        end
+      end
+    end
+
+    osd_ram_1p #(
+        .WIDTH(4 * HALF_W),
+        .DEPTH(SNAP_CYCLES)
+    ) u_snap (
+        .clk  (clk),
+        .en   (snap_write || snap_read),
+        .we   (snap_write),
+        .addr (snap_addr),
+        .wdata(live_word),
+        .rdata(snap_rdata[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result lookup for the trial
+  // ---------------------------------------------------------------------------
+  // Starts are at least a burst length apart, so one record at most is at
+  // its read or seed step in any cycle.
+  logic look_hit_ctx;
+  logic look_hit_hold;
+  logic look_stk_now;
+
+  assign look_ctx = at_read[1] || at_seed[1];
+  assign look_hit_ctx = busy[look_ctx] && ctx[look_ctx].seq == rec_seq[look_ctx];
+  assign look_hit_hold = hold_valid && hold.seq == rec_seq[look_ctx];
+  assign look_found = look_hit_ctx || look_hit_hold;
+  assign look = look_hit_ctx ? settle(ctx[look_ctx]) : hold;
+  assign look_stk_now = look_hit_ctx && stk_valid && stk_ctx == look_ctx;
+  assign look_stk_done = look.stk_done || look_stk_now;
+
+  assign look_trunc_early = rec_trunc[look_ctx] && rec_trunc_early[look_ctx];
+  assign look_gain = (look_trunc_early || !look.gain_meas_valid) ? look.gain_ctx : look.gain_meas;
+
+  // ---------------------------------------------------------------------------
+  // Snapshot cycles, gain and clock phase
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (|at_read && trial_enable && rec_clear[look_ctx] && look_found) begin
+      trial_gain      <= look_gain;
+      trial_clk_phase <= look.clk_phase;
+    end
+  end
+
+  assign snap_valid = |at_snap;
+  assign snap_index = at_snap[1] ? rec_age[1] == 8'(AGE_READ + 2) : rec_age[0] == 8'(AGE_READ + 2);
+  assign snap_word  = at_snap[1] ? snap_rdata[1] : snap_rdata[0];
+
+  // ---------------------------------------------------------------------------
+  // Trial seed at t0 + T_TRIAL_SEED
+  // ---------------------------------------------------------------------------
+  // A result delivered in the cycle of the lookup is taken from the Stokes
+  // port, because the context records it only one cycle later.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seed_valid <= 1'b0;
+    end else begin
+      seed_valid <= |at_seed && rec_go[look_ctx] && trial_enable && look_found && look_stk_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|at_seed) begin
+      seed_a_re      <= look_stk_now ? stk_a_re : look.a_re;
+      seed_a_im      <= look_stk_now ? stk_a_im : look.a_im;
+      seed_b_re      <= look_stk_now ? stk_b_re : look.b_re;
+      seed_b_im      <= look_stk_now ? stk_b_im : look.b_im;
+      seed_confident <= look_stk_now ? stk_confident : look.confident;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Unused fields
   // ---------------------------------------------------------------------------
   logic unused;
-  assign unused = ^{src.seq, src.onu, src.clk_ctx, src.clk_ctx_valid, src.clk_done};
+  assign unused = ^{src.seq, src.onu, src.clk_ctx, src.clk_ctx_valid, src.clk_done, alloc_event,
+                    look.seq, look.onu, look.clk_ctx, look.clk_ctx_valid, look.clk_done,
+                    look.clk_fallback, look.freq, look.freq_valid, look.conf_ratio, look.pdl};
 
 endmodule

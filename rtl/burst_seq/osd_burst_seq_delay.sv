@@ -20,6 +20,11 @@ module osd_burst_seq_delay
     input logic [NS-1:0][FE_W-1:0] live_y_re,
     input logic [NS-1:0][FE_W-1:0] live_y_im,
 
+    // trial snapshot in place of a guard cycle
+    input logic                    snap_valid,
+    input logic                    snap_index,
+    input logic [3:0][NS*FE_W-1:0] snap_word,
+
     // delayed bus
     output logic                       dly_valid,
     output logic    [NS-1:0][FE_W-1:0] dly_x_re,
@@ -127,7 +132,11 @@ module osd_burst_seq_delay
     );
 
     always_ff @(posedge clk) begin
-      out_word[f] <= odd ? rdata[HALF_W-1:0] : rdata[2*HALF_W-1:HALF_W];
+      if (snap_valid) begin
+        out_word[f] <= snap_word[f];
+      end else begin
+        out_word[f] <= odd ? rdata[HALF_W-1:0] : rdata[2*HALF_W-1:HALF_W];
+      end
     end
   end
 
@@ -151,7 +160,7 @@ module osd_burst_seq_delay
       if (!odd) begin
         rdata_ok <= ram_read;
       end
-      dly_valid <= rdata_ok && (odd ? rd_valid_pair[0] : rd_valid_pair[1]);
+      dly_valid <= snap_valid || (rdata_ok && (odd ? rd_valid_pair[0] : rd_valid_pair[1]));
     end
   end
 
@@ -251,6 +260,7 @@ module osd_burst_seq_delay
       sb.first      = starting;
       sb.last       = last;
       sb.trunc      = ev_head.trunc && $signed(out_cycle - ev_head.trunc_cycle) >= 0;
+      sb.collision  = ev_head.collision;
       sb.cycle      = index;
       sb.onu        = ev_head.onu;
       sb.tag        = ev_head.tag;
@@ -269,12 +279,22 @@ module osd_burst_seq_delay
   assign take_collision   = ev_head.collision;
   assign take_t_detect    = ev_head.t_detect;
 
+  // A snapshot cycle replaces a guard cycle, and the sequencer places it only
+  // where no window cycle is on the bus.
+  osd_sb_t snap_sb;
+
+  always_comb begin
+    snap_sb       = '0;
+    snap_sb.trial = 1'b1;
+    snap_sb.cycle = CYC_W'(snap_index);
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       dly_sb    <= '0;
       hov_valid <= 1'b0;
     end else begin
-      dly_sb    <= sb;
+      dly_sb    <= snap_valid ? snap_sb : sb;
       hov_valid <= starting;
     end
   end

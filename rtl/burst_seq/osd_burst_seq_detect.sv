@@ -169,6 +169,7 @@ module osd_burst_seq_detect
   logic             early;
   logic             acquire;
   logic             take_ctx;
+  logic             last_ctx;
 
   // positions 0 to NSB - 1 lie in the previous cycle
   assign start_pos       = start_carry ? POS_W'(start_sub) : POS_W'(NSB) + POS_W'(start_sub);
@@ -178,7 +179,17 @@ module osd_burst_seq_detect
   assign acquire         = pop_match && |ctx_free && !event_full;
   assign match_nocontext = pop_match && !acquire;
   assign start_before    = start_hit && early;
-  assign take_ctx        = !ctx_free[0];
+  assign take_ctx        = &ctx_free ? !last_ctx : !ctx_free[0];
+
+  // With both contexts free the one not taken last is chosen, so a burst never
+  // reuses the snapshot buffer of the burst just before it.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_ctx <= 1'b1;
+    end else if (acquire) begin
+      last_ctx <= take_ctx;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Window of the received burst
@@ -217,17 +228,17 @@ module osd_burst_seq_detect
   // ---------------------------------------------------------------------------
   // Detector state
   // ---------------------------------------------------------------------------
-  logic               cur_acq;  // owns the live window
-  logic               cur_track;  // loss and power step belong to it
-  logic [  LEN_W-1:0] cur_len;
-  logic [ TIME_W-1:0] cur_t0;
-  logic [  SUB_W-1:0] cur_sub;
-  logic [  SEQ_W-1:0] cur_seq;
-  logic               cur_loss_seen;
-  logic               cur_coll_seen;
-  logic [  CYC_W-1:0] since;
-  logic               agc_known;
-  logic [  PWR_W-1:0] agc_level;
+  logic              cur_acq;  // owns the live window
+  logic              cur_track;  // loss and power step belong to it
+  logic [ LEN_W-1:0] cur_len;
+  logic [TIME_W-1:0] cur_t0;
+  logic [ SUB_W-1:0] cur_sub;
+  logic [ SEQ_W-1:0] cur_seq;
+  logic              cur_loss_seen;
+  logic              cur_coll_seen;
+  logic [ CYC_W-1:0] since;
+  logic              agc_known;
+  logic [ PWR_W-1:0] agc_level;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -155,6 +155,7 @@ package osd_pkg;
     logic                  first;       // window cycle 0
     logic                  last;        // last window cycle
     logic                  trunc;       // power lost, data from here is void
+    logic                  collision;   // power step seen in the burst so far
     logic [CYC_W-1:0]      cycle;       // window cycle index
     logic [ONU_W-1:0]      onu;
     logic [TAG_W-1:0]      tag;

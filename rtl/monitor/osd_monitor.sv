@@ -307,6 +307,7 @@ module osd_monitor
   logic        [RPT_SLOT_W-1:0] fin_slot;
   logic                         fin_sync_fail;
   logic                         fin_trunc;
+  logic                         fin_collision;
   logic                         fin_swap;
   logic        [           1:0] fin_skew;
   logic        [   PHASE_W-1:0] fin_phase;
@@ -329,6 +330,7 @@ module osd_monitor
       fin_slot      <= dem.sb.slot;
       fin_sync_fail <= !(sync_seen && sync_ok) && !(evt.car_sync_done && evt.car_sync_ok);
       fin_trunc     <= trunc_seen || dem.sb.trunc;
+      fin_collision <= dem.sb.collision;
       fin_swap      <= sync_seen ? swap : evt.car_swap;
       fin_skew      <= sync_seen ? skew : evt.car_skew;
       fin_phase     <= end_acq.clk_phase ^ {shift_seen, {(PHASE_W - 1) {1'b0}}};
@@ -535,7 +537,7 @@ module osd_monitor
     report.flags[FLAG_LOW_CONF]  = !fin_acq.confident;
     report.flags[FLAG_CLK_FBK]   = fin_acq.clk_fallback;
     report.flags[FLAG_TRUNC]     = fin_trunc;
-    report.flags[FLAG_COLLISION] = fin_acq.collision;
+    report.flags[FLAG_COLLISION] = fin_acq.collision || fin_collision;
     report.flags[FLAG_SYNC_FAIL] = fin_sync_fail;
     report.flags[FLAG_SWAP]      = fin_swap;
     report.flags[FLAG_FREQ_PRI]  = fin_acq.freq_prior_valid;
@@ -543,7 +545,7 @@ module osd_monitor
       report.status = ST_SYNC_FAIL;
     end else if (fin_trunc) begin
       report.status = ST_TRUNCATED;
-    end else if (fin_acq.collision) begin
+    end else if (fin_acq.collision || fin_collision) begin
       report.status = ST_COLLISION;
     end else if (!fin_acq.confident) begin
       report.status = ST_LOW_CONF;

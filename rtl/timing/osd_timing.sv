@@ -45,9 +45,11 @@ module osd_timing #(
   // Burst tag and sideband delay
   // ---------------------------------------------------------------------------
   // The tag toggles at every handover and marks the cycles of each burst for
-  // the tracking loop.
+  // the tracking loop. A snapshot cycle continues as a guard cycle with a
+  // clear sideband, and its trial mark and index travel apart.
   logic burst_tag;
   logic entry_tag;
+  logic entry_snap;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -57,28 +59,34 @@ module osd_timing #(
     end
   end
 
-  assign entry_tag = hov.valid ? !burst_tag : burst_tag;
+  assign entry_tag  = hov.valid ? !burst_tag : burst_tag;
+  assign entry_snap = dly.valid && dly.sb.trial;
 
-  osd_sb_t sb_pipe[LAT_TIMING];
-  logic    valid_pipe[LAT_TIMING];
-  logic    tag_pipe[INTERP_LAT];
+  osd_sb_t sb_pipe   [LAT_TIMING-1];
+  logic    valid_pipe[LAT_TIMING-1];
+  logic    snap_pipe [LAT_TIMING-1];
+  logic    index_pipe[LAT_TIMING-1];
+  logic    tag_pipe  [INTERP_LAT];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int i = 0; i < LAT_TIMING; i++) begin
+      for (int i = 0; i < LAT_TIMING - 1; i++) begin
         valid_pipe[i] <= 1'b0;
         sb_pipe[i]    <= '0;
+        snap_pipe[i]  <= 1'b0;
       end
       for (int i = 0; i < INTERP_LAT; i++) begin
         tag_pipe[i] <= 1'b0;
       end
     end else begin
       valid_pipe[0] <= dly.valid;
-      sb_pipe[0]    <= dly.sb;
+      sb_pipe[0]    <= dly.sb.trial ? '0 : dly.sb;
+      snap_pipe[0]  <= entry_snap;
       tag_pipe[0]   <= entry_tag;
-      for (int i = 1; i < LAT_TIMING; i++) begin
+      for (int i = 1; i < LAT_TIMING - 1; i++) begin
         valid_pipe[i] <= valid_pipe[i-1];
         sb_pipe[i]    <= sb_pipe[i-1];
+        snap_pipe[i]  <= snap_pipe[i-1];
       end
       for (int i = 1; i < INTERP_LAT; i++) begin
         tag_pipe[i] <= tag_pipe[i-1];
@@ -86,23 +94,38 @@ module osd_timing #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    index_pipe[0] <= dly.sb.cycle[0];
+    for (int i = 1; i < LAT_TIMING - 1; i++) begin
+      index_pipe[i] <= index_pipe[i-1];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Gain and interpolation
   // ---------------------------------------------------------------------------
+  // A snapshot cycle is interpolated at o = 2 tau of its own clock phase. The
+  // tracking offset is left as it is, and the cycle never counts in the loop
+  // because it is not active.
   logic signed [18:0]                    offset;
   logic signed [18:0]                    centre;
+  logic signed [18:0]                    interp_offset;
   logic        [ 3:0][NS-1:0][SMP_W-1:0] interp;
+
+  assign interp_offset = entry_snap ? 19'({trial.clk_phase, 1'b0}) : offset;
 
   osd_timing_farrow #(
       .P(P)
   ) u_farrow (
-      .clk      (clk),
-      .rst      (rst),
-      .in_lanes ({dly.y_im, dly.y_re, dly.x_im, dly.x_re}),
-      .hov_valid(hov.valid),
-      .hov_gain (hov.acq.gain),
-      .offset   (offset),
-      .out_lanes(interp)
+      .clk        (clk),
+      .rst        (rst),
+      .in_lanes   ({dly.y_im, dly.y_re, dly.x_im, dly.x_re}),
+      .hov_valid  (hov.valid),
+      .hov_gain   (hov.acq.gain),
+      .trial_valid(entry_snap),
+      .trial_gain (trial.gain),
+      .offset     (interp_offset),
+      .out_lanes  (interp)
   );
 
   osd_timing_track #(
@@ -125,21 +148,131 @@ module osd_timing #(
   // ---------------------------------------------------------------------------
   // Output delay to the fixed latency
   // ---------------------------------------------------------------------------
-  logic [3:0][NS-1:0][SMP_W-1:0] data_pipe[LAT_TIMING-INTERP_LAT];
+  localparam int DATA_REGS = LAT_TIMING - INTERP_LAT - 1;
+
+  logic [3:0][NS-1:0][SMP_W-1:0] data_pipe[DATA_REGS];
+  logic [3:0][NS-1:0][SMP_W-1:0] out_data;
 
   always_ff @(posedge clk) begin
     data_pipe[0] <= interp;
-    for (int i = 1; i < LAT_TIMING - INTERP_LAT; i++) begin
+    for (int i = 1; i < DATA_REGS; i++) begin
       data_pipe[i] <= data_pipe[i-1];
     end
   end
 
-  assign out.valid = valid_pipe[LAT_TIMING-1];
-  assign out.sb    = sb_pipe[LAT_TIMING-1];
-  assign out.x_re  = data_pipe[LAT_TIMING-INTERP_LAT-1][0];
-  assign out.x_im  = data_pipe[LAT_TIMING-INTERP_LAT-1][1];
-  assign out.y_re  = data_pipe[LAT_TIMING-INTERP_LAT-1][2];
-  assign out.y_im  = data_pipe[LAT_TIMING-INTERP_LAT-1][3];
+  // ---------------------------------------------------------------------------
+  // Trial hold register
+  // ---------------------------------------------------------------------------
+  // The interpolated snapshot is kept as it leaves, together with the sign of
+  // the second trial shift, +1 when o < 1 sample and -1 otherwise.
+  logic [1:0][3:0][NS-1:0][SMP_W-1:0] trial_hold;
+  logic                               hold_low;
+  logic                               hold_half;
+  logic                               hold_full;
+  logic                               out_snap;
+  logic                               out_index;
+  logic                               snap_half;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_snap  <= 1'b0;
+      out_index <= 1'b0;
+      snap_half <= 1'b0;
+    end else begin
+      out_snap  <= snap_pipe[LAT_TIMING-2];
+      out_index <= index_pipe[LAT_TIMING-2];
+      if (entry_snap) begin
+        snap_half <= trial.clk_phase[PHASE_W-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_snap) begin
+      trial_hold[out_index] <= out_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trial replay
+  // ---------------------------------------------------------------------------
+  // Replay starts TRIAL_SEED_LAT cycles after the trial seed, snapshot 0 and
+  // 1 at shift 0, then both at shift h.
+  localparam int STEP_W = $clog2(TRIAL_SEED_LAT + TRIAL_CYCLES + 1);
+  localparam int STEP_FIRST = TRIAL_SEED_LAT - 1;
+  localparam int STEP_LAST = STEP_FIRST + TRIAL_CYCLES - 1;
+
+  logic    [STEP_W-1:0] step;
+  logic                 replay;
+  logic    [       1:0] item;
+  osd_sb_t              replay_sb;
+
+  assign replay = step >= STEP_W'(STEP_FIRST) && step <= STEP_W'(STEP_LAST);
+  assign item   = 2'(step - STEP_W'(STEP_FIRST));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      step      <= '0;
+      hold_half <= 1'b0;
+      hold_full <= 1'b0;
+      hold_low  <= 1'b0;
+    end else begin
+      // The seed can meet snapshot 1 on the output register, because the
+      // main path is two cycles longer than the seed's lead over the replay.
+      if (trial.seed_valid && (hold_full || (out_snap && out_index && hold_half))) begin
+        step <= STEP_W'(1);
+      end else if (step == STEP_W'(STEP_LAST)) begin
+        step <= '0;
+      end else if (step != '0) begin
+        step <= step + STEP_W'(1);
+      end
+
+      if (out_snap && !out_index) begin
+        hold_half <= 1'b1;
+        hold_full <= 1'b0;
+        hold_low  <= !snap_half;
+      end else if (out_snap && out_index) begin
+        hold_full <= hold_half;
+        hold_half <= 1'b0;
+      end else if (step == STEP_W'(STEP_LAST)) begin
+        hold_full <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    replay_sb       = '0;
+    replay_sb.trial = 1'b1;
+    replay_sb.cycle = CYC_W'(item[0]);
+    if (item[1]) begin
+      replay_sb.shift = hold_low ? 2'sd1 : -2'sd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out.valid <= 1'b0;
+      out.sb    <= '0;
+    end else if (replay) begin
+      out.valid <= 1'b1;
+      out.sb    <= replay_sb;
+    end else begin
+      out.valid <= valid_pipe[LAT_TIMING-2];
+      out.sb    <= sb_pipe[LAT_TIMING-2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_data <= replay ? trial_hold[item[0]] : data_pipe[DATA_REGS-1];
+  end
+
+  assign out.x_re = out_data[0];
+  assign out.x_im = out_data[1];
+  assign out.y_re = out_data[2];
+  assign out.y_im = out_data[3];
 
   // ---------------------------------------------------------------------------
   // Unused inputs
@@ -148,8 +281,7 @@ module osd_timing #(
   logic unused_centre;
 
   assign unused_inputs = ^{cfg.cfg, live.valid, live.sb, acq.lane, acq.live_active,
-                           acq.live_cycle, hov.sb, hov.acq,
-                           trial.gain, trial.clk_phase, trial.seed_valid};
+                           acq.live_cycle, hov.sb, hov.acq};
 
   // The tracking centre is read only by the bound checker
   assign unused_centre = ^centre;

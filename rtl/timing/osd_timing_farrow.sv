@@ -10,6 +10,8 @@ module osd_timing_farrow #(
     input  logic        [                3:0][2*P-1:0][ osd_pkg::FE_W-1:0] in_lanes,
     input  logic                                                           hov_valid,
     input  logic        [osd_pkg::GAIN_W-1:0]                              hov_gain,
+    input  logic                                                           trial_valid,
+    input  logic        [osd_pkg::GAIN_W-1:0]                              trial_gain,
     input  logic signed [               18:0]                              offset,
     output logic        [                3:0][2*P-1:0][osd_pkg::SMP_W-1:0] out_lanes
 );
@@ -61,9 +63,11 @@ module osd_timing_farrow #(
   // Input register and burst gain
   // ---------------------------------------------------------------------------
   // The gain of a burst applies from its window cycle 0, which is on the input
-  // in the cycle of the handover.
+  // in the cycle of the handover. A trial cycle takes its own gain and leaves
+  // the burst gain as it was.
   logic [       3:0][NS-1:0][ FE_W-1:0] in_reg;
   logic [GAIN_W-1:0]                    gain;
+  logic [GAIN_W-1:0]                    in_gain;
   logic [       3:0][NS-1:0][SMP_W-1:0] gained;
 
   always_ff @(posedge clk) begin
@@ -72,9 +76,19 @@ module osd_timing_farrow #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      gain <= GAIN_W'(1 << GAIN_FRAC);
-    end else if (hov_valid) begin
-      gain <= hov_gain;
+      gain    <= GAIN_W'(1 << GAIN_FRAC);
+      in_gain <= GAIN_W'(1 << GAIN_FRAC);
+    end else begin
+      if (hov_valid) begin
+        gain <= hov_gain;
+      end
+      if (trial_valid) begin
+        in_gain <= trial_gain;
+      end else if (hov_valid) begin
+        in_gain <= hov_gain;
+      end else begin
+        in_gain <= gain;
+      end
     end
   end
 
@@ -85,7 +99,7 @@ module osd_timing_farrow #(
             ($signed(
                 in_reg[l][k]
             ) * $signed(
-                {1'b0, gain}) + PROD_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC
+                {1'b0, in_gain}) + PROD_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC
         );
       end
     end
