@@ -135,7 +135,8 @@ options given after a burst has been drawn are ignored with a warning.
    * - ``osd_model_estimate(h, what)``
      - estimate of the double-precision receiver, codes 0 to 5 as in
        section 4, 6 eigenvalue ratio, 7 weak clock line, 8 placed start in
-       symbols, an addition
+       symbols, 9 half-symbol shift of the trial in samples (-1, 0 or +1),
+       an addition
 
 4. Truth values
 ===============
@@ -204,30 +205,60 @@ times mean_0^2 and lambda_min / lambda_mid is below 0xFFBE / 65536. The
 seed is a = sqrt((1 + n1) / 2), b = (n2 - j n3) / sqrt(2 (1 + n1)), or the
 identity when not confident.
 
+The half-symbol trial follows section 4.1 of the Receiver Microarchitecture.
+Live cycles t0 + 4 and t0 + 5 are interpolated on their own with the burst
+gain and the offset o = 2 tau, and samples outside the two cycles read as
+zero. The seed taps filter them at shift 0 and at shift h (+1 when o < 1,
+else -1). The score of a shift is the sum of abs(abs(y)^2 - 1) over both
+outputs and every lane l with l >= 3 in the first cycle and l <= P - 5 in
+the second. The burst takes shift h only when its score is
+strictly smaller. The chosen shift then moves the equalizer input of every
+window cycle and the samples of every gradient.
+
 The main path then runs cycle by cycle over the window of L + 1 + ceil(34 / P)
 cycles. Cubic Lagrange interpolation stands in for the Farrow. The butterfly
-starts from the seed times the PRECOMP codes. Block CMA, with 1 - abs(y)^2
-clamped at -2, runs on the gradient lanes over window cycles 0 to 31 and
-decision-directed LMS from window cycle 32, each with the mean over the
-lanes and the loop delays of 6.2. The fourth-power estimate sums lags 1, 2,
-4, 8 and 16 over window cycles 1 to 8 and unwraps each lag against the
-previous one. Frame sync correlates the differential products of positions
-c + 19 to 20P - 1 with the preamble over q0 = c - 18 to c + 18 in both
-orders. The NCO applies the estimate from
-window cycle 24, whose lane 0 has phase zero. Viterbi-Viterbi runs per output
-on sub-blocks of four symbols with a window of +/-``vv_half`` sub-blocks, and
-the unwrapped phase steps by at most 1/8 turn. The quadrant and the noise
-estimate come from window cycles 24 to 27, pilots correct slips after
-``slip_pilots`` agreeing pilots, and the residual frequency returns to the
-NCO with the gain 2^-(``freq_fb_shift`` + ``freq_track_shift``) per cycle.
+starts from the seed times the PRECOMP codes, and output lane l of a cycle is
+the sum over k of h[k] x[2 l + 4 - k + shift]. Block CMA, with 1 - abs(y)^2
+clamped at -2, runs on the gradient lanes over window cycles 0 to 31 with the
+step 2^(2 - ``cma_fast_shift``) below window cycle ``cma_fast_cycles`` and
+2^(2 - ``cma_shift``) after it. Decision-directed LMS at 2^(3 -
+``dd_shift``) runs from window cycle 32. Both take the mean over the lanes
+and reach the taps after the loop delays of 6.2.
+
+The frequency search of the frequency unit section is modelled exactly. The
+fourth-power lag products of both outputs are summed per window cycle for
+every lag from 1 to 16, the sums R_k of the lag set are taken over window
+cycles ``T_FRQ_FIRST`` to ``T_FRQ_LAST``, and the peak of J(g) is searched on
+the coarse grid and then on the fine grid around the coarse peak, with ties
+to the lower index. The parameters sit in one structure
+(``osd_freq_search_t``) so that they can be swept. The NCO applies the
+estimate from window cycle ``T_NCO_VALID``, whose lane 0 has phase zero.
+
+Frame sync correlates the differential products of positions c + 19 to
+20 P - 1 with the preamble for each equalizer output on its own, over
+q0 = c - 18 to c + 18, in both orders. The candidate is the pair of
+placements, one per output and at most one symbol apart, with the largest
+magnitude of the summed correlations. A tie goes to the smaller placement
+of output X, then of output Y, then to the straight order. Each output
+polarization then keeps its own first symbol for the quadrant, the pilots,
+the payload bits and the burst end, which stands for the one-symbol delay of
+the earlier polarization in carrier recovery. The decision-directed error of a symbol goes back to the
+equalizer lane and row that produced it.
+
+Viterbi-Viterbi runs per output on sub-blocks of four symbols with a window
+of +/-``vv_half`` sub-blocks from window cycle ``T_NCO_VALID``, and the
+unwrapped phase steps by at most 1/8 turn. The quadrant and the noise
+estimate come from the four cycles from ``T_NCO_VALID``, counting only
+preamble positions, pilots correct slips after ``slip_pilots`` agreeing
+pilots, and the residual frequency returns to the NCO from the following
+cycle with the gain 2^-(``freq_fb_shift`` + ``freq_track_shift``) per cycle.
 Pilot corrections of the polarization order are not modelled.
 
 6.2 Settings
 ------------
 
-The receiver uses the register reset values of the specification, except
-for the settings in the following table. The last three rows hold the reset
-values that section 7.2 recommends.
+The receiver uses the register reset values and the timeline of the
+specification, except for the settings in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -246,31 +277,94 @@ values that section 7.2 recommends.
      - equalizer (9), NCO (5), carrier error (25) and tap update (11)
    * - ``conf_min``, ``power_min``
      - 0xC800, 0x6000
-     - reset values of the Stokes unit section, which the register map does
-       not carry yet
-   * - ``cma_shift``
-     - 7, a CMA step of 2^-5 per cycle
-     - recommended (7.2)
-   * - ``slip_pilots``
-     - 4
-     - recommended (7.2)
-   * - ``freq_fb_shift``, ``freq_track_shift``
-     - 0 and 5, 2^-5 of the residual per cycle after 25 cycles
-     - recommended (7.2)
+     - reset values of the Stokes unit section
+   * - ``cma_fast_shift``, ``cma_fast_cycles``, ``cma_shift``, ``dd_shift``
+     - 6, 8, 7 and 9
+     - chosen in 7.3, ``cma_fast_shift`` differs from the reset value 5
+   * - Lag set, weights and grids
+     - lags 1, 4, 7, 10, 12, 14, 15 and 16, weight 1 each, G_C = 64,
+       I_C = 20, G_F = 512, J_F = 4
+     - chosen in 7.2, the lag set differs from the frequency unit section
+   * - ``T_FRQ_FIRST``, ``T_FRQ_LAST``, ``T_NCO_VALID``
+     - 1, 7 and 28
+     - frequency unit section
 
 6.3 Acquisition criterion
 -------------------------
 
-A burst counts as acquired when it is detected, frame sync finds the true
-first symbol, the noise estimate is at most 1.0 (the carrier's lock
-condition), no 64-symbol payload block of either polarization has more
+A burst counts as acquired when it is detected, frame sync places each
+output polarization within 0.6 + DGD / 2 symbols of the true first symbol on
+the window's symbol grid, the noise estimate is at most 1.0 (the carrier's
+lock condition), no 64-symbol payload block of either polarization has more
 than half of its symbols wrong, no pilot correction took place and the
 payload BER is below 0.1. A corrected slip therefore counts against the
 burst, as the acquisition target asks for lock with no cycle slip.
 ``osd_model_predict_lock`` returns this result for the burst on its own.
 
+6.4 Loss causes
+---------------
+
+Every lost burst is given one cause, the first rule of the following table
+that it meets, in the order of the table. The bounds are set where an error
+alone loses a burst at Es/N0 7 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Rule
+   * - detection
+     - no start placed, no room for the window, or the placed start more
+       than 16 symbols from the true start
+   * - gain
+     - burst gain more than 3 dB from the truth
+   * - clock phase, half symbol
+     - clock phase with the trial's shift more than 1/4 symbol from the
+       true phase, waived when the DGD is above 1/4 symbol and each
+       transmitted polarization has at least 80% of its power in one
+       principal state, because both halves then serve
+   * - normal
+     - seed not confident, or normal more than 20 degrees from the truth
+   * - frequency
+     - frequency estimate more than 40 MHz from the truth
+   * - frame sync
+     - frame sync failed, or a placement outside the bound of 6.3
+   * - slips
+     - a pilot correction, or a bad payload block after a good one of the
+       same polarization
+   * - convergence
+     - any other loss (bad first block, noise above 1.0 or BER above 0.1)
+
+Three switches of ``osd_stats`` put the truth in place of an estimate, so that
+the share of each cause can also be measured by difference. The switches are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Truth used
+   * - ``-T``
+     - normal, seed always confident
+   * - ``-Q``
+     - frequency, applied from ``T_NCO_VALID``
+   * - ``-U``
+     - clock phase including the half symbol, trial skipped, shift 0
+   * - ``-X``
+     - no truth, but the trial is skipped (shift 0)
+
+The frequency search can be set with ``--lags``, ``--weights``,
+``--coarse``, ``--fine``, ``--window`` and ``--nco``, and the CMA schedule
+with ``-a`` (``cma_fast_shift``), ``-b`` (``cma_fast_cycles``), ``-A``,
+``-B`` and ``-W`` (CMA loop delay). ``--dump`` writes the per-cycle lag sums
+of every burst, and ``--replay`` runs the frequency search alone on such a
+file, which is how the search was swept.
+
 7. Targets and results
 ======================
+
+7.1 Runs
+--------
 
 The make targets of the model are listed in the following table. Each one
 runs from the repository root through ``model.mk`` and exits nonzero on a
@@ -284,27 +378,166 @@ FAIL line.
    * - ``model-selftest``
      - checks of sequences, mapping, modes, Jones, PDL and principal-state
        matrices, sphere uniformity, power, ASE, gain truth, step,
-       truncation, skew, PRECOMP taps, DPI packing and a clean burst through
-       the receiver, ending with "N passed, M failed"
+       truncation, skew, PRECOMP taps, DPI packing, the frequency search on
+       noiseless lag sums (tones at 0, +/-2 GHz and between grid points to
+       half a fine step, and ties to the lower index) and a clean burst
+       through the receiver, ending with "N passed, M failed"
    * - ``model-stats``
      - 20,000 DP-QPSK bursts of 128 cycles at Es/N0 7 dB, uniform random
        polarization, DGD uniform up to half a symbol between random
        principal states, +/-2 GHz, 15 dB power spread, 340 ps/nm, 500 kHz,
-       with each lost burst counted at the step that failed, ending with a
-       PASS or FAIL line against 99%
+       seed 1, with each lost burst counted at its cause (6.4), ending with
+       a PASS or FAIL line against 99%
    * - ``model-dgd``
      - 1,000 bursts at half a symbol of DGD with an even principal-state
-       split, otherwise as ``model-stats``
+       split, otherwise as ``model-stats``, seed 2
 
 ``dv/model/osd_ber_theory.py`` gives the QPSK BER in AWGN
 (0.5 erfc(sqrt(Es/N0 / 2)) per bit), the Es/N0 at BER 1e-3 (9.80 dB) and the
 penalty of a measured curve at 1e-3 against the 0.6 dB limit.
 
-``model-stats`` took 502 s of wall time with ``MODEL_THREADS=4`` on a shared
-machine of 8 cores. The results measured at P = 64 with the settings of 6.2
-are given in the following table. The last two rows were run as
-``osd_stats -n 1000 -j 4 -s 11`` with ``-d 0`` (no DGD) and with ``-T``
-(seed from the true normal).
+Seeds 1 and 2 are kept for the two sign-off targets. Every parameter was
+chosen on seeds 101 to 111 only, as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Bursts
+     - Use
+   * - 1
+     - 20,000
+     - ``model-stats``
+   * - 2
+     - 1,000
+     - ``model-dgd``
+   * - 101, 103
+     - 4,000 each
+     - lag sums for the frequency search sweep, DGD up to half a symbol
+   * - 102, 104
+     - 1,000 each
+     - lag sums for the frequency search sweep, DGD 0.5 even split
+   * - 105
+     - 2,000 and 500
+     - first acquisition check of the chosen search
+   * - 106, 107
+     - 600 and 200
+     - CMA schedule sweep
+   * - 108, 109
+     - 1,500 and 400
+     - loss budget with the truth switches
+   * - 110
+     - 600
+     - half-symbol trial study (7.5)
+   * - 111
+     - 60 bursts of 512 cycles per point
+     - penalty budget
+
+7.2 Frequency search
+--------------------
+
+The lag sums depend only on the seed taps and the trial, because the first
+CMA step reaches the taps at window cycle 20. The sums of every burst were
+therefore written once (``osd_stats --dump``) and the search was swept on
+them (``osd_stats --replay``). The following table gives the bursts whose
+estimate is more than 40 MHz off, on 8,000 bursts with DGD up to half a
+symbol (seeds 101 and 103) and on 2,000 bursts at half a symbol with an even
+split (seeds 102 and 104).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lag set (weight 1 each)
+     - Window cycles
+     - DGD up to 0.5
+     - DGD 0.5, even split
+   * - 1, 2, 3, 4, 6, 8, 12, 16 (frequency unit section)
+     - 1 to 7
+     - 544 (6.8%)
+     - 836 (41.8%)
+   * - 1, 2, 4, 8, 16
+     - 1 to 7
+     - 864 (10.8%)
+     - 1,123 (56.2%)
+   * - 1, 4, 7, 10, 12, 14, 15, 16 (chosen)
+     - 1 to 6
+     - 440 (5.5%)
+     - 775 (38.8%)
+   * - 1, 4, 7, 10, 12, 14, 15, 16 (chosen)
+     - 1 to 7
+     - 380 (4.8%)
+     - 692 (34.6%)
+   * - 1, 4, 7, 10, 12, 14, 15, 16 (chosen)
+     - 1 to 8
+     - 340 (4.3%)
+     - 634 (31.7%)
+
+Random draws of 150 lag sets of each size, all holding lag 1, put the best
+set of 4 lags at 1.8 times and the best of 6 at 1.3 times the failures of
+the best set of 8. Sets with the long lags 10 to 16 do best, because the
+residual ISI and DGD crosstalk correlate neighbouring symbols and bias the
+short lags. Weights of 2 on the long lags or on lag 1 were 2% to 10% worse
+than equal weights. G_C = 128 or G_F = 1,024 with J_F = 8 changed the count by
+about 1%, and G_C = 32 raised it by 23%. The choice is therefore the
+cheapest that does as well as any: 8 lags, equal weights, G_C = 64, I_C = 20,
+G_F = 512 and J_F = 4 (9 fine points, a fine step of 12.5 MHz at P = 64).
+The 1 to 6 and 1 to 8 rows assume an NCO that becomes valid one cycle
+earlier or later, which the replay does not need.
+
+7.3 CMA schedule
+----------------
+
+With a loop delay of 20 cycles every gradient of window cycles 0 to 19 is
+taken on the seed taps, so the step reaching the taps by cycle 20 adds up to
+``cma_fast_cycles`` x 2^(2 - ``cma_fast_shift``) + (20 - ``cma_fast_cycles``)
+x 2^(2 - ``cma_shift``) for a mode of unit gain. At the reset values
+(5, 8 and 7) that is 1.375, and the taps overshoot. The following table gives
+the acquired bursts of the sweep (600 bursts of seed 106 with DGD up to half
+a symbol and 200 bursts of seed 107 at half a symbol with an even split).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cma_fast_shift``, ``cma_fast_cycles``, ``cma_shift``
+     - D = 20
+     - D = 14
+   * - none, 0, 7
+     - 548, 102
+     - 551, 105
+   * - 6, 4, 7
+     - 549, 107
+     - 549, 112
+   * - 6, 8, 7 (chosen)
+     - 547, 109
+     - 553, 111
+   * - 5, 4, 7
+     - 533, 101
+     - 544, 112
+   * - 4, 2, 7
+     - 501, 93
+     - 525, 98
+   * - 6, 8, 8
+     - 545, 96
+     - 545, 100
+   * - 5, 8, 8
+     - 522, 92
+     -
+
+At the reset schedule (5, 8 and 7) seed 105 gave 75.2% of 2,000 bursts,
+against 88.1% without a fast phase. The chosen schedule adds 0.875 by cycle
+20. It is worth one to two points over no fast phase, which is within the
+noise of these runs, because most of the losses left lie ahead of the CMA.
+``dd_shift`` stays at 9. A CMA delay of 14 cycles instead of 20 gave 92.0%
+against 91.3% on seed 108 and 52.3% against 51.8% on seed 109.
+
+7.4 Acquisition
+---------------
+
+The acquisition target of the requirements is at least 99% of bursts in
+decision-directed lock with no cycle slip at Es/N0 7 dB. The model misses it
+at the settings of 6.2. ``model-stats`` took 23 minutes of wall time with
+``MODEL_THREADS=8`` on a shared machine of 8 cores. The results at P = 64 are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -312,220 +545,194 @@ are given in the following table. The last two rows were run as
    * - Run
      - Acquired
      - Frequency error rms, 99%, 99.9%
-     - Lag unwrap failures
+     - Frequency error above 40 MHz
      - Normal error rms, 99%
    * - ``model-stats``, all bursts
-     - 16,619 of 20,000 (83.1%)
-     - 488, 3,173, 4,963 MHz
-     - 1,098
+     - 18,087 of 20,000 (90.4%)
+     - 314, 1,835, 3,564 MHz
+     - 933 (4.7%)
      - 11.2, 30.3 degrees
    * - ``model-stats``, worst DGD decile
-     - 635 of 2,000 (31.8%)
-     - 1,244, 4,480, 6,823 MHz
-     - 676
+     - 1,267 of 2,000 (63.4%)
+     - 617, 3,149, 3,729 MHz
+     - 382 (19.1%)
      - 18.0, 55.7 degrees
    * - ``model-dgd``
-     - 128 of 1,000 (12.8%)
-     - 2,046, 5,720, 6,573 MHz
-     - 668
+     - 529 of 1,000 (52.9%)
+     - 862, 3,285, 3,756 MHz
+     - 349 (34.9%)
      - 24.9, 76.3 degrees
-   * - 1,000 bursts without DGD
-     - 986 of 1,000 (98.6%)
-     - 13, 37, 60 MHz
-     - 0
-     - 7.8, 17.1 degrees
-   * - 1,000 bursts, true normal
-     - 857 of 1,000 (85.7%)
-     - 437, 2,866, 4,086 MHz
-     - 36
-     - 0.0, 0.0 degrees
 
-7.1 Findings
-------------
+The first integration of the model, with lag-by-lag unwrapping, one frame
+sync placement for both polarizations and no trial, gave 83.1% and 12.8% on
+the same two runs.
 
-The model misses the acquisition target, and most of the losses that remain
-come with DGD. Without DGD, 98.6% of the bursts are acquired, and the
-frequency error is 13 MHz rms. With the true normal in place of the Stokes
-estimate the rate rises only from 83.2% to 85.7%, so the normal is no longer
-the main limit. Near half a symbol of DGD the seed-only equalizer output
-keeps the crosstalk of the principal states, which drives the lag-unwrap
-failures of the fourth-power estimate and leaves the equalizer short of
-convergence when the payload starts. With dispersion the clock line also
-picks the wrong half symbol in some bursts. Of the 168 bursts lost at the
-recommended values in 7.2, 30 have a clock phase error above a quarter
-symbol, and in a run of 300 bursts 46 of the 63 lost had a DGD above 0.35
-symbol.
+7.5 Loss budget
+---------------
 
-The confidence rule of the Stokes unit section accepts every lens of
-``model-stats`` but one in 2,000. At Es/N0 7 dB its ``conf_min`` makes no
-difference between 0 and the reset value 0xC800. The rule it replaced
-(lambda_min / lambda_mid below ``conf_min``) could not separate a lens from
-a line, because noise and dispersion lift lambda_min towards lambda_mid in
-both. The new rule and the window of every live-bus sample, which halves
-the normal error, together raised the rate at the register reset values
-from 52.9% to 62.5% (1,000 bursts, seed 11).
-
-Pilot corrections at ``slip_pilots`` = 2 are triggered by noise. At Es/N0
-7 dB a few percent of the pilot decisions fall in a neighbouring quadrant,
-so two consecutive pilots off by the same quarter turn are common, and each
-such correction creates a slip. Four agreeing pilots cut the bursts lost to
-corrections from 309 to 174 of 1,000 at otherwise reset values.
-
-At ``freq_fb_shift`` = ``freq_track_shift`` = 10 the residual-frequency loop
-moves the NCO by 2^-20 of the residual per cycle and does nothing within a
-burst. Viterbi-Viterbi over +/-8 sub-blocks then sees the full error of the
-estimate, tens of MHz in many bursts. At 0 and 5 the gain is 2^-5 per cycle,
-which against the loop delay of 25 cycles keeps a stability margin of about
-2 and removes the residual with a time constant of 32 cycles.
-
-7.2 Register settings
----------------------
-
-The settings below were swept with ``osd_stats -n 1000 -j 4 -s 11`` and the
-options ``-S``, ``-A``, ``-B``, ``-V``, ``-H``, ``-R``, ``-C`` and ``-O``.
-Each row
-changes the listed setting from the reset values or from the recommended
-values (``slip_pilots`` 4, ``cma_shift`` 7, ``freq_fb_shift`` 0,
-``freq_track_shift`` 5, the other reset values unchanged). Shifts are given
-as ``freq_fb_shift`` and ``freq_track_shift``. A lost burst is counted at
-the first step that failed, in the order of the columns. The frequency
-estimate is taken before any of these settings acts, so its error only
-changes with the Stokes seed and the placed start. One run of 1,000 bursts has a standard
-deviation of about 1.2 points.
+The loss budget of ``model-stats`` by the rules of 6.4 is given in the
+following table, next to the budget that the truth switches measure on
+seeds 108 (1,500 bursts, DGD up to half a symbol) and 109 (400 bursts at half
+a symbol, even split). A switch's share is the rise in the acquired fraction
+when it alone replaces the estimate. The budget that the architecture asks
+for is a total below 1% with margin.
 
 .. list-table::
    :header-rows: 1
 
-   * - Setting
-     - Acquired
-     - Frequency error rms, 99.9 %
-     - Lost at frequency unwrap
-     - Lost at frame sync
-     - Lost to slips
-     - Lost to errors
-   * - reset values (``slip_pilots`` 2, ``cma_shift`` 8, shifts 10 and 10)
-     - 62.5 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 309
-     - 1
-   * - reset values, ``slip_pilots`` 4
-     - 75.9 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 174
-     - 2
-   * - reset values, ``cma_shift`` 7
-     - 66.7 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 268
+   * - Cause
+     - ``model-stats``, by rule
+     - ``model-dgd``, by rule
+     - Seed 108, by truth switch
+     - Seed 109, by truth switch
+   * - detection
      - 0
-   * - reset values, shifts 0 and 5
-     - 65.0 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 285
      - 0
-   * - recommended
-     - 83.2 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 101
-     - 2
-   * - recommended, ``slip_pilots`` 3
-     - 82.7 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 107
-     - 1
-   * - recommended, ``slip_pilots`` 7
-     - 83.2 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 99
-     - 4
-   * - recommended, ``cma_shift`` 8
-     - 79.3 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 142
+     - not switched
+     - not switched
+   * - gain
      - 0
-   * - recommended, ``dd_shift`` 10
-     - 83.1 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 102
-     - 2
-   * - recommended, ``vv_half`` 6
-     - 79.2 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 142
-     - 1
-   * - recommended, ``vv_half`` 10
-     - 82.0 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 113
-     - 2
-   * - recommended, ``vv_half`` 12
-     - 80.6 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 129
      - 0
-   * - recommended, shifts 0 and 4
-     - 81.3 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 120
-     - 2
-   * - recommended, shifts 0 and 6
-     - 82.5 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 108
-     - 2
-   * - recommended, ``conf_min`` 0
-     - 83.2 %
-     - 600, 6323 MHz
-     - 58
-     - 7
-     - 101
-     - 2
-   * - recommended, ``DET_ON`` 0x10000
-     - 82.2 %
-     - 554, 4900 MHz
-     - 59
-     - 18
-     - 99
-     - 2
+     - not switched
+     - not switched
+   * - clock phase, half symbol
+     - 2.09%
+     - 8.6%
+     - 2.8% (``-U``)
+     - 2.0% (``-U``)
+   * - normal
+     - 1.73%
+     - 21.9%
+     - 1.5% (``-T``)
+     - 18.5% (``-T``)
+   * - frequency
+     - 1.86%
+     - 9.7%
+     - 3.6% (``-Q``)
+     - 28.5% (``-Q``)
+   * - frame sync
+     - 0
+     - 0
+     - not switched
+     - not switched
+   * - slips
+     - 3.88%
+     - 6.9%
+     - 1.5% with all three switches
+     - 3.0% with all three switches
+   * - convergence
+     - 0.01%
+     - 0
+     - 0 with all three switches
+     - 0 with all three switches
+   * - total
+     - 9.57%
+     - 47.1%
+     - 8.7%
+     - 48.3%
 
-Two runs of 2,000 bursts with seed 21 confirm the choice: 63.2% at the
-reset values, 82.2% at the recommended values and 81.8% with
-``slip_pilots`` 3. The recommended values are therefore ``slip_pilots`` 4,
-``cma_shift`` 7 (the least stable value of the tap update section),
-``freq_fb_shift`` 0 and ``freq_track_shift`` 5, with ``dd_shift`` 9,
-``vv_half`` 8, ``conf_min`` 0xC800 and ``power_min`` 0x6000 unchanged.
-``DET_ON`` at its reset value places 28% of the bursts at -7.5 dB more than
-16 symbols late at the model level. ``DET_ON`` of 0x2000 or 0x4000 misses
-none of 2,000 bursts at -7.5 dB to +7.5 dB, places all of them within 12
-symbols and gives no start in 40 idle cycles before each of them.
+The rules and the switches disagree in the split, because a poor frequency
+estimate or a wrong half often also leaves a pilot correction or a late bad
+block (counted as a slip by rule) and because a burst can carry more than
+one poor estimate. With all three switches seed 108 reaches 98.5% and seed
+109 reaches 97.0%, so what remains after the estimates is a slip loss of 1.5%
+to 3% at 7 dB.
+
+The half-symbol trial as first specified scored only the gradient lanes,
+about 60 terms per shift, which at 7 dB is too few. It picks the wrong half in about 1% of the bursts without
+DGD, where the clock line alone is right, and a wrong half ruins the
+fourth-power estimate as well. Without the trial (``-X``) seed 108 gives
+93.1% instead of 91.3%, but seed 109 only 26.5% instead of 51.8%, so the
+trial is needed at half a symbol of DGD. Two study builds of the model that
+score more terms were run on seed 110 (600 bursts, DGD up to half a symbol),
+with the results in the following table. The specification then adopted
+the trial over every lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Acquired
+     - Clock error above 1/4 symbol
+     - Frequency error above 40 MHz
+   * - as specified (2 cycles, lanes g P / NG)
+     - 91.7%
+     - 30
+     - 29
+   * - 2 cycles, every lane with l >= 3 and l <= P - 5
+     - 95.3%
+     - 4
+     - 10
+   * - 4 snapshot cycles (t0 + 4 to t0 + 7), lanes g P / NG
+     - 94.8%
+     - 7
+     - 12
+
+On seeds 108 and 109 the every-lane trial gives 94.2% and 55.0%, against
+94.1% and 53.8% with the true half symbol (``-U``), so it removes the loss of
+the half-symbol choice. The trial should therefore score more terms than
+section 4.1 of the Receiver Microarchitecture gives it.
+
+7.6 Penalty budget
+------------------
+
+The penalty target of the requirements is a pre-FEC BER of 1e-3 within
+0.6 dB of theory (Es/N0 9.80 dB for QPSK) with 500 kHz combined linewidth.
+The model measures the BER of the hard decisions on the payload of bursts of
+512 cycles (60 bursts per point, seed 111) at Es/N0 9.5, 10.0, 10.5 and
+11.0 dB, and the penalty is the crossing of 1e-3, interpolated in log BER,
+minus 9.80 dB. The truth switches ``-Q``, ``-U`` and ``-T`` are set, so that
+the BER belongs to tracking and not to acquisition, and only bursts with a
+correct frame sync and no pilot correction are counted. Each contribution is
+the drop in penalty when that impairment alone is removed, which the
+following table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Penalty at BER 1e-3
+     - Contribution
+   * - full channel and receiver of 6.2
+     - 0.78 dB
+     -
+   * - linewidth 0
+     - 0.75 dB
+     - linewidth, 0.03 dB
+   * - DGD 0
+     - 0.67 dB
+     - DGD left by the equalizer, 0.11 dB
+   * - dispersion 0
+     - 0.63 dB
+     - dispersion left by the 9-tap equalizer, 0.15 dB
+   * - power spread 0 and floor 0
+     - 0.60 dB
+     - ADC floor and level, 0.18 dB
+   * - ``dd_shift`` 11 instead of 9
+     - 0.73 dB
+     - decision-directed step, 0.05 dB
+   * - ``vv_half`` 4 or 12 instead of 8
+     - 0.82 or 0.79 dB
+     - Viterbi-Viterbi window, 8 is the best of the three
+   * - none of the above impairments
+     - 0.34 dB
+     - floor of equalizer, decision-directed noise and carrier estimate
+   * - none of the above, ``dd_shift`` 13
+     - 0.33 dB
+     - decision-directed step not part of the floor
+   * - none of the above, ``vv_half`` 15
+     - 0.31 dB
+     - window length not part of the floor
+
+Fixed point and LLR scaling are not measured, because the model is floating
+point and the BER is taken on hard decisions, which the LLR scale does not
+change. The sum of the single contributions (0.52 dB) exceeds the 0.44 dB
+between the full and the ideal channel, because the impairments interact. The
+model misses the 0.6 dB target by 0.18 dB before any fixed-point loss. The
+floor of 0.3 dB does not move with the decision-directed step or the window
+length. The CMA misadjustment left at the end of the preamble and the cubic
+interpolator's droop near the band edge are the remaining candidates, and
+neither was measured on its own.
 
 8. Limitations
 ==============
@@ -535,6 +742,16 @@ IQ orthogonalization, slow clock tracking, loss detection against
 ``DET_OFF``, singularity or divergence recovery, payload Stokes re-seeding,
 pilot corrections of the polarization order, the 16QAM paths, LLR scaling
 or the monitor. Its detector measures the sub-block power after the skew
-correction, where the front end takes it before. It runs one burst at a time, so
-``osd_model_predict_lock`` ignores neighbouring bursts. Rotation and power
-steps are generated, but the statistics do not use them.
+correction, where the front end takes it before. It runs one burst at a
+time, so ``osd_model_predict_lock`` ignores neighbouring bursts. Rotation and
+power steps are generated, but the statistics do not use them. The trial's
+Farrow reads zeros outside the snapshot, which only touches lanes that are
+not scored.
+
+The carrier recovery section still gives ``T_NCO_VALID`` = 24 and the
+quadrant and noise cycles 24 to 27, and the microarchitecture gives window
+cycles 1 to 8 for the frequency estimate. The model follows the frequency
+unit section (window cycles 1 to 7, ``T_NCO_VALID`` = 28, quadrant and noise
+over cycles 28 to 31). The per-polarization frame sync of 6.1 is the model's
+reading of section 8.4 of the Interface and Register Specification, because
+the carrier recovery section does not describe it yet.

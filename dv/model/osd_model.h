@@ -155,6 +155,45 @@ int      osd_precomp_code(int p, double cd_ps_nm, int k, int part);
 // -----------------------------------------------------------------------------
 // Double-precision receiver
 // -----------------------------------------------------------------------------
+#define OSD_FRQ_MAX_LAGS   8
+#define OSD_FRQ_LAG_LIMIT  16
+#define OSD_FRQ_CYCLES     16       // window cycles with per-cycle lag sums kept
+
+// periodogram frequency search of the frequency unit
+typedef struct {
+  int    count;                      // K
+  int    lag[OSD_FRQ_MAX_LAGS];      // m_k
+  double weight[OSD_FRQ_MAX_LAGS];   // w_k
+  int    coarse_div;                 // G_C
+  int    coarse_half;                // I_C
+  int    fine_div;                   // G_F
+  int    fine_half;                  // J_F
+  int    first_cycle;                // T_FRQ_FIRST
+  int    last_cycle;                 // T_FRQ_LAST
+  int    nco_valid;                  // T_NCO_VALID
+} osd_freq_search_t;
+
+// lost-burst causes, in the order they are judged
+enum {
+  OSD_LOSS_NONE        = 0,
+  OSD_LOSS_DETECTION   = 1,
+  OSD_LOSS_GAIN        = 2,
+  OSD_LOSS_CLOCK       = 3,
+  OSD_LOSS_NORMAL      = 4,
+  OSD_LOSS_FREQUENCY   = 5,
+  OSD_LOSS_SYNC        = 6,
+  OSD_LOSS_SLIP        = 7,
+  OSD_LOSS_CONVERGENCE = 8,
+  OSD_LOSS_CAUSES      = 9
+};
+
+// bounds of the loss rules
+#define OSD_LOSS_PLACE_SYM   16.0
+#define OSD_LOSS_GAIN_DB     3.0
+#define OSD_LOSS_CLOCK_SYM   0.25
+#define OSD_LOSS_NORMAL_DEG  20.0
+#define OSD_LOSS_FREQ_HZ     40.0e6
+
 typedef struct {
   int    p;
   double det_on;          // sub-block power, FE units
@@ -168,15 +207,24 @@ typedef struct {
   int    slip_pilots;
   int    cma_delay;
   int    dd_delay;
-  double cma_mu;
-  double dd_mu;
+  int    cma_shift;
+  int    cma_fast_shift;
+  int    cma_fast_cycles;
+  int    dd_shift;
+  int    quad_cycles;     // quadrant and noise cycles from T_NCO_VALID
   int    ng;
   double ctx_tau;
   double cd_ps_nm;
   int    fb_delay;
   double fb_gain;
-  int    oracle_normal;
+  int    trial_enable;
+  osd_freq_search_t frq;
   double skew[4];
+
+  // truth in place of an estimate, needs the burst
+  int    oracle_normal;
+  int    oracle_freq;
+  int    oracle_half;
 } osd_rx_cfg_t;
 
 typedef struct {
@@ -190,10 +238,14 @@ typedef struct {
   double  normal[3];
   double  conf_ratio;
   int     confident;
+  int     trial_done;
+  int     shift;
+  double  trial_d0;
+  double  trial_dh;
   double  freq_est;
-  double  freq_lag[5];
+  osd_cplx lag_sum[OSD_FRQ_CYCLES][OSD_FRQ_LAG_LIMIT + 1];
   int     sync_ok;
-  int     sync_offset;
+  int     sync_offset[2];   // first preamble symbol of output X and Y
   int     swap;
   double  sync_metric;
   double  noise;
@@ -202,17 +254,22 @@ typedef struct {
   // judged against the channel's truth
   int     truth_valid;
   double  freq_err_hz;
-  int     lag_fail;
   double  normal_err_deg;
-  double  tau_err;
+  double  tau_err;          // clock phase with the trial shift, symbols
+  double  gain_err_db;
+  double  place_err;        // placed start, symbols
   int     sync_correct;
   int     bad_blocks;
+  int     late_bad_blocks;  // bad blocks after a good block of the same output
   long    bit_errors;
   long    bits;
   double  snr_db;
   int     acquired;
+  int     loss;
 } osd_rx_result_t;
 
+void   osd_freq_default(osd_freq_search_t *s);
+double osd_freq_search(const osd_freq_search_t *s, const osd_cplx *sums);
 void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p);
 void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
                 const osd_burst_t *truth, osd_rx_result_t *res);

@@ -252,6 +252,7 @@ double osd_model_estimate(int h, int what) {
     case 6:              return r->conf_ratio;
     case 7:              return r->clk_weak;
     case 8:              return r->detected ? (double)r->placed / 2.0 : -1.0;
+    case 9:              return r->shift;
     default:             return 0.0;
   }
 }

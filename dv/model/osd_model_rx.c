@@ -8,9 +8,22 @@
 
 #include "osd_model.h"
 
-#define NLAGS 5
-
-static const int lag_list[NLAGS] = {1, 2, 4, 8, 16};
+void osd_freq_default(osd_freq_search_t *s) {
+  static const int lags[] = {1, 4, 7, 10, 12, 14, 15, 16};
+  memset(s, 0, sizeof(*s));
+  s->count = 8;
+  for (int k = 0; k < s->count; k++) {
+    s->lag[k] = lags[k];
+    s->weight[k] = 1.0;
+  }
+  s->coarse_div = 64;
+  s->coarse_half = 20;
+  s->fine_div = 512;
+  s->fine_half = 4;
+  s->first_cycle = 1;
+  s->last_cycle = 7;
+  s->nco_valid = 28;
+}
 
 void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   memset(cfg, 0, sizeof(*cfg));
@@ -26,13 +39,53 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->slip_pilots = 4;
   cfg->cma_delay = 20;
   cfg->dd_delay = 50;
-  cfg->cma_mu = 1.0 / 32.0;
-  cfg->dd_mu = 1.0 / 64.0;
+  cfg->cma_shift = 7;
+  cfg->cma_fast_shift = 6;
+  cfg->cma_fast_cycles = 8;
+  cfg->dd_shift = 9;
+  cfg->quad_cycles = 4;
   cfg->ng = p < 16 ? p : 16;
   cfg->ctx_tau = 0.0;
   cfg->cd_ps_nm = 340.0;
   cfg->fb_delay = 25;
   cfg->fb_gain = 1.0 / 32.0;
+  cfg->trial_enable = 1;
+  osd_freq_default(&cfg->frq);
+}
+
+// -----------------------------------------------------------------------------
+// Periodogram peak over the lag sums, coarse grid then fine grid
+// -----------------------------------------------------------------------------
+static double periodogram(const osd_freq_search_t *s, const osd_cplx *sums, double g) {
+  double j = 0.0;
+  for (int k = 0; k < s->count; k++) j += s->weight[k] * creal(sums[k] * cexp(-2.0 * M_PI * I * g * s->lag[k]));
+  return j;
+}
+
+double osd_freq_search(const osd_freq_search_t *s, const osd_cplx *sums) {
+  int coarse = -s->coarse_half;
+  double best = -INFINITY;
+  for (int i = -s->coarse_half; i <= s->coarse_half; i++) {
+    double j = periodogram(s, sums, (double)i / s->coarse_div);
+    if (j > best) {
+      best = j;
+      coarse = i;
+    }
+  }
+
+  osd_cplx turned[OSD_FRQ_MAX_LAGS];
+  for (int k = 0; k < s->count; k++)
+    turned[k] = sums[k] * cexp(-2.0 * M_PI * I * (double)coarse * s->lag[k] / s->coarse_div);
+  int fine = -s->fine_half;
+  best = -INFINITY;
+  for (int i = -s->fine_half; i <= s->fine_half; i++) {
+    double j = periodogram(s, turned, (double)i / s->fine_div);
+    if (j > best) {
+      best = j;
+      fine = i;
+    }
+  }
+  return ((double)coarse / s->coarse_div + (double)fine / s->fine_div) / 4.0;
 }
 
 static int64_t floor_div(int64_t a, int64_t b) {
@@ -65,6 +118,24 @@ static osd_cplx decide_qpsk(osd_cplx z, int *bits) {
   int b1 = cimag(z) < 0.0;
   *bits = b0 | (b1 << 1);
   return osd_qpsk(b0, b1);
+}
+
+// -----------------------------------------------------------------------------
+// Cause of a lost burst, the first estimate outside its bound
+// -----------------------------------------------------------------------------
+// At a DGD above a quarter symbol with each transmitted polarization mostly on
+// one principal state, both halves serve, so the clock rule is waived there.
+static int loss_cause(const osd_rx_result_t *res, const osd_burst_t *truth) {
+  double split = creal(truth->psp_basis[0][0] * conj(truth->psp_basis[0][0]));
+  int both_halves = truth->dgd_sym > 0.25 && fabs(2.0 * split - 1.0) >= 0.6;
+  if (!res->detected || !res->truth_valid || fabs(res->place_err) > OSD_LOSS_PLACE_SYM) return OSD_LOSS_DETECTION;
+  if (fabs(res->gain_err_db) > OSD_LOSS_GAIN_DB) return OSD_LOSS_GAIN;
+  if (fabs(res->tau_err) > OSD_LOSS_CLOCK_SYM && !both_halves) return OSD_LOSS_CLOCK;
+  if (!res->confident || res->normal_err_deg > OSD_LOSS_NORMAL_DEG) return OSD_LOSS_NORMAL;
+  if (fabs(res->freq_err_hz) > OSD_LOSS_FREQ_HZ) return OSD_LOSS_FREQUENCY;
+  if (!res->sync_correct) return OSD_LOSS_SYNC;
+  if (res->slips_corrected > 0 || res->late_bad_blocks > 0) return OSD_LOSS_SLIP;
+  return OSD_LOSS_CONVERGENCE;
 }
 
 void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
@@ -181,6 +252,7 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
     res->clk_weak = res->line_level < cfg->clk_line_min;
     res->tau = res->clk_weak ? cfg->ctx_tau : tau;
   }
+  if (cfg->oracle_half && truth) res->tau = osd_burst_true(truth, OSD_TRUE_TAU);
   double tau = res->tau;
 
   // ---------------------------------------------------------------------------
@@ -248,7 +320,7 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
   }
 
   // ---------------------------------------------------------------------------
-  // Seeded taps and per-burst state
+  // Seeded taps
   // ---------------------------------------------------------------------------
   osd_cplx pc[OSD_NTAPS];
   osd_precomp_taps(p, cfg->cd_ps_nm, pc);
@@ -257,7 +329,56 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
   osd_cplx seed[4] = {seed_a, seed_b, -conj(seed_b), conj(seed_a)};
   for (int f = 0; f < 4; f++)
     for (int k = 0; k < OSD_NTAPS; k++) h[f][k] = seed[f] * pc[k];
+  const int stride = p / cfg->ng;
 
+  // ---------------------------------------------------------------------------
+  // Half-symbol trial on the snapshot of t0 + 4 and t0 + 5
+  // ---------------------------------------------------------------------------
+  // The snapshot holds its two cycles only, so lanes whose Farrow or equalizer
+  // window leaves it are not scored.
+  int shift = 0;
+  if (cfg->trial_enable && !(cfg->oracle_half && truth)) {
+    const int snap = 2 * ns;
+    const double offset = 2.0 * tau;
+    const int other = offset < 1.0 ? 1 : -1;
+    osd_cplx *raw = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)snap);
+    osd_cplx *held[2];
+    for (int pol = 0; pol < 2; pol++) {
+      held[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)snap);
+      for (int i = 0; i < snap; i++) raw[i] = in[pol][(t0 + 4) * ns + i - first];
+      for (int i = 0; i < snap; i++) held[pol][i] = gain * interp(raw, snap, i + offset);
+    }
+    double score[2] = {0.0, 0.0};
+    for (int pass = 0; pass < 2; pass++) {
+      int s = pass ? other : 0;
+      for (int cyc = 0; cyc < 2; cyc++)
+        for (int l = 0; l < p; l++) {
+          if ((cyc == 0 && l < 3) || (cyc == 1 && l > p - 5)) continue;
+          int n = cyc * p + l;
+          osd_cplx out[2] = {0, 0};
+          for (int k = 0; k < OSD_NTAPS; k++) {
+            int m = 2 * n + 4 - k + s;
+            out[0] += h[0][k] * held[0][m] + h[1][k] * held[1][m];
+            out[1] += h[2][k] * held[0][m] + h[3][k] * held[1][m];
+          }
+          for (int r = 0; r < 2; r++) score[pass] += fabs(creal(out[r] * conj(out[r])) - 1.0);
+        }
+    }
+    res->trial_d0 = score[0];
+    res->trial_dh = score[1];
+    if (score[1] < score[0]) shift = other;
+    res->trial_done = 1;
+    free(raw);
+    free(held[0]);
+    free(held[1]);
+  }
+  res->shift = shift;
+
+  // ---------------------------------------------------------------------------
+  // Per-burst state
+  // ---------------------------------------------------------------------------
+  const osd_freq_search_t *frq = &cfg->frq;
+  const int nco_valid = frq->nco_valid;
   const int nsw = nwin * p;
   const int nsub = nsw / 4;
   const int pending_len = nwin + cfg->dd_delay + 2;
@@ -286,16 +407,17 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
   const int npay = (length - OSD_PRE_CYCLES) * p;
   const int nblocks = (npay + OSD_PILOT_PERIOD - 1) / OSD_PILOT_PERIOD;
   block_err = (int *)calloc((size_t)(2 * nblocks + 2), sizeof(int));
-  const int stride = p / cfg->ng;
-  const int nco_first = 24 * p;
+  const int nco_first = nco_valid * p;
   const int sub_first = nco_first / 4;
+  const int quad_last = (nco_valid + cfg->quad_cycles) * p / 4 - 1;
   const int hw = cfg->vv_half < 15 ? (cfg->vv_half < p / 4 ? cfg->vv_half : p / 4) : (15 < p / 4 ? 15 : p / 4);
+  const int frq_last = frq->last_cycle < OSD_FRQ_CYCLES ? frq->last_cycle : OSD_FRQ_CYCLES - 1;
 
-  osd_cplx acc4[NLAGS] = {0};
-  int sync_done = 0, l0 = c_det, swap = 0, quad_done = 0;
+  int sync_done = 0, swap = 0, quad_done = 0;
+  int l0[2] = {c_det, c_det};
   int quad[2] = {0, 0};
-  int burst_end = c_det + length * p;
-  int sub_next = sub_first;
+  int burst_end[2] = {c_det + length * p, c_det + length * p};
+  int sub_next = sub_first, sym_next = sub_first;
   double theta_prev[2] = {0, 0};
   int slip_run[2] = {0, 0}, slip_rot[2] = {0, 0};
   double fest = 0.0, nco_acc = 0.0;
@@ -310,12 +432,12 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
     for (int f = 0; f < 4; f++)
       for (int k = 0; k < OSD_NTAPS; k++) h[f][k] += pending[c][f][k];
 
-    // butterfly
+    // butterfly at the burst's shift
     for (int l = 0; l < p; l++) {
       int n = c * p + l;
       osd_cplx out[2] = {0, 0};
       for (int k = 0; k < OSD_NTAPS; k++) {
-        int m = 2 * n + 4 - k + zoff;
+        int m = 2 * n + 4 - k + zoff + shift;
         out[0] += h[0][k] * z[0][m] + h[1][k] * z[1][m];
         out[1] += h[2][k] * z[0][m] + h[3][k] * z[1][m];
       }
@@ -323,55 +445,52 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
       yo[1][n] = out[1];
     }
 
-    // delayed block CMA over window cycles 0 .. 31, mean over the gradient lanes
+    // delayed block CMA over the preamble, fast step first
     if (c < OSD_PRE_CYCLES && c + cfg->cma_delay < pending_len) {
-      double mu = cfg->cma_mu / cfg->ng;
+      int step_shift = c < cfg->cma_fast_cycles ? cfg->cma_fast_shift : cfg->cma_shift;
+      double mu = ldexp(1.0, 2 - step_shift) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
         int n = c * p + g * stride;
         for (int r = 0; r < 2; r++) {
           osd_cplx e = yo[r][n] * fmax(1.0 - creal(yo[r][n] * conj(yo[r][n])), -2.0);
           for (int q = 0; q < 2; q++)
             for (int k = 0; k < OSD_NTAPS; k++)
-              pending[c + cfg->cma_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff]);
+              pending[c + cfg->cma_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff + shift]);
         }
       }
     }
 
-    // fourth-power lags over window cycles 1 .. 8
-    if (c >= 1 && c <= 8) {
+    // fourth-power lag sums per cycle, every lag up to 16
+    if (c < OSD_FRQ_CYCLES) {
       for (int n = c * p; n < (c + 1) * p; n++)
-        for (int li = 0; li < NLAGS; li++) {
-          int m = n - lag_list[li];
-          if (m < 0) continue;
+        for (int lag = 1; lag <= OSD_FRQ_LAG_LIMIT; lag++) {
+          if (n - lag < 0) continue;
           for (int r = 0; r < 2; r++) {
-            osd_cplx v = yo[r][n] * conj(yo[r][m]);
+            osd_cplx v = yo[r][n] * conj(yo[r][n - lag]);
             v = v * v;
-            acc4[li] += v * v;
+            res->lag_sum[c][lag] += v * v;
           }
         }
     }
-    if (c == 8) {
-      double f = carg(acc4[0]) / (8.0 * M_PI);
-      res->freq_lag[0] = f;
-      for (int li = 1; li < NLAGS; li++) {
-        double lag = lag_list[li];
-        double th = carg(acc4[li]);
-        double k = round((8.0 * M_PI * lag * f - th) / (2.0 * M_PI));
-        f = (th + 2.0 * M_PI * k) / (8.0 * M_PI * lag);
-        res->freq_lag[li] = f;
-      }
-      res->freq_est = f;
+    if (c == frq_last) {
+      osd_cplx sums[OSD_FRQ_MAX_LAGS] = {0};
+      for (int k = 0; k < frq->count; k++)
+        for (int cc = frq->first_cycle; cc <= frq_last; cc++) sums[k] += res->lag_sum[cc][frq->lag[k]];
+      res->freq_est = osd_freq_search(frq, sums);
+      if (cfg->oracle_freq && truth) res->freq_est = osd_burst_true(truth, OSD_TRUE_FREQ);
     }
 
-    // frame sync on positions c_det + 19 .. 20 P - 1, both orders, +/-18 symbols
+    // frame sync on positions c_det + 19 .. 20 P - 1, each output on its own
     if (c == 19) {
-      double best = -1.0, energy = 0.0;
+      enum { SPAN = 18, CANDS = 2 * SPAN + 1 };
+      double energy = 0.0;
       int j_lo = c_det + 19, j_hi = 20 * p;
       for (int j = j_lo; j < j_hi; j++)
         for (int r = 0; r < 2; r++) energy += cabs(yo[r][j] * conj(yo[r][j - 1]));
-      for (int e = -18; e <= 18; e++) {
+      osd_cplx corr[2][2][CANDS];
+      memset(corr, 0, sizeof(corr));
+      for (int e = -SPAN; e <= SPAN; e++) {
         int q0 = c_det + e;
-        osd_cplx corr[2] = {0, 0};
         for (int j = j_lo; j < j_hi; j++) {
           int q = j - q0;
           if (q < 1 || q >= npre) continue;
@@ -379,33 +498,45 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
             osd_cplx d = yo[r][j] * conj(yo[r][j - 1]);
             for (int order = 0; order < 2; order++) {
               int s = order ? 1 - r : r;
-              corr[order] += d * conj(pre_sym[s][q] * conj(pre_sym[s][q - 1]));
+              corr[order][r][e + SPAN] += d * conj(pre_sym[s][q] * conj(pre_sym[s][q - 1]));
             }
           }
         }
-        for (int order = 0; order < 2; order++)
-          if (cabs(corr[order]) > best) {
-            best = cabs(corr[order]);
-            l0 = q0;
-            swap = order;
-          }
       }
+      double best = -1.0;
+      int e_row[2] = {0, 0};
+      for (int e0 = -SPAN; e0 <= SPAN; e0++)
+        for (int e1 = e0 - 1; e1 <= e0 + 1; e1++) {
+          if (e1 < -SPAN || e1 > SPAN) continue;
+          for (int order = 0; order < 2; order++) {
+            double metric = cabs(corr[order][0][e0 + SPAN] + corr[order][1][e1 + SPAN]);
+            if (metric > best) {
+              best = metric;
+              e_row[0] = e0;
+              e_row[1] = e1;
+              swap = order;
+            }
+          }
+        }
       res->sync_metric = energy > 0 ? best / energy : 0.0;
       res->sync_ok = energy > 0 && res->sync_metric >= cfg->sync_min;
+      for (int pol = 0; pol < 2; pol++) l0[pol] = c_det + e_row[swap ? 1 - pol : pol];
       if (!res->sync_ok) {
-        l0 = c_det;
+        l0[0] = l0[1] = c_det;
         swap = 0;
       }
-      res->sync_offset = l0;
+      for (int pol = 0; pol < 2; pol++) {
+        res->sync_offset[pol] = l0[pol];
+        burst_end[pol] = l0[pol] + length * p;
+      }
       res->swap = swap;
       sync_done = 1;
-      burst_end = l0 + length * p;
     }
 
-    if (c < 24 || !sync_done) continue;
+    if (c < nco_valid || !sync_done) continue;
 
-    // NCO from window cycle 24, residual frequency fed back after its delay
-    if (c == 24) fest = res->freq_est;
+    // NCO from T_NCO_VALID, residual frequency fed back after its delay
+    if (c == nco_valid) fest = res->freq_est;
     fest += fb_step[c];
     for (int n = c * p; n < (c + 1) * p; n++) {
       nco_acc = (n == nco_first) ? 0.0 : nco_acc + fest;
@@ -418,7 +549,7 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
     for (int b = c * p / 4; b < (c + 1) * p / 4; b++)
       for (int pol = 0; pol < 2; pol++) {
         osd_cplx s = 0.0;
-        if (4 * b + 3 < burst_end)
+        if (4 * b + 3 < burst_end[pol])
           for (int i = 4 * b; i < 4 * b + 4; i++) {
             osd_cplx v = dd[pol][i] * dd[pol][i];
             s += v * v;
@@ -445,8 +576,8 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
         theta_prev[pol] = theta;
       }
 
-      // quadrant and noise over window cycles 24 .. 27
-      if (b == 28 * p / 4 - 1) {
+      // quadrant and noise over the first quad_cycles cycles of the NCO
+      if (b == quad_last) {
         double noise = 0.0;
         for (int pol = 0; pol < 2; pol++) {
           osd_cplx acc = 0.0;
@@ -454,7 +585,7 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
             osd_cplx part = 0.0;
             double energy = 0.0;
             for (int i = 4 * bb; i < 4 * bb + 4; i++) {
-              int q = i - l0;
+              int q = i - l0[pol];
               energy += creal(dd[pol][i] * conj(dd[pol][i]));
               if (q >= 0 && q < npre) part += dd[pol][i] * conj(pre_sym[pol][q]);
             }
@@ -467,69 +598,73 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
             if (score[t] > score[k]) k = t;
           quad[pol] = k;
         }
-        res->noise = noise / (6.0 * p);
+        res->noise = noise / (1.5 * cfg->quad_cycles * p);
         quad_done = 1;
       }
       if (!quad_done) continue;
 
-      // symbols of the sub-block
-      for (int i = 4 * b; i < 4 * b + 4; i++) {
-        int lane = i % p;
-        int wc = i / p;
-        for (int pol = 0; pol < 2; pol++) {
-          double ph = 2.0 * M_PI * phi[pol][b];
-          osd_cplx u = dd[pol][i] * cexp(-I * ph);
-          int bits;
-          osd_cplx dec = decide_qpsk(u, &bits);
-          osd_cplx corrected = u * cexp(-I * M_PI / 2.0 * quad[pol]);
-          int nn = i - l0 - npre;
-          if (nn >= 0 && nn < npay) {
-            int cbits;
-            decide_qpsk(corrected, &cbits);
-            if (nn % OSD_PILOT_PERIOD == 0) {
-              int b0 = osd_lfsr_step(&pil_state[pol]);
-              int b1 = osd_lfsr_step(&pil_state[pol]);
-              osd_cplx pilot = osd_qpsk(b0, b1);
-              int rot = ((int)lround(carg(corrected * conj(pilot)) / (M_PI / 2.0)) % 4 + 4) % 4;
-              if (rot == 0) {
-                slip_run[pol] = 0;
-              } else {
-                slip_run[pol] = (rot == slip_rot[pol]) ? slip_run[pol] + 1 : 1;
-                slip_rot[pol] = rot;
-                int need = cfg->slip_pilots ? cfg->slip_pilots : 1;
-                if (slip_run[pol] >= need) {
-                  quad[pol] = (quad[pol] + rot) % 4;
+      // symbols of every sub-block up to this one
+      for (; sym_next <= b; sym_next++) {
+        int bs = sym_next;
+        for (int i = 4 * bs; i < 4 * bs + 4; i++) {
+          int lane = i % p;
+          int wc = i / p;
+          for (int pol = 0; pol < 2; pol++) {
+            double ph = 2.0 * M_PI * phi[pol][bs];
+            osd_cplx u = dd[pol][i] * cexp(-I * ph);
+            int bits;
+            osd_cplx dec = decide_qpsk(u, &bits);
+            osd_cplx corrected = u * cexp(-I * M_PI / 2.0 * quad[pol]);
+            int nn = i - l0[pol] - npre;
+            if (nn >= 0 && nn < npay) {
+              int cbits;
+              decide_qpsk(corrected, &cbits);
+              if (nn % OSD_PILOT_PERIOD == 0) {
+                int b0 = osd_lfsr_step(&pil_state[pol]);
+                int b1 = osd_lfsr_step(&pil_state[pol]);
+                osd_cplx pilot = osd_qpsk(b0, b1);
+                int rot = ((int)lround(carg(corrected * conj(pilot)) / (M_PI / 2.0)) % 4 + 4) % 4;
+                if (rot == 0) {
                   slip_run[pol] = 0;
-                  res->slips_corrected++;
+                } else {
+                  slip_run[pol] = (rot == slip_rot[pol]) ? slip_run[pol] + 1 : 1;
+                  slip_rot[pol] = rot;
+                  int need = cfg->slip_pilots ? cfg->slip_pilots : 1;
+                  if (slip_run[pol] >= need) {
+                    quad[pol] = (quad[pol] + rot) % 4;
+                    slip_run[pol] = 0;
+                    res->slips_corrected++;
+                  }
                 }
               }
+              if (truth && res->sync_ok) {
+                osd_cplx sent = osd_burst_symbol(truth, pol, npre + nn);
+                snr_cross += corrected * conj(sent);
+                snr_power += creal(corrected * conj(corrected));
+                snr_count++;
+                int wrong = 0;
+                for (int bit = 0; bit < 2; bit++)
+                  wrong += ((cbits >> bit) & 1) != osd_burst_payload_bit(truth, pol, nn, bit);
+                res->bit_errors += wrong;
+                res->bits += 2;
+                if (wrong) block_err[2 * (nn / OSD_PILOT_PERIOD) + pol]++;
+              }
             }
-            if (truth && res->sync_ok) {
-              osd_cplx sent = osd_burst_symbol(truth, pol, npre + nn);
-              snr_cross += corrected * conj(sent);
-              snr_power += creal(corrected * conj(corrected));
-              snr_count++;
-              int wrong = 0;
-              for (int bit = 0; bit < 2; bit++)
-                wrong += ((cbits >> bit) & 1) != osd_burst_payload_bit(truth, pol, nn, bit);
-              res->bit_errors += wrong;
-              res->bits += 2;
-              if (wrong) block_err[2 * (nn / OSD_PILOT_PERIOD) + pol]++;
-            }
-          }
 
-          // decision-directed error in the equalizer domain, window cycles from 32
-          int last_lane_in = wc * p + (cfg->ng - 1) * stride < burst_end;
-          if (res->sync_ok && wc >= OSD_PRE_CYCLES && last_lane_in && lane % stride == 0 && lane / stride < cfg->ng) {
-            int row = swap ? 1 - pol : pol;
-            osd_cplx e = (dec - u) * cexp(I * (ph + 2.0 * M_PI * nco_ph[i]));
-            int land = wc + cfg->dd_delay;
-            if (land <= c) land = c + 1;
-            double mu = cfg->dd_mu / cfg->ng;
-            if (land < pending_len)
-              for (int q = 0; q < 2; q++)
-                for (int k = 0; k < OSD_NTAPS; k++)
-                  pending[land][2 * row + q][k] += mu * e * conj(z[q][2 * i + 4 - k + zoff]);
+            // decision-directed error of the lane that produced the symbol
+            int last_lane_in = wc * p + (cfg->ng - 1) * stride < burst_end[pol];
+            if (res->sync_ok && wc >= OSD_PRE_CYCLES && last_lane_in && lane % stride == 0 &&
+                lane / stride < cfg->ng) {
+              int row = swap ? 1 - pol : pol;
+              osd_cplx e = (dec - u) * cexp(I * (ph + 2.0 * M_PI * nco_ph[i]));
+              int land = wc + cfg->dd_delay;
+              if (land <= c) land = c + 1;
+              double mu = ldexp(1.0, 3 - cfg->dd_shift) / cfg->ng;
+              if (land < pending_len)
+                for (int q = 0; q < 2; q++)
+                  for (int k = 0; k < OSD_NTAPS; k++)
+                    pending[land][2 * row + q][k] += mu * e * conj(z[q][2 * i + 4 - k + zoff + shift]);
+            }
           }
         }
       }
@@ -537,7 +672,8 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
 
     // residual frequency, phase advance over the cycle averaged over X and Y
     int b_last = sub_next - 1;
-    if (c >= 25 && b_last - p / 4 >= sub_first && c + cfg->fb_delay < nwin && (c + 1) * p <= burst_end) {
+    int end_min = burst_end[0] < burst_end[1] ? burst_end[0] : burst_end[1];
+    if (c > nco_valid && b_last - p / 4 >= sub_first && c + cfg->fb_delay < nwin && (c + 1) * p <= end_min) {
       double adv = 0.0;
       for (int pol = 0; pol < 2; pol++) adv += (phi[pol][b_last] - phi[pol][b_last - p / 4]) / 2.0;
       fb_step[c + cfg->fb_delay] += cfg->fb_gain * adv / p;
@@ -552,18 +688,23 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
     double rs = osd_symbol_rate(p);
     double ftrue = osd_burst_true(truth, OSD_TRUE_FREQ);
     res->freq_err_hz = (res->freq_est - ftrue) * rs;
-    res->lag_fail = 0;
-    for (int li = 0; li < NLAGS; li++)
-      if (fabs(res->freq_lag[li] - ftrue) > 1.0 / (8.0 * lag_list[li])) res->lag_fail = 1;
     double dot = 0.0;
     for (int a = 0; a < 3; a++) dot += res->normal[a] * truth->normal[a];
     res->normal_err_deg = acos(fmin(1.0, fabs(dot))) * 180.0 / M_PI;
-    res->tau_err = wrap_half(res->tau - osd_burst_true(truth, OSD_TRUE_TAU));
+    res->tau_err = wrap_half(tau + shift / 2.0 - osd_burst_true(truth, OSD_TRUE_TAU));
     double pos0 = (double)(truth->start_sample - win0) + truth->frac;
-    int l0_true = (int)lround(pos0 / 2.0 - tau);
-    res->sync_correct = res->sync_ok && l0 == l0_true;
-    for (int i = 0; i < 2 * nblocks; i++)
-      if (block_err[i] * 2 > OSD_PILOT_PERIOD) res->bad_blocks++;
+    double first_true = (pos0 - 2.0 * tau - shift) / 2.0;
+    double reach = 0.6 + truth->dgd_sym / 2.0;
+    res->sync_correct = res->sync_ok && fabs(l0[0] - first_true) <= reach && fabs(l0[1] - first_true) <= reach;
+    for (int pol = 0; pol < 2; pol++) {
+      int seen_good = 0;
+      for (int m = 0; m < nblocks; m++) {
+        int bad = block_err[2 * m + pol] * 2 > OSD_PILOT_PERIOD;
+        res->bad_blocks += bad;
+        if (bad && seen_good) res->late_bad_blocks++;
+        seen_good |= !bad;
+      }
+    }
     if (snr_count > 0) {
       osd_cplx m = snr_cross / snr_count;
       double sig = creal(m * conj(m));
@@ -571,13 +712,20 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
       res->snr_db = rest > 0 ? 10.0 * log10(sig / rest) : 99.0;
     }
     double ber = res->bits ? (double)res->bit_errors / res->bits : 1.0;
-    res->acquired = res->sync_correct && res->noise <= 1.0 && res->bits > 0 && res->bad_blocks == 0 && res->slips_corrected == 0 &&
-                    ber < 0.1;
+    res->acquired = res->sync_correct && res->noise <= 1.0 && res->bits > 0 && res->bad_blocks == 0 &&
+                    res->slips_corrected == 0 && ber < 0.1;
   }
   free(nco_ph);
   free(fb_step);
 
 done:
+  if (truth) {
+    if (res->detected) {
+      res->place_err = (double)res->placed / 2.0 - osd_burst_true(truth, OSD_TRUE_START);
+      res->gain_err_db = 20.0 * log10(fmax(res->gain_code, 1.0) / osd_burst_true(truth, OSD_TRUE_GAIN));
+    }
+    if (!res->acquired) res->loss = loss_cause(res, truth);
+  }
   free(block_err);
   free(pending);
   for (int pol = 0; pol < 2; pol++) {

@@ -359,6 +359,31 @@ static void test_dpi(void) {
   check(same, "payload symbol 0 of Y is pilot 0 of PIL_Y", "%.0f", same);
 }
 
+// -----------------------------------------------------------------------------
+// Frequency search on noiseless lag sums
+// -----------------------------------------------------------------------------
+static void test_freq_search(void) {
+  osd_freq_search_t s;
+  osd_freq_default(&s);
+  const double rs = osd_symbol_rate(64);
+  const double step = rs / (4.0 * s.fine_div);
+  const double offsets_hz[] = {0.0, 2.0e9, -2.0e9, 1.234e9, -0.777e9, 3.1e6};
+  double worst = 0.0;
+  for (unsigned i = 0; i < sizeof(offsets_hz) / sizeof(offsets_hz[0]); i++) {
+    double f = offsets_hz[i] / rs;
+    osd_cplx sums[OSD_FRQ_MAX_LAGS];
+    for (int k = 0; k < s.count; k++) sums[k] = 1000.0 * cexp(2.0 * M_PI * I * 4.0 * f * s.lag[k]);
+    worst = fmax(worst, fabs(osd_freq_search(&s, sums) - f) * rs);
+  }
+  check(worst <= step / 2.0 + 1.0, "frequency search: tones to half a fine step", "%.2e Hz", worst);
+
+  // every candidate ties, so both steps keep their lowest index
+  osd_cplx zero[OSD_FRQ_MAX_LAGS] = {0};
+  double expect = (-(double)s.coarse_half / s.coarse_div - (double)s.fine_half / s.fine_div) / 4.0;
+  double got = osd_freq_search(&s, zero);
+  check(got == expect, "frequency search: ties to the lower index", "%.6f turns", got);
+}
+
 static void test_receiver(void) {
   osd_burst_t a, b;
   burst_init(&a, 64, 64, 300.0, 31);
@@ -392,6 +417,7 @@ int main(void) {
   test_power();
   test_precomp();
   test_dpi();
+  test_freq_search();
   test_receiver();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -34,9 +34,17 @@ typedef struct {
   int      mode;
   int      slip_pilots;
   double   clk_line_min;
-  double   cma_mu;
-  double   dd_mu;
-  int      oracle;
+  int      oracle_normal;
+  int      oracle_freq;
+  int      oracle_half;
+  int      trial_off;
+  int      cma_fast_shift;
+  int      cma_fast_cycles;
+  int      cma_delay;
+  int      frq_set;
+  osd_freq_search_t frq;
+  const char *dump;
+  const char *replay;
   int      vv_half;
   double   fb_gain;
   double   det_on;
@@ -49,7 +57,7 @@ typedef struct {
 
 typedef struct {
   double          dgd;
-  double          place_err;
+  double          freq_true;
   osd_rx_result_t rx;
 } record_t;
 
@@ -107,31 +115,34 @@ static void run_one(int index, record_t *rec) {
   if (cfg.conf_min >= 0) rx.conf_min = cfg.conf_min;
   if (cfg.slip_pilots >= 0) rx.slip_pilots = cfg.slip_pilots;
   if (cfg.det_on > 0) rx.det_on = cfg.det_on;
-  if (cfg.cma_shift > 0) rx.cma_mu = ldexp(1.0, 2 - cfg.cma_shift);
-  if (cfg.dd_shift > 0) rx.dd_mu = ldexp(1.0, 3 - cfg.dd_shift);
+  if (cfg.cma_shift > 0) rx.cma_shift = cfg.cma_shift;
+  if (cfg.dd_shift > 0) rx.dd_shift = cfg.dd_shift;
+  if (cfg.cma_fast_shift > 0) rx.cma_fast_shift = cfg.cma_fast_shift;
+  if (cfg.cma_fast_cycles >= 0) rx.cma_fast_cycles = cfg.cma_fast_cycles;
+  if (cfg.cma_delay > 0) rx.cma_delay = cfg.cma_delay;
   if (cfg.fb_shift >= 0 || cfg.track_shift >= 0)
-    rx.fb_gain = ldexp(1.0, -((cfg.fb_shift >= 0 ? cfg.fb_shift : 10) + (cfg.track_shift >= 0 ? cfg.track_shift : 10)));
+    rx.fb_gain = ldexp(1.0, -((cfg.fb_shift >= 0 ? cfg.fb_shift : 0) + (cfg.track_shift >= 0 ? cfg.track_shift : 5)));
   if (cfg.clk_line_min >= 0) rx.clk_line_min = cfg.clk_line_min;
-  if (cfg.cma_mu > 0) rx.cma_mu = cfg.cma_mu;
-  if (cfg.dd_mu > 0) rx.dd_mu = cfg.dd_mu;
-  rx.oracle_normal = cfg.oracle;
   if (cfg.vv_half > 0) rx.vv_half = cfg.vv_half;
   if (cfg.fb_gain > 0) rx.fb_gain = cfg.fb_gain;
+  if (cfg.frq_set) rx.frq = cfg.frq;
+  rx.oracle_normal = cfg.oracle_normal;
+  rx.oracle_freq = cfg.oracle_freq;
+  rx.oracle_half = cfg.oracle_half;
+  rx.trial_enable = !cfg.trial_off;
   rx.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
   osd_rx_run(&rx, cfg.length, lanes, first, len, &b, &rec->rx);
   rec->dgd = b.dgd_sym;
-  rec->place_err = (double)rec->rx.placed / 2.0 - osd_burst_true(&b, OSD_TRUE_START);
+  rec->freq_true = osd_burst_true(&b, OSD_TRUE_FREQ);
 
   if (cfg.verbose)
-    printf("burst %d pwr %.1f f %.0f dgd %.2f det %d tau_err %.3f line %.4f weak %d conf %.3f nerr %.2f "
-           "ferr %.1fMHz sync %d/%.2f swap %d slips %d bad %d snr %.2f ber %.4f acq %d\n",
-           index, b.power_db, b.freq_hz / 1e6, b.dgd_sym, rec->rx.detected, rec->rx.tau_err, rec->rx.line_level,
-           rec->rx.clk_weak, rec->rx.conf_ratio, rec->rx.normal_err_deg, rec->rx.freq_err_hz / 1e6,
-           rec->rx.sync_correct, rec->rx.sync_metric, rec->rx.swap, rec->rx.slips_corrected, rec->rx.bad_blocks,
-           rec->rx.snr_db, rec->rx.bits ? (double)rec->rx.bit_errors / rec->rx.bits : 1.0, rec->rx.acquired);
-  if (cfg.verbose > 1)
-    printf("  lags %.5f %.5f %.5f %.5f %.5f true %.5f\n", rec->rx.freq_lag[0], rec->rx.freq_lag[1],
-           rec->rx.freq_lag[2], rec->rx.freq_lag[3], rec->rx.freq_lag[4], osd_burst_true(&b, OSD_TRUE_FREQ));
+    printf("burst %d pwr %.1f f %.0f dgd %.2f det %d tau_err %.3f shift %d line %.4f weak %d conf %.3f "
+           "nerr %.2f ferr %.1fMHz sync %d/%.2f swap %d slips %d bad %d snr %.2f ber %.4f acq %d loss %d\n",
+           index, b.power_db, b.freq_hz / 1e6, b.dgd_sym, rec->rx.detected, rec->rx.tau_err, rec->rx.shift,
+           rec->rx.line_level, rec->rx.clk_weak, rec->rx.conf_ratio, rec->rx.normal_err_deg,
+           rec->rx.freq_err_hz / 1e6, rec->rx.sync_correct, rec->rx.sync_metric, rec->rx.swap,
+           rec->rx.slips_corrected, rec->rx.bad_blocks, rec->rx.snr_db,
+           rec->rx.bits ? (double)rec->rx.bit_errors / rec->rx.bits : 1.0, rec->rx.acquired, rec->rx.loss);
 
   for (int i = 0; i < 4; i++) free(lanes[i]);
   osd_burst_free(&b);
@@ -152,6 +163,10 @@ static void *worker(void *arg) {
 // -----------------------------------------------------------------------------
 // Summary
 // -----------------------------------------------------------------------------
+static const char *const loss_names[OSD_LOSS_CAUSES] = {
+    "", "detection", "gain", "clock phase, half symbol", "normal", "frequency", "frame sync", "slips",
+    "convergence"};
+
 static int cmp_double(const void *a, const void *b) {
   double x = *(const double *)a, y = *(const double *)b;
   return (x > y) - (x < y);
@@ -168,31 +183,30 @@ static double percentile(double *sorted, int n, double q) {
 static double summarize(const char *title, int *members, int n) {
   double *ferr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
   double *nerr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
-  int acquired = 0, detected = 0, lag_fail = 0, sync = 0, slipped = 0, weak = 0, confident = 0;
-  int placed_out = 0, lost_detect = 0, lost_lag = 0, lost_lag_normal = 0, lost_sync = 0, lost_slip = 0;
-  int lost_rest = 0, lost_normal = 0, lost_half = 0;
+  int acquired = 0, detected = 0, sync = 0, slipped = 0, weak = 0, confident = 0, placed_out = 0;
+  int shifted = 0, half_wrong = 0, freq_out = 0;
+  int lost[OSD_LOSS_CAUSES] = {0};
   double f2 = 0.0, n2 = 0.0;
   int nf = 0, nn = 0;
+  long errors = 0, bits = 0;
   for (int i = 0; i < n; i++) {
     const osd_rx_result_t *r = &records[members[i]].rx;
     acquired += r->acquired;
-    int poor_normal = !r->confident || r->normal_err_deg > 20.0;
-    if (!r->acquired) {
-      if (!r->detected) lost_detect++;
-      else if (r->lag_fail) lost_lag++, lost_lag_normal += poor_normal;
-      else if (!r->sync_correct) lost_sync++;
-      else if (r->slips_corrected > 0) lost_slip++;
-      else lost_rest++;
-      if (r->detected) lost_normal += poor_normal, lost_half += fabs(r->tau_err) > 0.25;
+    if (r->sync_correct && r->slips_corrected == 0) {
+      errors += r->bit_errors;
+      bits += r->bits;
     }
+    if (!r->acquired) lost[r->loss]++;
     if (!r->detected) continue;
     detected++;
     confident += r->confident;
-    placed_out += fabs(records[members[i]].place_err) > 16.0;
-    lag_fail += r->lag_fail;
+    placed_out += fabs(r->place_err) > OSD_LOSS_PLACE_SYM;
     sync += r->sync_correct;
     slipped += r->bad_blocks > 0 || r->slips_corrected > 0;
     weak += r->clk_weak;
+    shifted += r->shift != 0;
+    half_wrong += fabs(r->tau_err) > OSD_LOSS_CLOCK_SYM;
+    freq_out += fabs(r->freq_err_hz) > OSD_LOSS_FREQ_HZ;
     ferr[nf++] = fabs(r->freq_err_hz);
     f2 += r->freq_err_hz * r->freq_err_hz;
     nerr[nn++] = r->normal_err_deg;
@@ -202,29 +216,27 @@ static double summarize(const char *title, int *members, int n) {
   qsort(nerr, (size_t)nn, sizeof(double), cmp_double);
   double rate = n ? (double)acquired / n : 0.0;
   printf("%s\n", title);
-  printf("  bursts                 %d\n", n);
-  printf("  detected               %d\n", detected);
-  printf("  acquired               %d (%.3f %%)\n", acquired, 100.0 * rate);
-  printf("  frame sync correct     %d\n", sync);
-  printf("  slipped                %d\n", slipped);
-  printf("  clock line weak        %d\n", weak);
-  printf("  confident              %d\n", confident);
-  printf("  placed beyond 16 sym   %d\n", placed_out);
-  printf("  lost: detection        %d\n", lost_detect);
-  printf("  lost: freq unwrap      %d (%d with normal error above 20 deg or identity seed)\n", lost_lag,
-         lost_lag_normal);
-  printf("  lost: frame sync       %d\n", lost_sync);
-  printf("  lost: slip corrected   %d\n", lost_slip);
-  printf("  lost: errors or noise  %d\n", lost_rest);
-  printf("  lost with poor normal  %d\n", lost_normal);
-  printf("  lost with half-symbol clock error %d\n", lost_half);
-  printf("  freq error rms         %.1f MHz\n", nf ? sqrt(f2 / nf) / 1e6 : 0.0);
-  printf("  freq error 99 %%        %.1f MHz\n", percentile(ferr, nf, 0.99) / 1e6);
-  printf("  freq error 99.9 %%      %.1f MHz\n", percentile(ferr, nf, 0.999) / 1e6);
-  printf("  lag unwrap failures    %d\n", lag_fail);
-  printf("  normal error rms       %.3f deg\n", nn ? sqrt(n2 / nn) : 0.0);
-  printf("  normal error 99 %%      %.3f deg\n", percentile(nerr, nn, 0.99));
-  printf("  normal error max       %.3f deg\n", nn ? nerr[nn - 1] : 0.0);
+  printf("  bursts                  %d\n", n);
+  printf("  detected                %d\n", detected);
+  printf("  acquired                %d (%.3f %%)\n", acquired, 100.0 * rate);
+  printf("  frame sync correct      %d\n", sync);
+  printf("  slipped or bad block    %d\n", slipped);
+  printf("  clock line weak         %d\n", weak);
+  printf("  trial shift taken       %d\n", shifted);
+  printf("  clock error over 1/4    %d\n", half_wrong);
+  printf("  confident               %d\n", confident);
+  printf("  placed beyond 16 sym    %d\n", placed_out);
+  for (int c = 1; c < OSD_LOSS_CAUSES; c++)
+    printf("  lost: %-24s %d (%.2f %%)\n", loss_names[c], lost[c], n ? 100.0 * lost[c] / n : 0.0);
+  printf("  freq error rms          %.1f MHz\n", nf ? sqrt(f2 / nf) / 1e6 : 0.0);
+  printf("  freq error 99 %%         %.1f MHz\n", percentile(ferr, nf, 0.99) / 1e6);
+  printf("  freq error 99.9 %%       %.1f MHz\n", percentile(ferr, nf, 0.999) / 1e6);
+  printf("  freq error over %.0f MHz %d\n", OSD_LOSS_FREQ_HZ / 1e6, freq_out);
+  printf("  payload BER             %.4e (%ld bits, frame sync correct and no slip)\n",
+         bits ? (double)errors / bits : 0.0, bits);
+  printf("  normal error rms        %.3f deg\n", nn ? sqrt(n2 / nn) : 0.0);
+  printf("  normal error 99 %%       %.3f deg\n", percentile(nerr, nn, 0.99));
+  printf("  normal error max        %.3f deg\n", nn ? nerr[nn - 1] : 0.0);
   free(ferr);
   free(nerr);
   return rate;
@@ -236,17 +248,102 @@ static int cmp_dgd(const void *a, const void *b) {
   return *(const int *)a - *(const int *)b;
 }
 
+// -----------------------------------------------------------------------------
+// Lag sums on file, for sweeps of the frequency search alone
+// -----------------------------------------------------------------------------
+typedef struct {
+  double   dgd;
+  double   freq_true;
+  osd_cplx lag_sum[OSD_FRQ_CYCLES][OSD_FRQ_LAG_LIMIT + 1];
+} lag_record_t;
+
+static int dump_lags(const char *path) {
+  FILE *f = fopen(path, "wb");
+  if (!f) return -1;
+  for (int i = 0; i < cfg.bursts; i++) {
+    const record_t *r = &records[i];
+    if (!r->rx.truth_valid) continue;
+    lag_record_t out;
+    out.dgd = r->dgd;
+    out.freq_true = r->freq_true;
+    memcpy(out.lag_sum, r->rx.lag_sum, sizeof(out.lag_sum));
+    fwrite(&out, sizeof(out), 1, f);
+  }
+  fclose(f);
+  return 0;
+}
+
+static int replay_lags(const char *path) {
+  FILE *f = fopen(path, "rb");
+  if (!f) {
+    fprintf(stderr, "cannot read %s\n", path);
+    return 2;
+  }
+  const osd_freq_search_t *s = &cfg.frq;
+  double rs = osd_symbol_rate(cfg.p);
+  int n = 0, over[4] = {0};
+  const double bound[4] = {25e6, 40e6, 100e6, 400e6};
+  double f2 = 0.0, *err = NULL;
+  lag_record_t rec;
+  while (fread(&rec, sizeof(rec), 1, f) == 1) {
+    osd_cplx sums[OSD_FRQ_MAX_LAGS] = {0};
+    for (int k = 0; k < s->count; k++)
+      for (int c = s->first_cycle; c <= s->last_cycle && c < OSD_FRQ_CYCLES; c++) sums[k] += rec.lag_sum[c][s->lag[k]];
+    double e = (osd_freq_search(s, sums) - rec.freq_true) * rs;
+    err = (double *)realloc(err, sizeof(double) * (size_t)(n + 1));
+    err[n++] = fabs(e);
+    f2 += e * e;
+    for (int b = 0; b < 4; b++) over[b] += fabs(e) > bound[b];
+  }
+  fclose(f);
+  qsort(err, (size_t)n, sizeof(double), cmp_double);
+  printf("replay %d bursts: rms %.1f MHz, 99 %% %.1f MHz, over 25/40/100/400 MHz %d %d %d %d\n", n,
+         n ? sqrt(f2 / n) / 1e6 : 0.0, percentile(err, n, 0.99) / 1e6, over[0], over[1], over[2], over[3]);
+  free(err);
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
+// Options
+// -----------------------------------------------------------------------------
+static int parse_list(const char *text, double *values, int limit) {
+  int count = 0;
+  const char *c = text;
+  while (*c && count < limit) {
+    char *end;
+    values[count++] = strtod(c, &end);
+    if (end == c) return -1;
+    c = *end == ',' ? end + 1 : end;
+    if (*end && *end != ',') return -1;
+  }
+  return count;
+}
+
+static int parse_pair(const char *text, int *a, int *b) {
+  double v[2];
+  if (parse_list(text, v, 2) != 2) return -1;
+  *a = (int)v[0];
+  *b = (int)v[1];
+  return 0;
+}
+
 static void usage(void) {
   fprintf(stderr,
           "osd_stats [-n bursts] [-j threads] [-p P] [-l cycles] [-s seed] [-e esn0_db] [-w spread_db]\n"
           "          [-f freq_max_hz] [-d dgd_max] [-D] [-E] [-L linewidth_hz] [-g pdl_db] [-c cd_ps_nm]\n"
           "          [-F floor_lsb] [-t target] [-M mode] [-v]\n"
           "  receiver settings, register reset values unless given:\n"
-          "          [-C conf_min] [-S slip_pilots] [-K clk_line_min] [-V vv_half] [-a cma_mu] [-b dd_mu]\n"
-          "          [-G freq_feedback_gain] [-O det_on] [-A cma_shift] [-B dd_shift] [-H freq_fb_shift]\n"
-          "          [-R freq_track_shift] [-T]\n"
+          "          [-C conf_min] [-S slip_pilots] [-K clk_line_min] [-V vv_half] [-G freq_feedback_gain]\n"
+          "          [-O det_on] [-A cma_shift] [-B dd_shift] [-a cma_fast_shift] [-b cma_fast_cycles]\n"
+          "          [-W cma_delay] [-H freq_fb_shift] [-R freq_track_shift] [-X]\n"
+          "  frequency search, the specification's values unless given:\n"
+          "          [--lags m,...] [--weights w,...] [--coarse G_C,I_C] [--fine G_F,J_F]\n"
+          "          [--window first,last] [--nco cycle]\n"
+          "  truth in place of an estimate:\n"
+          "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
+          "  [--dump file] writes the lag sums, [--replay file] runs the frequency search on them\n"
           "  -D  every burst at the maximum DGD   -E  even principal-state split\n"
-          "  -T  seed from the true normal        -v  one line per burst\n");
+          "  -X  no half-symbol trial             -v  one line per burst\n");
 }
 
 int main(int argc, char **argv) {
@@ -269,10 +366,13 @@ int main(int argc, char **argv) {
   cfg.clk_line_min = -1.0;
   cfg.fb_shift = -1;
   cfg.track_shift = -1;
+  cfg.cma_fast_cycles = -1;
+  osd_freq_default(&cfg.frq);
 
   for (int i = 1; i < argc; i++) {
     const char *a = argv[i];
     const char *v = i + 1 < argc ? argv[i + 1] : "0";
+    int bad = 0;
     if (!strcmp(a, "-n")) cfg.bursts = atoi(v), i++;
     else if (!strcmp(a, "-j")) cfg.threads = atoi(v), i++;
     else if (!strcmp(a, "-p")) cfg.p = atoi(v), i++;
@@ -291,20 +391,56 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-M")) cfg.mode = atoi(v), i++;
     else if (!strcmp(a, "-S")) cfg.slip_pilots = atoi(v), i++;
     else if (!strcmp(a, "-K")) cfg.clk_line_min = atof(v), i++;
-    else if (!strcmp(a, "-a")) cfg.cma_mu = atof(v), i++;
-    else if (!strcmp(a, "-b")) cfg.dd_mu = atof(v), i++;
     else if (!strcmp(a, "-D")) cfg.dgd_fixed = 1;
-    else if (!strcmp(a, "-T")) cfg.oracle = 1;
+    else if (!strcmp(a, "-T")) cfg.oracle_normal = 1;
+    else if (!strcmp(a, "-Q")) cfg.oracle_freq = 1;
+    else if (!strcmp(a, "-U")) cfg.oracle_half = 1;
+    else if (!strcmp(a, "-X")) cfg.trial_off = 1;
     else if (!strcmp(a, "-V")) cfg.vv_half = atoi(v), i++;
     else if (!strcmp(a, "-G")) cfg.fb_gain = atof(v), i++;
     else if (!strcmp(a, "-E")) cfg.even_split = 1;
     else if (!strcmp(a, "-O")) cfg.det_on = atof(v), i++;
     else if (!strcmp(a, "-A")) cfg.cma_shift = atoi(v), i++;
     else if (!strcmp(a, "-B")) cfg.dd_shift = atoi(v), i++;
+    else if (!strcmp(a, "-a")) cfg.cma_fast_shift = atoi(v), i++;
+    else if (!strcmp(a, "-b")) cfg.cma_fast_cycles = atoi(v), i++;
+    else if (!strcmp(a, "-W")) cfg.cma_delay = atoi(v), i++;
     else if (!strcmp(a, "-H")) cfg.fb_shift = atoi(v), i++;
     else if (!strcmp(a, "-R")) cfg.track_shift = atoi(v), i++;
     else if (!strcmp(a, "-v")) cfg.verbose++;
-    else {
+    else if (!strcmp(a, "--dump")) cfg.dump = v, i++;
+    else if (!strcmp(a, "--replay")) cfg.replay = v, i++;
+    else if (!strcmp(a, "--lags")) {
+      double list[OSD_FRQ_MAX_LAGS];
+      int count = parse_list(v, list, OSD_FRQ_MAX_LAGS);
+      bad = count < 1;
+      for (int k = 0; k < count; k++) {
+        cfg.frq.lag[k] = (int)list[k];
+        cfg.frq.weight[k] = 1.0;
+        bad |= cfg.frq.lag[k] < 1 || cfg.frq.lag[k] > OSD_FRQ_LAG_LIMIT;
+      }
+      cfg.frq.count = count;
+      cfg.frq_set = 1, i++;
+    } else if (!strcmp(a, "--weights")) {
+      bad = parse_list(v, cfg.frq.weight, OSD_FRQ_MAX_LAGS) != cfg.frq.count;
+      cfg.frq_set = 1, i++;
+    } else if (!strcmp(a, "--coarse")) {
+      bad = parse_pair(v, &cfg.frq.coarse_div, &cfg.frq.coarse_half);
+      cfg.frq_set = 1, i++;
+    } else if (!strcmp(a, "--fine")) {
+      bad = parse_pair(v, &cfg.frq.fine_div, &cfg.frq.fine_half);
+      cfg.frq_set = 1, i++;
+    } else if (!strcmp(a, "--window")) {
+      bad = parse_pair(v, &cfg.frq.first_cycle, &cfg.frq.last_cycle) || cfg.frq.first_cycle < 0 ||
+            cfg.frq.last_cycle >= OSD_FRQ_CYCLES || cfg.frq.last_cycle < cfg.frq.first_cycle;
+      cfg.frq_set = 1, i++;
+    } else if (!strcmp(a, "--nco")) {
+      cfg.frq.nco_valid = atoi(v);
+      cfg.frq_set = 1, i++;
+    } else {
+      bad = 1;
+    }
+    if (bad) {
       usage();
       return 2;
     }
@@ -314,6 +450,7 @@ int main(int argc, char **argv) {
     fprintf(stderr, "P must be a power of two up to 64\n");
     return 2;
   }
+  if (cfg.replay) return replay_lags(cfg.replay);
 
   printf("osd_stats: %d bursts, P %d, %d cycles, Es/N0 %.1f dB, spread %.1f dB, offset +/-%.2f GHz, "
          "DGD %s%.2f symbol%s, linewidth %.0f kHz, CD %.0f ps/nm, seed %u, %d threads\n",
@@ -326,6 +463,7 @@ int main(int argc, char **argv) {
   pthread_t *tid = (pthread_t *)malloc(sizeof(pthread_t) * (size_t)cfg.threads);
   for (int t = 0; t < cfg.threads; t++) pthread_create(&tid[t], NULL, worker, NULL);
   for (int t = 0; t < cfg.threads; t++) pthread_join(tid[t], NULL);
+  if (cfg.dump && dump_lags(cfg.dump)) fprintf(stderr, "cannot write %s\n", cfg.dump);
 
   int *all = (int *)malloc(sizeof(int) * (size_t)cfg.bursts);
   for (int i = 0; i < cfg.bursts; i++) all[i] = i;
