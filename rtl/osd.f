@@ -2,6 +2,7 @@ rtl/common/osd_pkg.sv
 rtl/burst_seq/osd_burst_seq_pkg.sv
 rtl/carrier/osd_car_pkg.sv
 rtl/carrier/osd_car_tables_pkg.sv
+rtl/freq/osd_freq_pkg.sv
 rtl/common/osd_acq_if.sv
 rtl/common/osd_apb_if.sv
 rtl/common/osd_axis_if.sv
@@ -55,14 +56,17 @@ rtl/stokes/osd_stokes_seed.sv
 rtl/stokes/osd_stokes_solver.sv
 rtl/stokes/osd_stokes_tree.sv
 rtl/mimo/osd_mimo.sv
+rtl/tap_update/osd_tap_centre.sv
 rtl/tap_update/osd_tap_grad.sv
 rtl/tap_update/osd_tap_health.sv
 rtl/tap_update/osd_tap_match.sv
 rtl/tap_update/osd_tap_regress.sv
 rtl/tap_update/osd_tap_seed.sv
+rtl/tap_update/osd_tap_trial.sv
 rtl/tap_update/osd_tap_update.sv
 rtl/freq/osd_freq.sv
-rtl/freq/osd_freq_angle.sv
+rtl/freq/osd_freq_coarse.sv
+rtl/freq/osd_freq_fine.sv
 rtl/freq/osd_freq_lag.sv
 rtl/freq/osd_freq_nco.sv
 rtl/freq/osd_freq_sin_rom.sv

@@ -25,10 +25,18 @@ module osd_freq_sva
     end
   end
 
-  // estimate applied by the deadline cycle of every window
+  // estimate applied exactly from window cycle T_NCO_VALID of every window
   a_step_by_deadline :
   assert property (@(posedge clk) disable iff (rst)
     out_valid && out_sb.active && out_sb.cycle == CYC_W'(T_NCO_VALID) |-> rot_step_valid);
+
+  a_step_not_early :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid && out_sb.active && out_sb.cycle == CYC_W'(T_NCO_VALID - 1) |-> !rot_step_valid);
+
+  // trial cycles stop at the NCO
+  a_no_trial_out :
+  assert property (@(posedge clk) disable iff (rst) out_valid |-> !out_sb.trial);
 
   // a new window starts from the prior
   a_step_cleared :
@@ -38,7 +46,7 @@ module osd_freq_sva
   // fixed latency, sideband unchanged
   a_valid_latency :
   assert property (@(posedge clk) disable iff (rst) settled[LAT_NCO] |-> out_valid == $past(
-      eq_valid, LAT_NCO
+      eq_valid && !eq_sb.trial, LAT_NCO
   ));
 
   a_sb_latency :

@@ -76,8 +76,8 @@ package osd_pkg;
   localparam int T_CLK_DONE = 40;
   localparam int T_STK_DONE = 150;
   localparam int T_FRQ_FIRST = 1;  // preamble window cycles at the equalizer
-  localparam int T_FRQ_LAST = 8;
-  localparam int T_NCO_VALID = 24;
+  localparam int T_FRQ_LAST = 7;
+  localparam int T_NCO_VALID = 28;
   localparam int T_PAYLOAD = 32;
 
   // ---------------------------------------------------------------------------

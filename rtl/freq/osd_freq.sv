@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_freq.sv : fourth-power frequency estimate and NCO
+// osd_freq.sv : fourth-power frequency search and NCO
 // =============================================================================
 
 module osd_freq #(
@@ -16,16 +16,19 @@ module osd_freq #(
     osd_evt_if.frq evt
 );
   import osd_pkg::*;
+  import osd_freq_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int NLAG = 5;  // lags 1, 2, 4, 8 and 16
-  localparam int ACC_W = 32;
   localparam int TRACK_FRAC = 16;  // bits below the FREQ LSB
   localparam int FACC_W = FREQ_W + TRACK_FRAC;
   localparam int NCO_FRAC = 24;
   localparam int NFREQ_W = FREQ_W + NCO_FRAC - FREQ_FRAC;
+  localparam int LAG_STAGES = 10;  // window cycle on eq to closed lag sums
+  localparam int EST_STAGES = LAG_STAGES + FRQ_COARSE_STAGES + FRQ_FINE_STAGES;
+  localparam int EST_PAD = T_NCO_VALID - 1 - T_FRQ_LAST - EST_STAGES;
+  localparam int EST_DELAY = EST_STAGES + EST_PAD;
 
   localparam logic signed [FACC_W-1:0] FACC_MAX = {1'b0, {(FACC_W - 1) {1'b1}}};
   localparam logic signed [FACC_W-1:0] FACC_MIN = {1'b1, {(FACC_W - 1) {1'b0}}};
@@ -33,13 +36,17 @@ module osd_freq #(
   // ---------------------------------------------------------------------------
   // Window decode on the equalizer output
   // ---------------------------------------------------------------------------
+  // Trial cycles are dropped here, so they reach neither the estimate nor the
+  // NCO output.
+  logic eq_valid;
   logic eq_live;
   logic eq_start;
   logic est_take;
   logic est_open;
   logic est_close;
 
-  assign eq_live = eq.valid && eq.sb.active;
+  assign eq_valid = eq.valid && !eq.sb.trial;
+  assign eq_live = eq_valid && eq.sb.active;
   assign eq_start = eq_live && eq.sb.first;
   assign est_take  = eq.sb.active && (eq.sb.cycle >= CYC_W'(T_FRQ_FIRST))
                      && (eq.sb.cycle <= CYC_W'(T_FRQ_LAST));
@@ -49,20 +56,26 @@ module osd_freq #(
   // ---------------------------------------------------------------------------
   // Estimator
   // ---------------------------------------------------------------------------
-  logic                                sums_done;
-  logic signed [  NLAG-1:0][ACC_W-1:0] sums_re;
-  logic signed [  NLAG-1:0][ACC_W-1:0] sums_im;
-  logic                                est_valid;
-  logic signed [FREQ_W-1:0]            est_freq;
+  logic                                       sums_done;
+  logic signed [ FRQ_NLAG-1:0][FRQ_ACC_W-1:0] sums_re;
+  logic signed [ FRQ_NLAG-1:0][FRQ_ACC_W-1:0] sums_im;
+  logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] norm_re;
+  logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] norm_im;
+  logic                                       coarse_valid;
+  logic        [FRQ_IDX_W-1:0]                coarse_index;
+  logic signed [ FRQ_NLAG-1:0][ FRQ_TW_W-1:0] coarse_cos;
+  logic signed [ FRQ_NLAG-1:0][ FRQ_TW_W-1:0] coarse_sin;
+  logic                                       fine_valid;
+  logic signed [   FREQ_W-1:0]                fine_freq;
+  logic                                       est_valid;
+  logic signed [   FREQ_W-1:0]                est_freq;
 
   osd_freq_lag #(
-      .P    (P),
-      .NLAG (NLAG),
-      .ACC_W(ACC_W)
+      .P(P)
   ) u_lag (
       .clk     (clk),
       .rst     (rst),
-      .in_valid(eq.valid),
+      .in_valid(eq_valid),
       .in_x_re (eq.x_re),
       .in_x_im (eq.x_im),
       .in_y_re (eq.y_re),
@@ -75,18 +88,62 @@ module osd_freq #(
       .out_im  (sums_im)
   );
 
-  osd_freq_angle #(
-      .NLAG (NLAG),
-      .ACC_W(ACC_W)
-  ) u_angle (
+  osd_freq_coarse u_coarse (
       .clk      (clk),
       .rst      (rst),
       .in_valid (sums_done),
       .in_re    (sums_re),
       .in_im    (sums_im),
-      .out_valid(est_valid),
-      .out_freq (est_freq)
+      .out_re   (norm_re),
+      .out_im   (norm_im),
+      .out_valid(coarse_valid),
+      .out_index(coarse_index),
+      .out_cos  (coarse_cos),
+      .out_sin  (coarse_sin)
   );
+
+  osd_freq_fine u_fine (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (coarse_valid),
+      .in_re    (norm_re),
+      .in_im    (norm_im),
+      .in_index (coarse_index),
+      .in_cos   (coarse_cos),
+      .in_sin   (coarse_sin),
+      .out_valid(fine_valid),
+      .out_freq (fine_freq)
+  );
+
+  // The estimate is held back when the window closes earlier than the NCO
+  // deadline needs, so that it is always applied at window cycle T_NCO_VALID.
+  if (EST_PAD < 0) begin : g_late
+    $error("osd_freq: the estimate misses window cycle T_NCO_VALID");
+  end else if (EST_PAD == 0) begin : g_direct
+    assign est_valid = fine_valid;
+    assign est_freq  = fine_freq;
+  end else begin : g_hold
+    logic        [EST_PAD-1:0] hold_valid;
+    logic signed [ FREQ_W-1:0] hold_freq  [EST_PAD];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        hold_valid <= '0;
+      end else begin
+        hold_valid <= EST_PAD'({hold_valid, fine_valid});
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      hold_freq[0] <= fine_freq;
+      for (int s = 1; s < EST_PAD; s++) begin
+        hold_freq[s] <= hold_freq[s-1];
+      end
+    end
+
+    assign est_valid = hold_valid[EST_PAD-1];
+    assign est_freq  = hold_freq[EST_PAD-1];
+  end
 
   // ---------------------------------------------------------------------------
   // Burst epochs
@@ -95,8 +152,6 @@ module osd_freq #(
   // the burst epoch of its window and is dropped if another burst has begun.
   // Residual feedback is compared with the epoch now on the equalizer output,
   // so updates from before a re-seed are dropped as well.
-  localparam int EST_DELAY = 15;  // window cycle 8 in to estimate out
-
   logic [EPOCH_W-1:0] burst_epoch;
   logic [EPOCH_W-1:0] stream_epoch;
   logic [EPOCH_W-1:0] est_epoch_pipe[EST_DELAY];
@@ -192,7 +247,7 @@ module osd_freq #(
   ) u_nco (
       .clk           (clk),
       .rst           (rst),
-      .in_valid      (eq.valid),
+      .in_valid      (eq_valid),
       .in_x_re       (eq.x_re),
       .in_x_im       (eq.x_im),
       .in_y_re       (eq.y_re),

@@ -4,31 +4,32 @@
 
 module osd_freq_lag
   import osd_pkg::*;
+  import osd_freq_pkg::*;
 #(
-    parameter int P     = 64,
-    parameter int NLAG  = 5,
-    parameter int ACC_W = 32
+    parameter int P = 64
 ) (
-    input  logic                              clk,
-    input  logic                              rst,
-    input  logic                              in_valid,
-    input  logic        [   P-1:0][SYM_W-1:0] in_x_re,
-    input  logic        [   P-1:0][SYM_W-1:0] in_x_im,
-    input  logic        [   P-1:0][SYM_W-1:0] in_y_re,
-    input  logic        [   P-1:0][SYM_W-1:0] in_y_im,
-    input  logic                              in_take,
-    input  logic                              in_open,
-    input  logic                              in_close,
-    output logic                              out_done,
-    output logic signed [NLAG-1:0][ACC_W-1:0] out_re,
-    output logic signed [NLAG-1:0][ACC_W-1:0] out_im
+    input  logic                                      clk,
+    input  logic                                      rst,
+    input  logic                                      in_valid,
+    input  logic        [       P-1:0][    SYM_W-1:0] in_x_re,
+    input  logic        [       P-1:0][    SYM_W-1:0] in_x_im,
+    input  logic        [       P-1:0][    SYM_W-1:0] in_y_re,
+    input  logic        [       P-1:0][    SYM_W-1:0] in_y_im,
+    input  logic                                      in_take,
+    input  logic                                      in_open,
+    input  logic                                      in_close,
+    output logic                                      out_done,
+    output logic signed [FRQ_NLAG-1:0][FRQ_ACC_W-1:0] out_re,
+    output logic signed [FRQ_NLAG-1:0][FRQ_ACC_W-1:0] out_im
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int NPOL = 2;
-  localparam int HIST = 1 << (NLAG - 1);  // longest lag, 16 symbols
+  localparam int NLAG = FRQ_NLAG;
+  localparam int ACC_W = FRQ_ACC_W;
+  localparam int HIST = FRQ_HIST;
   localparam int SQ_W = 2 * SYM_W;  // symbol squared
   localparam int POW_W = 16;  // normalized z^2 and z^4
   localparam int POW_SH = 8;  // normalizing shift per squaring
@@ -141,6 +142,7 @@ module osd_freq_lag
   // ---------------------------------------------------------------------------
   // The stream is continuous, so lane m at lag L pairs with symbol m - L of
   // the stream, reaching back into the previous cycle (two cycles at P = 8).
+  // Trial cycles come in with in_valid low and never enter the history.
   localparam int HIST_STAGE = 4;
 
   logic        [HIST_STAGE-1:0] valid_pipe;
@@ -174,7 +176,7 @@ module osd_freq_lag
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: lag products w[m] conj(w[m - L])
+  // Stage 5: lag products w[m] conj(w[m - m_k])
   // ---------------------------------------------------------------------------
   logic signed [PROD_W-1:0] s5_rr[NLAG][NPOL][P];
   logic signed [PROD_W-1:0] s5_ii[NLAG][NPOL][P];
@@ -186,13 +188,13 @@ module osd_freq_lag
       for (int pol = 0; pol < NPOL; pol++) begin
         for (int lane = 0; lane < P; lane++) begin
           s5_rr[lag][pol][lane] <= PROD_W'(ext_re[pol][HIST+lane])
-              * PROD_W'(ext_re[pol][HIST+lane-(1<<lag)]);
+              * PROD_W'(ext_re[pol][HIST+lane-FRQ_LAG[lag]]);
           s5_ii[lag][pol][lane] <= PROD_W'(ext_im[pol][HIST+lane])
-              * PROD_W'(ext_im[pol][HIST+lane-(1<<lag)]);
+              * PROD_W'(ext_im[pol][HIST+lane-FRQ_LAG[lag]]);
           s5_ir[lag][pol][lane] <= PROD_W'(ext_im[pol][HIST+lane])
-              * PROD_W'(ext_re[pol][HIST+lane-(1<<lag)]);
+              * PROD_W'(ext_re[pol][HIST+lane-FRQ_LAG[lag]]);
           s5_ri[lag][pol][lane] <= PROD_W'(ext_re[pol][HIST+lane])
-              * PROD_W'(ext_im[pol][HIST+lane-(1<<lag)]);
+              * PROD_W'(ext_im[pol][HIST+lane-FRQ_LAG[lag]]);
         end
       end
     end
