@@ -348,7 +348,10 @@ and OK, and the report's flags give every condition that applied.
      - Condition
      - LLRs
    * - SYNC_FAIL
-     - the frame-sync correlation stays below ``sync_min``
+     - frame sync finds no placement it can trust: the best preamble
+       correlation is below ``sync_min`` times the correlation energy, or
+       less than twice the best correlation two or more symbols away, as
+       for a line or point preamble
      - delivered as zeros, payload placed at the detected start
    * - TRUNCATED
      - power lost (``loss_count`` sub-blocks below ``DET_OFF``) more than
@@ -362,6 +365,9 @@ and OK, and the report's flags give every condition that applied.
      - the preamble's Stokes cloud is a line or a point; the equalizer
        starts from the identity seed
      - delivered normally
+
+A line or point preamble normally also fails frame sync, so it is reported
+SYNC_FAIL with the LOW_CONF flag and never locks silently.
 
 7.4 Burst end
 -------------

@@ -4,12 +4,13 @@
 Carrier recovery takes the NCO-derotated equalizer output and delivers the
 recovered symbols of both polarizations, framed for the demapper, exactly
 ``LAT_CARRIER`` = 24 cycles later. On the way it finds the first preamble
-symbol and the polarization order (frame sync), tracks the carrier phase of
-each equalizer output with a Viterbi-Viterbi estimator, resolves the quadrant
-of each polarization on the known preamble, estimates the noise power for the
-LLR scale, corrects cycle slips and the polarization order on the pilots and
-returns decision-directed errors and a residual frequency to the tap update
-and the NCO.
+symbol of each equalizer output and the polarization order (frame sync),
+delays the earlier output by one symbol when the two are placed apart, tracks
+the carrier phase of each equalizer output with a Viterbi-Viterbi estimator,
+resolves the quadrant of each polarization on the known preamble, estimates
+the noise power for the LLR scale, corrects cycle slips and the polarization
+order on the pilots and returns decision-directed errors and a residual
+frequency to the tap update and the NCO.
 
 The unit is a fixed pipeline without stalls. Every per-burst decision is
 taken while the burst is still in the pipeline, and the results are held in
@@ -57,7 +58,8 @@ of a window is symbol lane ``j mod P`` of window cycle ``j / P``.
 
 ``out.valid`` and ``out.sb`` are ``in.valid`` and ``in.sb`` delayed by 24
 cycles, unchanged. ``rot.step_valid`` is not used, because the unit times the
-NCO estimate by the window cycle (``T_NCO_VALID`` = 24).
+NCO estimate by the window cycle ``T_NCO_VALID`` of ``osd_pkg``. Below, T
+stands for ``T_NCO_VALID``.
 
 7.8.2 Burst control
 ~~~~~~~~~~~~~~~~~~~
@@ -67,7 +69,8 @@ A burst starts with a valid input cycle that has ``sb.active`` and
 from that cycle, and c = ``det_sample / 2`` (rounded down) is the detected
 first symbol. The unit counts window cycles itself and treats the burst as
 live up to and including window cycle ``L + (c + 17) / P``, which is the
-cycle of the latest possible payload end. The window that the sideband
+cycle of the latest possible payload end (the later output placed at
+c + 18). The window that the sideband
 marks (L + 1 + ceil(34 / P) cycles) always reaches that cycle.
 
 A burst is truncated from the first cycle whose sideband has ``trunc`` set,
@@ -79,9 +82,10 @@ and it stays truncated to its end.
 Frame sync compares differential products of the received symbols with the
 differential products of the known preamble, which makes it blind to the
 carrier offset before the NCO estimate lands and to the phase of each
-equalizer row. The candidates are the first-symbol positions
-``q0 = c + e`` for ``e`` from -18 to +18 (the placement tolerance of 16
-symbols and 2 symbols of Farrow offset), in both polarization orders.
+equalizer row. Each equalizer output is placed on its own, at a first-symbol
+position ``c + e`` with ``e`` from -18 to +18 (the placement tolerance of 16
+symbols, one symbol of polarization skew and the half-symbol shift), and the
+two placements of a burst differ by at most one symbol.
 
 For each position j and each equalizer output p (X or Y) the product
 ``d_p(j) = z_p(j) conj(z_p(j-1))`` is formed in the symbol format, shifted
@@ -89,30 +93,93 @@ right by 12 bits (1.0 = 64) and saturated to +/-511 in each component. Only
 positions ``c + 19 <= j < 20 P`` take part, so every candidate sees the same
 positions and all of them lie inside the preamble. With ``D_s(i)`` the
 quarter-turn step from preamble symbol i - 1 to i of sequence s (PRE_X or
-PRE_Y), the two correlations of a candidate are as follows:
+PRE_Y), output p is correlated with sequence s at each offset e:
 
-* straight: ``C = sum_j d_X(j) conj(D_X(j - q0)) + d_Y(j) conj(D_Y(j - q0))``
-* swapped: ``C = sum_j d_X(j) conj(D_Y(j - q0)) + d_Y(j) conj(D_X(j - q0))``
+``R_ps(e) = sum_j d_p(j) conj(D_s(j - c - e))``
 
-Both outputs share the carrier offset, so the two terms of an order add in
-phase. Terms whose index ``j - q0`` falls outside 1 to 32P - 1 are zero.
-Magnitudes are taken as ``max(|re|, |im|) + floor(min(|re|, |im|) / 2)``.
-The candidate with the largest magnitude wins. A tie goes to the smaller q0,
-then to the straight order. The energy E is the sum of the same magnitude
-of every ``d_p(j)`` that takes part. Frame sync succeeds when E is nonzero
-and
+Terms whose index ``j - c - e`` falls outside 1 to 32P - 1 are zero. A
+candidate is an order, the position f of the later output (``q0 = c + f``)
+and a skew k, with the following correlations:
 
-``|C| * 2^16 >= sync_min * E``
+.. list-table::
+   :header-rows: 1
 
-evaluated as ``|C| * 2^(16 - s) >= sync_min * floor(E / 2^s)`` with s = 7
-at P = 64 and s = 4 at P = 8, so that the product fits a 16 x 16 multiplier.
-On success ``q0`` and the order are those of the winner. On failure the
-payload is placed at the detected start (q0 = c), the order is straight and
-the burst is delivered with zero LLRs (section 7.8.6). The decision is
-ready 14 cycles after window cycle 19 has entered (13 at P = 8), so before
-window cycle 24 reaches the noise estimator.
+   * - k
+     - Placement
+     - Straight order
+     - Swapped order
+   * - 0
+     - both outputs at q0
+     - ``R_XX(f) + R_YY(f)``
+     - ``R_XY(f) + R_YX(f)``
+   * - 1
+     - equalizer output X at q0 - 1, Y at q0
+     - ``R_XX(f - 1) + R_YY(f)``
+     - ``R_XY(f - 1) + R_YX(f)``
+   * - 2
+     - equalizer output X at q0, Y at q0 - 1
+     - ``R_XX(f) + R_YY(f - 1)``
+     - ``R_XY(f) + R_YX(f - 1)``
 
-7.8.4 Carrier phase
+Here ``R_XY`` is equalizer output X against PRE_Y. Skewed candidates need f - 1 >= -18.
+Both outputs share the carrier offset, so the two terms of a candidate add in
+phase. Magnitudes are taken as ``max(|re|, |im|) + floor(min(|re|, |im|)
+/ 2)``. The metric M(f) of a position is the largest magnitude of its (up to
+six) candidates, a tie going to the straight order and then to k = 0, 1, 2.
+The winner is the position with the largest M, a tie going to the smaller
+f. The runner-up R is the largest M(f') over the positions with
+``|f' - f| >= 2``, so it never shares a placement with the winner.
+
+The energy E is the sum of the same magnitude of every ``d_p(j)`` that takes
+part. Frame sync succeeds when E is nonzero and both of the following hold
+for the winner:
+
+* ``M(f) * 2^16 >= sync_min * E``, evaluated as ``M(f) * 2^(16 - s) >=
+  sync_min * floor(E / 2^s)`` with s = 7 at P = 64 and s = 4 at P = 8, so that
+  the product fits a 16 x 16 multiplier
+* ``M(f) >= 2 R``
+
+``sync_min`` is therefore the smallest accepted ratio M / E in U0.16. A
+clean preamble gives a ratio near 1.0 (about 0.9 at Es/N0 of 7 dB), and the
+ratio can exceed 1.0 slightly because the magnitude approximation
+overestimates a magnitude by up to 12% at some angles, so no setting of ``sync_min``
+makes a clean burst fail. A preamble whose symbols are unrelated to PRE_X and
+PRE_Y (a corrupted preamble) gives ratios of a few times 1 / sqrt(N), where N
+is the number of terms, which stays below 0.25 at P = 8 and 0.1 at P = 64.
+With ``sync_min`` = 0x6000 (0.375) such a burst must fail in both builds, and
+it also fails the second rule.
+
+The second rule refuses line and point preambles. Such a preamble correlates
+with the known steps almost as well at other offsets (the LFSR bit stream
+shifted by seven symbols has nearly the same steps), so its best placement
+cannot be trusted, and the burst ends in SYNC_FAIL. With a normal preamble
+the runner-up is a sidelobe of the sequences at about a quarter of the peak,
+so M / R is near 4 at high SNR and stays above about 3.5 at P = 64 and 2.2 at
+P = 8 at Es/N0 of 7 dB.
+
+On success ``q0``, the order and the skew are those of the winner. On
+failure the payload is placed at the detected start (q0 = c), the order is
+straight, there is no skew, and the burst is delivered with zero LLRs
+(section 7.8.7). The decision is ready ``SYNC_LAT`` = 15 cycles after window
+cycle 19 has entered (14 at P = 8), before the noise tap reaches window
+cycle T.
+
+7.8.4 Polarization skew
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When the winner has k = 1 or 2, the earlier equalizer output is delayed by
+one symbol after its derotation (7.8.5): its lane l is taken from lane l - 1
+of the same cycle, and lane 0 from lane P - 1 of the previous cycle. Both
+outputs then hold their symbol n at position q0 + n, so every later rule
+uses q0 alone. Each output keeps its own position for everything that is
+done before the delay (carrier phase gating, quadrant and noise, and the
+errors of 7.8.9). The delay is set with the order when window cycle T leaves
+on ``out``, so it applies from window cycle T + 1 and never moves a payload
+symbol. ``evt.car_skew`` reports the delayed polarization in the order
+applied on ``out`` (1 for X, 2 for Y), so it follows a pilot order
+correction.
+
+7.8.5 Carrier phase
 ~~~~~~~~~~~~~~~~~~~
 
 Each equalizer output has its own Viterbi-Viterbi phase. The symbols of a
@@ -121,9 +188,9 @@ cycles form one continuous sequence. Each symbol is raised to the fourth
 power in two squarings. The square is formed as ``(re^2 - im^2) / 2^10``
 and ``re im / 2^9`` (1.0 = 256) and the fourth power in the same way
 (1.0 = 64), each saturated to 12 bits. A sub-block sum S_b is the sum of its
-four fourth powers. It is zero for cycles before window cycle 24, for
+four fourth powers. It is zero for cycles before window cycle T, for
 truncated or idle cycles and for sub-blocks whose last position is at or past
-the burst end ``q0 + L P``, so the estimate never mixes in symbols taken
+the end of the output's own burst (its own position plus L P), so the estimate never mixes in symbols taken
 before the NCO estimate or noise after the burst.
 
 The window sum of sub-block b is ``W_b = S_(b-h) + ... + S_(b+h)`` with
@@ -134,28 +201,55 @@ phase is ``theta_b = (angle(W_b) + 1/2) / 4`` turns, in 0 to 1/4, from an
 
 The unwrapped phase follows ``phi_b = phi_(b-1) + wrap(theta_b -
 theta_(b-1))``, where the wrap brings the step into -1/8 to +1/8 turn (a
-14-bit signed difference). The first sub-block of window cycle 24 starts at
+14-bit signed difference). The first sub-block of window cycle T starts at
 ``phi = theta``. Within a cycle the steps are summed by a parallel prefix,
 and the last phase of the previous cycle is the carry-in, so the phase is
 one continuous sequence across lanes and cycles. Every two adjacent
 sub-blocks, including the last of one cycle and the first of the next,
 therefore differ by at most 1/8 turn. The checker asserts this on every
-cycle from window cycle 24.
+cycle from window cycle T.
 
 Each symbol is derotated by the phase of its sub-block,
 ``u = z exp(-j 2 pi phi_b)``. Cosine and sine come from a quarter-wave table
 of 256 steps (1.0 = 4096), with the phase rounded to 10 bits. The product is
 rounded to the symbol format and saturated to +/-2047.
 
-7.8.5 Quadrant and noise estimate
+7.8.6 Quadrant and noise estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both estimates use the preamble positions of window cycles 24 to 27 (4P
-symbols per polarization). The cycles stop short of the preamble end,
-because the first payload symbol can be in window cycle 31 and both results
-must be ready when it leaves. The known symbol of an output is PRE_X or
-PRE_Y at index ``j - q0``, with the sequences exchanged when the order is
-swapped. For a known symbol ``(a + jb) / sqrt(2)`` the unit forms
+Both estimates use the preamble positions of the window cycles T to
+``EST_LAST``, which are ``EST_CYCLES`` cycles. The window starts with the NCO
+estimate and stops short of the preamble end, because the first payload
+symbol can be in window cycle 31 and both results must be final on ``out``
+from that beat. The quadrant of the last window cycle is decided 7 cycles
+after the cycle reaches the quadrant tap (stage 18), and the LLR scale 17
+cycles after it reaches the noise tap, so the window ends no later than
+window cycle 29 (``EST_END``). ``EST_CYCLES`` is 4 when cycles T to T + 3 fit,
+otherwise 2 or 1, as in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``T_NCO_VALID``
+     - Window cycles
+     - ``EST_CYCLES``
+     - Noise tap (``S_NOISE``)
+   * - 24
+     - 24 to 27
+     - 4
+     - 10
+   * - 28
+     - 28 and 29
+     - 2
+     - 8
+
+The noise tap is placed as late as the scale allows, at stage
+``T_PAYLOAD - 1 + 23 - 17 - EST_LAST``, and frame sync must have decided
+before window cycle T reaches it. Only cycles in which every position of both
+outputs is a preamble position take part in the noise estimate. The known
+symbol of an output is PRE_X or PRE_Y at the index counted from the output's
+own position (q0, or q0 - 1 for the delayed output), with the sequences
+exchanged when the order is swapped. For a known symbol ``(a + jb) / sqrt(2)`` the unit forms
 ``z (a - jb)``, which is sqrt(2) z conj(p).
 
 The quadrant of an output is found from
@@ -173,20 +267,22 @@ derotation. Each sub-block fits its own phase, so
 ``sum |z_i|^2 - |sum z_i (a_i - j b_i)|^2 / 8`` has the expected value
 ``3 sigma^2``, and
 
-``sigma^2 = (sum over both outputs and all 2P sub-blocks) / (6 P)``
+``sigma^2 = (sum over both outputs and all EST_CYCLES P / 2 sub-blocks) /
+(1.5 EST_CYCLES P)``
 
-in U4.12, computed as the sum over 8P times 4/3 and saturated at 0xFFFF. The
+in U4.12, computed as the sum over 2 ``EST_CYCLES`` P times 4/3 and saturated
+at 0xFFFF. The
 LLR scale is ``2 sqrt(2) / sigma^2`` in U8.8, saturated at 0xFFFF (also for
 sigma^2 = 0). The reciprocal comes from a 256-step table of 1/m for the
 normalized mantissa m in 1 to 2, refined by linear interpolation, so the
 scale is within about 2^-12 of the exact value. When ``llr_scale_man`` is
 nonzero it replaces the scale on ``out``.
 
-7.8.6 Output framing
+7.8.7 Output framing
 ~~~~~~~~~~~~~~~~~~~~
 
-Position j holds payload symbol ``n = j - q0 - 32 P`` when
-``0 <= n < (L - 32) P``. The output fields are set as in the following table.
+Position j holds payload symbol ``n = j - q0 - 32 P`` of both polarizations
+when ``0 <= n < (L - 32) P``, with q0 the position of the later output. The output fields are set as in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -194,7 +290,8 @@ Position j holds payload symbol ``n = j - q0 - 32 P`` when
    * - Field
      - Value
    * - ``x_re`` ... ``y_im``
-     - derotated symbols with order and quadrant applied, every lane
+     - derotated symbols with skew delay, order and quadrant applied, every
+       lane
    * - ``sym_valid[k]``
      - lane k holds a payload symbol
    * - ``pilot[k]``
@@ -205,14 +302,17 @@ Position j holds payload symbol ``n = j - q0 - 32 P`` when
      - the beat holds n = (L - 32) P - 1
    * - ``zero``
      - the burst is truncated from this cycle on, or frame sync failed and
-       the beat is window cycle 24 or later
+       the beat is window cycle T or later
    * - ``llr_scale``
-     - the burst's scale (7.8.5), or ``llr_scale_man`` when nonzero
+     - the burst's scale (7.8.6), or ``llr_scale_man`` when nonzero
 
 The scale and quadrant are final from window cycle 31 on ``out``. Earlier
-beats carry no payload symbols.
+beats carry no payload symbols. The quadrant decision is applied in the
+cycle in which it is made, one cycle ahead of the pilot logic. The checker
+asserts that the quadrant of a burst is decided no later than its first
+payload beat.
 
-7.8.7 Pilots, slips and lock
+7.8.8 Pilots, slips and lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each pilot of an output polarization is compared with the known pilot (PIL_X
@@ -248,11 +348,13 @@ again after ``slip_pilots`` consecutive pilot beats in which both
 polarizations agree. It is cleared when the next burst's window cycle 0
 leaves on ``out``.
 
-7.8.8 Decision-directed errors and frequency feedback
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+7.8.9 Decision-directed errors and frequency feedback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The gradient lanes are ``l = g P / NG`` for g = 0 to NG - 1, NG = min(P, 16).
-For each, the error ``d - u`` against the nearest QPSK point (+/-362 in each
+Lane g of ``err`` belongs to equalizer output lane g P / NG of window cycle
+``err.cycle``, for both polarizations. This holds for a delayed output too,
+because its errors are formed before the skew delay. For each, the error ``d - u`` against the nearest QPSK point (+/-362 in each
 component) is rotated back by the carrier phase of its sub-block and the NCO
 phase ``rot.phase + l rot.freq`` (``rot.freq`` scaled from 2^-22 to 2^-16
 turns and rounded). The result is in the domain of the equalizer output
@@ -260,19 +362,20 @@ before the swap, rounded and saturated to +/-2047. ``err`` carries the
 errors of window cycle n 25 cycles after ``in`` carried it, with
 ``sb.epoch`` of that cycle and ``cycle`` = n. ``err.valid`` is set when frame
 sync succeeded, the burst is not truncated, n is at least 32 and the last
-gradient lane of the cycle holds a symbol of the burst
-(``n P + (NG - 1) P / NG < q0 + L P``). The preamble symbols in these
+gradient lane of the cycle holds a symbol of the burst on both outputs
+(``n P + (NG - 1) P / NG < q_e + L P``, with q_e the position of the earlier
+output, q0 - 1 for a skewed burst and q0 otherwise). The preamble symbols in these
 cycles are QPSK too and need no special case.
 
 The residual frequency is the phase advance of each output over a cycle
 (the sum of the unwrapped steps of its sub-blocks), averaged over X and Y,
 converted to 2^-22 turns per symbol (times 64 / P) and shifted right by
 ``freq_fb_shift``. It is sent on ``ffb`` 20 cycles after the input cycle, with
-that cycle's ``sb.epoch``, for window cycles n from 25 with ``(n + 1) P <= q0
-+ L P``, when the burst is not truncated and frame sync succeeded.
+that cycle's ``sb.epoch``, for window cycles n from T + 1 with ``(n + 1) P <=
+q_e + L P``, when the burst is not truncated and frame sync succeeded.
 
-7.8.9 Events
-~~~~~~~~~~~~
+7.8.10 Events
+~~~~~~~~~~~~~
 
 The events are aligned with ``out`` and listed in the following table.
 
@@ -282,20 +385,23 @@ The events are aligned with ``out`` and listed in the following table.
    * - Signal
      - Behaviour
    * - ``car_sync_done``
-     - one-cycle pulse with the beat of window cycle 24
+     - one-cycle pulse with the beat of window cycle T
    * - ``car_sync_ok``, ``car_swap``
      - frame-sync result and order, updated with ``car_sync_done`` and held,
-       and ``car_swap`` toggled by a pilot order correction (7.8.7)
+       and ``car_swap`` toggled by a pilot order correction (7.8.8)
    * - ``car_noise_valid``
      - one-cycle pulse with the beat of window cycle 31
    * - ``car_noise``
      - sigma^2 in U4.12, updated with ``car_noise_valid`` and held
    * - ``car_slip``
-     - one-cycle pulse per corrected slip (7.8.7)
+     - one-cycle pulse per corrected slip (7.8.8)
    * - ``car_locked``
-     - lock as defined in 7.8.7
+     - lock as defined in 7.8.8
+   * - ``car_skew``
+     - 0 no skew, 1 X delayed, 2 Y delayed by one symbol (7.8.4), updated
+       with ``car_sync_done``, held, and exchanged with ``car_swap``
 
-7.8.10 Pipeline
+7.8.11 Pipeline
 ~~~~~~~~~~~~~~~
 
 The stages are listed in the following table, counted in cycles after a
@@ -308,28 +414,33 @@ symbol enters on ``in``.
      - Cycle
    * - Differential products for frame sync
      - 2
-   * - Noise estimator and known preamble tap
-     - 10
+   * - Noise estimator and known preamble tap (``S_NOISE``)
+     - 10 (8 with T = 28)
    * - Quadrant correlation tap
      - 18
    * - Unwrapped phase per sub-block
      - 19
    * - Cosine and sine, residual frequency on ``ffb``
      - 20
+   * - Quadrant decision of the last window cycle
+     - 25
    * - Derotated symbols
      - 22
+   * - Skew delay, order and quadrant
+     - 23
    * - ``out``
      - 24
    * - ``err``
      - 25
 
-7.8.11 Limits
+7.8.12 Limits
 ~~~~~~~~~~~~~
 
 P must be a power of two from 8 to 64, so that a cycle holds at most one
 pilot per polarization, and P = 8 and P = 64 are the builds that were
 simulated. At P = 8 the window half-width is limited to two sub-blocks by the
 one cycle of look-ahead. ``in.valid`` must be high in every cycle of a burst,
-because the window cycles are counted in clock cycles. The frame-sync correlator is
-the largest block of the unit (37 candidates, two orders, a P-input adder
-tree each for the real and the imaginary part).
+because the window cycles are counted in clock cycles. The frame-sync
+correlator is the largest block of the unit (37 offsets, four correlations,
+a P-input adder tree each for the real and the imaginary part, and 218
+candidates).

@@ -21,9 +21,11 @@ module osd_carrier_sva
     input logic                              evt_sync_ok,
     input logic                              evt_noise_valid,
     input logic                              evt_locked,
+    input logic    [       1:0]              evt_skew,
     input logic                              ffb_valid,
     input logic    [FREQ_W-1:0]              ffb_delta,
     input logic                              sync_done,
+    input logic                              quad_done,
     input logic                              vv_phase_valid,
     input logic    [   P/4-1:0][PHASE_W-1:0] vv_phase_x,
     input logic    [   P/4-1:0][PHASE_W-1:0] vv_phase_y
@@ -130,6 +132,28 @@ module osd_carrier_sva
 
   a_locked_needs_sync :
   assert property (@(posedge clk) disable iff (rst) evt_locked |-> evt_sync_ok);
+
+  a_skew_one_side :
+  assert property (@(posedge clk) disable iff (rst) evt_skew != 2'b11);
+
+  // ---------------------------------------------------------------------------
+  // Quadrant decided before the first payload beat
+  // ---------------------------------------------------------------------------
+  logic quad_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quad_seen <= 1'b0;
+    end else if (out_valid && out_sb.active && out_sb.first) begin
+      quad_seen <= 1'b0;
+    end else if (quad_done) begin
+      quad_seen <= 1'b1;
+    end
+  end
+
+  a_quadrant_before_payload :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid && out_beat_first |-> quad_seen || quad_done);
 
   a_ffb_known :
   assert property (@(posedge clk) disable iff (rst) ffb_valid |-> !$isunknown(ffb_delta));

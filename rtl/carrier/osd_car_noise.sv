@@ -35,7 +35,7 @@ module osd_car_noise
   localparam int T_ACC = T_EB + TL + 1;
   localparam int T_SIGMA = T_ACC + 3;
   localparam int T_SCALE = T_SIGMA + 6;
-  localparam int AVG_SH = $clog2(P) + 3;
+  localparam int AVG_SH = $clog2(P) + 1 + $clog2(EST_CYCLES);
   localparam int FOUR_3RD = 21845;  // 4/3, 1.0 = 2^14
   localparam int TWO_RT2 = 46341;  // 2 sqrt(2), 1.0 = 2^14
 
@@ -200,8 +200,8 @@ module osd_car_noise
   // ---------------------------------------------------------------------------
   // Noise power per complex symbol, U4.12
   // ---------------------------------------------------------------------------
-  // The window holds 2P sub-blocks, so sigma^2 = total / (6P), taken as
-  // (total / 8P) * 4/3.
+  // The window holds EST_CYCLES P / 2 sub-blocks, so sigma^2 is taken as
+  // total / (2 EST_CYCLES P) * 4/3.
   logic [15:0] average;
   logic [31:0] average_scaled;
   logic [15:0] sigma;
@@ -278,6 +278,10 @@ module osd_car_noise
         end
       end
     end
+  end
+
+  if (T_SCALE > SCALE_LAT) begin : g_check
+    $error("osd_car_noise: scale later than SCALE_LAT");
   end
 
 endmodule

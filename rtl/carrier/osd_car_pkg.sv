@@ -12,8 +12,8 @@ package osd_car_pkg;
   localparam int SYNC_RANGE = 18;  // offsets each side of the placed start
   localparam int SYNC_CANDS = 2 * SYNC_RANGE + 1;
   localparam int SYNC_LAST = 19;  // last window cycle correlated
-  localparam int EST_FIRST = T_NCO_VALID;  // quadrant and noise window
-  localparam int EST_LAST = T_NCO_VALID + 3;
+  localparam int SYNC_LAT = 15;  // cycles from the input to the sync decision
+  localparam int SYNC_CLEAR_SHIFT = 1;  // best at least twice the runner-up
   localparam int OFF_BIAS = 2;  // offsets carry q0 + 2
   localparam int OFF_W = 8;
   localparam int PRE_W = 20;  // running sum of fourth powers
@@ -26,13 +26,26 @@ package osd_car_pkg;
   // Pipeline stages, cycles after the input
   // ---------------------------------------------------------------------------
   localparam int S_SYNC_DR = 2;
-  localparam int S_NOISE = 10;
   localparam int S_QUAD = 18;
   localparam int S_PHASE = 19;
   localparam int S_DEROT = 20;
   localparam int S_ERR = 25;
   localparam int S_OUT = LAT_CARRIER;
   localparam int S_LAST = S_ERR;
+
+  // ---------------------------------------------------------------------------
+  // Quadrant and noise window
+  // ---------------------------------------------------------------------------
+  // The window starts with the NCO estimate and ends where the quadrant can
+  // still reach the beat of window cycle T_PAYLOAD - 1. The noise tap sits as
+  // late as the LLR scale allows, so that frame sync has decided by then.
+  localparam int QUAD_LAT = 7;  // quadrant tap to decision, P = 64
+  localparam int SCALE_LAT = 17;  // noise tap to LLR scale, P = 64
+  localparam int EST_FIRST = T_NCO_VALID;
+  localparam int EST_END = T_PAYLOAD - 1 + S_OUT - 1 - S_QUAD - QUAD_LAT;
+  localparam int EST_CYCLES = (EST_END - EST_FIRST >= 3) ? 4 : (EST_END - EST_FIRST >= 1) ? 2 : 1;
+  localparam int EST_LAST = EST_FIRST + EST_CYCLES - 1;
+  localparam int S_NOISE = T_PAYLOAD - 1 + S_OUT - 1 - SCALE_LAT - EST_LAST;
 
   // ---------------------------------------------------------------------------
   // Burst control carried down the pipeline

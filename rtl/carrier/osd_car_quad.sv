@@ -43,7 +43,7 @@ module osd_car_quad
   // ---------------------------------------------------------------------------
   logic [ T_AB-1:1] window_d;
   logic [T_ACC-1:1] clear_d;
-  logic [  T_ACC:1] finish_d;
+  logic [T_ACC-1:1] finish_d;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -53,7 +53,7 @@ module osd_car_quad
     end else begin
       window_d <= {window_d[T_AB-2:1], window};
       clear_d  <= {clear_d[T_ACC-2:1], clear};
-      finish_d <= {finish_d[T_ACC-1:1], finish};
+      finish_d <= {finish_d[T_ACC-2:1], finish};
     end
   end
 
@@ -172,6 +172,8 @@ module osd_car_quad
   logic signed [SUM_W-1:0] cycle_im[2];
   logic signed [ACC_W-1:0] acc_re  [2];
   logic signed [ACC_W-1:0] acc_im  [2];
+  logic signed [ACC_W-1:0] total_re[2];
+  logic signed [ACC_W-1:0] total_im[2];
   logic        [      1:0] decided [2];
 
   for (genvar p = 0; p < 2; p++) begin : g_pol
@@ -198,27 +200,30 @@ module osd_car_quad
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
-      if (clear_d[T_ACC-1]) begin
-        acc_re[p] <= ACC_W'(cycle_re[p]);
-        acc_im[p] <= ACC_W'(cycle_im[p]);
-      end else begin
-        acc_re[p] <= acc_re[p] + ACC_W'(cycle_re[p]);
-        acc_im[p] <= acc_im[p] + ACC_W'(cycle_im[p]);
-      end
+      acc_re[p] <= total_re[p];
+      acc_im[p] <= total_im[p];
     end
   end
 
-  // u conj(p) points along j^k when the symbols sit a quadrant k away
+  // The last cycle is decided on the way into the accumulator, from the
+  // signs of re + im and re - im, to keep the quadrant ahead of the payload.
+  // u conj(p) points along j^k when the symbols sit a quadrant k away.
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      logic [ACC_W-1:0] mag_re;
-      logic [ACC_W-1:0] mag_im;
-      mag_re = (acc_re[p] < 0) ? ACC_W'(-acc_re[p]) : ACC_W'(acc_re[p]);
-      mag_im = (acc_im[p] < 0) ? ACC_W'(-acc_im[p]) : ACC_W'(acc_im[p]);
-      if (mag_re >= mag_im) begin
-        decided[p] = (acc_re[p] < 0) ? 2'd2 : 2'd0;
+      logic signed [ACC_W:0] plus;
+      logic signed [ACC_W:0] minus;
+      total_re[p] = (clear_d[T_ACC-1] ? '0 : acc_re[p]) + ACC_W'(cycle_re[p]);
+      total_im[p] = (clear_d[T_ACC-1] ? '0 : acc_im[p]) + ACC_W'(cycle_im[p]);
+      plus        = (ACC_W + 1)'(total_re[p]) + (ACC_W + 1)'(total_im[p]);
+      minus       = (ACC_W + 1)'(total_re[p]) - (ACC_W + 1)'(total_im[p]);
+      if (plus >= 0 && minus >= 0) begin
+        decided[p] = 2'd0;
+      end else if (plus <= 0 && minus <= 0) begin
+        decided[p] = 2'd2;
+      end else if (plus > 0) begin
+        decided[p] = 2'd1;
       end else begin
-        decided[p] = (acc_im[p] < 0) ? 2'd3 : 2'd1;
+        decided[p] = 2'd3;
       end
     end
   end
@@ -229,12 +234,16 @@ module osd_car_quad
       quadrant_x <= '0;
       quadrant_y <= '0;
     end else begin
-      done <= finish_d[T_ACC];
-      if (finish_d[T_ACC]) begin
+      done <= finish_d[T_ACC-1];
+      if (finish_d[T_ACC-1]) begin
         quadrant_x <= decided[0];
         quadrant_y <= decided[1];
       end
     end
+  end
+
+  if (T_ACC > QUAD_LAT) begin : g_check
+    $error("osd_car_quad: decision later than QUAD_LAT");
   end
 
 endmodule

@@ -19,6 +19,7 @@ module osd_car_sync
     output logic                                done,
     output logic                                ok,
     output logic                                swap,
+    output logic         [      1:0]            skew,
     output logic         [OFF_W-1:0]            offset
 );
 
@@ -26,7 +27,7 @@ module osd_car_sync
   localparam int CAND_W = DR_W + 2;
   localparam int TREE_W = CAND_W + $clog2(P);
   localparam int ACC_W = TREE_W + $clog2(SYNC_LAST + 1);
-  localparam int MAG_W = ACC_W;
+  localparam int MAG_W = ACC_W + 1;
   localparam int TL = tree_lat(P);
   localparam int TL_E = tree_lat(2 * P);
   localparam int EXTRA = SYNC_CANDS;
@@ -34,14 +35,12 @@ module osd_car_sync
   localparam int S_CAND = S_SYNC_DR + 1;
   localparam int S_ACC = S_CAND + TL + 1;
   localparam int S_EACC = S_CAND + 2 + TL_E;
-  localparam int NMET = 2 * SYNC_CANDS;
-  localparam int ARG_L = $clog2(NMET);
-  localparam int ARG_LAT = (ARG_L + 1) / 2;
-  localparam int S_DONE = S_ACC + 2 + ARG_LAT + 1;
+  localparam int NCORR = 4;
+  localparam int CAND_L = $clog2(SYNC_CANDS);
+  localparam int S_DONE = S_ACC + 5 + CAND_L / 2;
   localparam int EMAG_W = DR_W + 1;
   localparam int ESUM_W = EMAG_W + 1 + $clog2(P) + $clog2(SYNC_LAST + 1);
   localparam int E_SHIFT = (ESUM_W > 16) ? ESUM_W - 16 : 0;
-  localparam int IDX_W = $clog2(NMET);
 
   // ---------------------------------------------------------------------------
   // Control delays
@@ -194,10 +193,10 @@ module osd_car_sync
   );
 
   // ---------------------------------------------------------------------------
-  // Candidate terms, both polarization orders summed coherently
+  // Candidate terms, one per equalizer output and preamble sequence
   // ---------------------------------------------------------------------------
-  // The differential phase is the carrier offset per symbol, common to both
-  // polarizations, so the X and Y terms of one order add in phase.
+  // Correlation r = 2 p + s holds output p against sequence s, so that each
+  // output can be placed on its own.
   function automatic logic [2*CAND_W-1:0] derotate(logic [DR_W-1:0] re, logic [DR_W-1:0] im,
                                                    logic [1:0] quarter, logic enable);
     logic signed [CAND_W-1:0] a;
@@ -215,12 +214,12 @@ module osd_car_sync
     endcase
   endfunction
 
-  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] cand_re   [2];
-  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] cand_im   [2];
-  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] term_re   [2];
-  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] term_im   [2];
-  logic [      NOUT-1:1][  1:0]             diff      [2];
-  logic [      NOUT-1:1]                    pair_valid[2];
+  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] cand_re   [NCORR];
+  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] cand_im   [NCORR];
+  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] term_re   [NCORR];
+  logic [SYNC_CANDS-1:0][P-1:0][CAND_W-1:0] term_im   [NCORR];
+  logic [      NOUT-1:1][  1:0]             diff      [    2];
+  logic [      NOUT-1:1]                    pair_valid[    2];
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -232,20 +231,15 @@ module osd_car_sync
   end
 
   always_comb begin
-    for (int e = 0; e < SYNC_CANDS; e++) begin
-      for (int k = 0; k < P; k++) begin
-        logic [2*CAND_W-1:0] t_xx;
-        logic [2*CAND_W-1:0] t_yy;
-        logic [2*CAND_W-1:0] t_xy;
-        logic [2*CAND_W-1:0] t_yx;
-        t_xx = derotate(dr_re[0][k], dr_im[0][k], diff[0][k+EXTRA-e], pair_valid[0][k+EXTRA-e]);
-        t_yy = derotate(dr_re[1][k], dr_im[1][k], diff[1][k+EXTRA-e], pair_valid[1][k+EXTRA-e]);
-        t_xy = derotate(dr_re[0][k], dr_im[0][k], diff[1][k+EXTRA-e], pair_valid[1][k+EXTRA-e]);
-        t_yx = derotate(dr_re[1][k], dr_im[1][k], diff[0][k+EXTRA-e], pair_valid[0][k+EXTRA-e]);
-        term_re[0][e][k] = t_xx[2*CAND_W-1:CAND_W] + t_yy[2*CAND_W-1:CAND_W];
-        term_im[0][e][k] = t_xx[CAND_W-1:0] + t_yy[CAND_W-1:0];
-        term_re[1][e][k] = t_xy[2*CAND_W-1:CAND_W] + t_yx[2*CAND_W-1:CAND_W];
-        term_im[1][e][k] = t_xy[CAND_W-1:0] + t_yx[CAND_W-1:0];
+    for (int r = 0; r < NCORR; r++) begin
+      for (int e = 0; e < SYNC_CANDS; e++) begin
+        for (int k = 0; k < P; k++) begin
+          logic [2*CAND_W-1:0] term;
+          term = derotate(dr_re[r/2][k], dr_im[r/2][k], diff[r%2][k+EXTRA-e],
+                          pair_valid[r%2][k+EXTRA-e]);
+          term_re[r][e][k] = term[2*CAND_W-1:CAND_W];
+          term_im[r][e][k] = term[CAND_W-1:0];
+        end
       end
     end
   end
@@ -258,12 +252,12 @@ module osd_car_sync
   // ---------------------------------------------------------------------------
   // Lane trees and accumulators
   // ---------------------------------------------------------------------------
-  logic signed [TREE_W-1:0] lane_re[2][SYNC_CANDS];
-  logic signed [TREE_W-1:0] lane_im[2][SYNC_CANDS];
-  logic signed [ ACC_W-1:0] acc_re [2][SYNC_CANDS];
-  logic signed [ ACC_W-1:0] acc_im [2][SYNC_CANDS];
+  logic signed [TREE_W-1:0] lane_re[NCORR][SYNC_CANDS];
+  logic signed [TREE_W-1:0] lane_im[NCORR][SYNC_CANDS];
+  logic signed [ ACC_W-1:0] acc_re [NCORR][SYNC_CANDS];
+  logic signed [ ACC_W-1:0] acc_im [NCORR][SYNC_CANDS];
 
-  for (genvar o = 0; o < 2; o++) begin : g_order
+  for (genvar r = 0; r < NCORR; r++) begin : g_corr
     for (genvar e = 0; e < SYNC_CANDS; e++) begin : g_cand
       osd_car_tree #(
           .N    (P),
@@ -271,8 +265,8 @@ module osd_car_sync
           .SUM_W(TREE_W)
       ) u_tree_re (
           .clk(clk),
-          .din(cand_re[o][e]),
-          .sum(lane_re[o][e])
+          .din(cand_re[r][e]),
+          .sum(lane_re[r][e])
       );
 
       osd_car_tree #(
@@ -281,21 +275,21 @@ module osd_car_sync
           .SUM_W(TREE_W)
       ) u_tree_im (
           .clk(clk),
-          .din(cand_im[o][e]),
-          .sum(lane_im[o][e])
+          .din(cand_im[r][e]),
+          .sum(lane_im[r][e])
       );
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int o = 0; o < 2; o++) begin
+    for (int r = 0; r < NCORR; r++) begin
       for (int e = 0; e < SYNC_CANDS; e++) begin
         if (ctl_d[S_ACC-1].first) begin
-          acc_re[o][e] <= ACC_W'(lane_re[o][e]);
-          acc_im[o][e] <= ACC_W'(lane_im[o][e]);
+          acc_re[r][e] <= ACC_W'(lane_re[r][e]);
+          acc_im[r][e] <= ACC_W'(lane_im[r][e]);
         end else begin
-          acc_re[o][e] <= acc_re[o][e] + ACC_W'(lane_re[o][e]);
-          acc_im[o][e] <= acc_im[o][e] + ACC_W'(lane_im[o][e]);
+          acc_re[r][e] <= acc_re[r][e] + ACC_W'(lane_re[r][e]);
+          acc_im[r][e] <= acc_im[r][e] + ACC_W'(lane_im[r][e]);
         end
       end
     end
@@ -353,51 +347,162 @@ module osd_car_sync
   end
 
   // ---------------------------------------------------------------------------
-  // Magnitudes and the best candidate
+  // Placements of both outputs, one symbol apart at most
   // ---------------------------------------------------------------------------
-  // Metric index 2e + o, so a tie goes to the earlier offset and then to the
-  // straight order.
-  logic [ACC_W-1:0] abs_re[NMET];
-  logic [ACC_W-1:0] abs_im[NMET];
-  logic [  MAG_W:0] metric[NMET];
+  // Candidate (o, f, k) sums the two correlations of order o with the later
+  // output at offset f. k = 0 places both at f, k = 1 places output 0 one
+  // symbol earlier and k = 2 output 1.
+  logic [MAG_W-1:0] pair_re[2][SYNC_CANDS][3];
+  logic [MAG_W-1:0] pair_im[2][SYNC_CANDS][3];
+  logic [MAG_W-1:0] metric [   SYNC_CANDS][6];
+
+  function automatic logic [MAG_W-1:0] magnitude_sum(logic signed [ACC_W-1:0] a,
+                                                     logic signed [ACC_W-1:0] b);
+    logic signed [MAG_W-1:0] sum;
+    sum = MAG_W'(a) + MAG_W'(b);
+    return (sum < 0) ? -sum : sum;
+  endfunction
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < SYNC_CANDS; e++) begin
-      for (int o = 0; o < 2; o++) begin
-        abs_re[2*e+o] <= (acc_re[o][e] < 0) ? ACC_W'(-acc_re[o][e]) : ACC_W'(acc_re[o][e]);
-        abs_im[2*e+o] <= (acc_im[o][e] < 0) ? ACC_W'(-acc_im[o][e]) : ACC_W'(acc_im[o][e]);
-      end
-    end
-    for (int i = 0; i < NMET; i++) begin
-      if (abs_re[i] >= abs_im[i]) begin
-        metric[i] <= (MAG_W + 1)'(abs_re[i]) + (MAG_W + 1)'(abs_im[i] >> 1);
-      end else begin
-        metric[i] <= (MAG_W + 1)'(abs_im[i]) + (MAG_W + 1)'(abs_re[i] >> 1);
+    for (int o = 0; o < 2; o++) begin
+      for (int f = 0; f < SYNC_CANDS; f++) begin
+        for (int k = 0; k < 3; k++) begin
+          int e0;
+          int e1;
+          e0 = (k == 1) ? f - 1 : f;
+          e1 = (k == 2) ? f - 1 : f;
+          if (e0 < 0 || e1 < 0) begin
+            pair_re[o][f][k] <= '0;
+            pair_im[o][f][k] <= '0;
+          end else begin
+            pair_re[o][f][k] <= magnitude_sum(acc_re[o][e0], acc_re[3-o][e1]);
+            pair_im[o][f][k] <= magnitude_sum(acc_im[o][e0], acc_im[3-o][e1]);
+          end
+        end
       end
     end
   end
 
-  typedef struct packed {
-    logic [MAG_W:0]   value;
-    logic [IDX_W-1:0] index;
-  } best_t;
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < SYNC_CANDS; f++) begin
+      for (int i = 0; i < 6; i++) begin
+        if (pair_re[i/3][f][i%3] >= pair_im[i/3][f][i%3]) begin
+          metric[f][i] <= pair_re[i/3][f][i%3] + (pair_im[i/3][f][i%3] >> 1);
+        end else begin
+          metric[f][i] <= pair_im[i/3][f][i%3] + (pair_re[i/3][f][i%3] >> 1);
+        end
+      end
+    end
+  end
 
-  for (genvar l = 0; l <= ARG_L; l++) begin : g_arg
-    localparam int WIDE = (2 ** ARG_L) >> l;
-    localparam bit REG = (l > 0) && ((l % 2 == 0) || (l == ARG_L));
-    best_t node[WIDE];
+  // ---------------------------------------------------------------------------
+  // Best candidate of each offset
+  // ---------------------------------------------------------------------------
+  // Index i = 3 o + k, so a tie goes to the straight order, then to equal
+  // placements.
+  typedef struct packed {
+    logic [MAG_W-1:0] value;
+    logic [2:0]       index;
+  } pick_t;
+
+  function automatic pick_t larger(pick_t a, pick_t b);
+    return (b.value > a.value) ? b : a;
+  endfunction
+
+  pick_t group_ab[SYNC_CANDS];
+  pick_t group_c [SYNC_CANDS];
+  pick_t group   [SYNC_CANDS];
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < SYNC_CANDS; f++) begin
+      pick_t m[6];
+      for (int i = 0; i < 6; i++) begin
+        m[i] = '{value: metric[f][i], index: 3'(i)};
+      end
+      group_ab[f] <= larger(larger(m[0], m[1]), larger(m[2], m[3]));
+      group_c[f]  <= larger(m[4], m[5]);
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < SYNC_CANDS; f++) begin
+      group[f] = larger(group_ab[f], group_c[f]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Best offset and runner-up
+  // ---------------------------------------------------------------------------
+  // Each node covers a run of offsets and keeps its best, the best at least
+  // two offsets away from it (runner), and its best without the first or the
+  // last offset of the run, which is all a merge needs to keep the runner
+  // exact. A tie goes to the smaller offset.
+  typedef struct packed {
+    logic [MAG_W-1:0]  value;
+    logic [CAND_L-1:0] offset;
+    logic [2:0]        index;
+    logic [MAG_W-1:0]  runner;
+    logic [MAG_W-1:0]  no_first;
+    logic [MAG_W-1:0]  no_last;
+  } node_t;
+
+  function automatic logic [MAG_W-1:0] maximum(logic [MAG_W-1:0] a, logic [MAG_W-1:0] b);
+    return (b > a) ? b : a;
+  endfunction
+
+  function automatic node_t merge(node_t left, node_t right, logic [CAND_L-1:0] mid);
+    node_t             n;
+    logic  [MAG_W-1:0] runner_left;
+    logic  [MAG_W-1:0] runner_right;
+    runner_left  = maximum(left.runner, (left.offset == mid) ? right.no_first : right.value);
+    runner_right = maximum(right.runner, (right.offset == mid + 1'b1) ? left.no_last : left.value);
+    if (right.value > left.value) begin
+      n.value  = right.value;
+      n.offset = right.offset;
+      n.index  = right.index;
+      n.runner = runner_right;
+    end else begin
+      n.value  = left.value;
+      n.offset = left.offset;
+      n.index  = left.index;
+      n.runner = runner_left;
+    end
+    n.no_first = maximum(left.no_first, right.value);
+    n.no_last  = maximum(left.value, right.no_last);
+    return n;
+  endfunction
+
+  for (genvar l = 0; l <= CAND_L; l++) begin : g_arg
+    localparam int WIDE = (2 ** CAND_L) >> l;
+    localparam bit REG = (l % 2 == 1) || (l == CAND_L);
+    node_t node[WIDE];
 
     for (genvar i = 0; i < WIDE; i++) begin : g_node
-      best_t pick;
+      node_t pick;
       if (l == 0) begin : g_leaf
-        if (i < NMET) begin : g_used
-          assign pick = '{value: metric[i], index: IDX_W'(i)};
+        if (i < SYNC_CANDS) begin : g_used
+          assign pick = '{
+                  value: group[i].value,
+                  offset: CAND_L'(i),
+                  index: group[i].index,
+                  runner: '0,
+                  no_first: '0,
+                  no_last: '0
+              };
         end else begin : g_pad
-          assign pick = '{value: '0, index: IDX_W'(i)};
+          assign pick = '{
+                  value: '0,
+                  offset: CAND_L'(i),
+                  index: '0,
+                  runner: '0,
+                  no_first: '0,
+                  no_last: '0
+              };
         end
       end else begin : g_cmp
-        assign pick = (g_arg[l-1].node[2*i+1].value > g_arg[l-1].node[2*i].value)
-            ? g_arg[l-1].node[2*i+1] : g_arg[l-1].node[2*i];
+        assign pick = merge(
+            g_arg[l-1].node[2*i], g_arg[l-1].node[2*i+1], CAND_L'((2 * i + 1) * (2 ** (l - 1)) - 1)
+        );
       end
 
       if (REG) begin : g_reg
@@ -413,36 +518,55 @@ module osd_car_sync
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
-  best_t               best;
-  logic                decide;
-  logic  [  IDX_W-1:0] cand_index;
-  logic  [DSAMP_W-2:0] centre_done;
-  logic  [ MAG_W+16:0] scaled;
+  // A placement is taken only when its correlation clears sync_min against
+  // the energy and is at least twice the runner-up, because a line or point
+  // preamble correlates almost equally well at several offsets.
+  logic [  MAG_W-1:0] best_value;
+  logic [  MAG_W-1:0] best_runner;
+  logic [ CAND_L-1:0] best_offset;
+  logic [        2:0] best_index;
+  logic               decide;
+  logic               accept;
+  logic [DSAMP_W-2:0] centre_done;
+  logic [ MAG_W+16:0] scaled;
 
-  assign best        = g_arg[ARG_L].node[0];
-  assign decide      = ctl_d[S_DONE-1].live && (ctl_d[S_DONE-1].cycle == CYC_W'(SYNC_LAST));
-  assign cand_index  = best.index >> 1;
+  assign best_value = g_arg[CAND_L].node[0].value;
+  assign best_runner = g_arg[CAND_L].node[0].runner;
+  assign best_offset = g_arg[CAND_L].node[0].offset;
+  assign best_index = g_arg[CAND_L].node[0].index;
+  assign decide = ctl_d[S_DONE-1].live && (ctl_d[S_DONE-1].cycle == CYC_W'(SYNC_LAST));
   assign centre_done = ctl_d[S_DONE-1].det_sample[DSAMP_W-1:1];
-  assign scaled      = (MAG_W + 17)'(best.value) << (16 - E_SHIFT);
+  assign scaled = (MAG_W + 17)'(best_value) << (16 - E_SHIFT);
+  assign accept      = (scaled >= (MAG_W + 17)'(threshold)) && (energy != 0)
+      && ((MAG_W + 1)'(best_value) >= ((MAG_W + 1)'(best_runner) << SYNC_CLEAR_SHIFT));
 
   always_ff @(posedge clk) begin
     if (rst) begin
       done   <= 1'b0;
       ok     <= 1'b0;
       swap   <= 1'b0;
+      skew   <= '0;
       offset <= '0;
     end else begin
       done <= decide;
       if (decide) begin
-        ok   <= scaled >= (MAG_W + 17)'(threshold) && (energy != 0);
-        swap <= best.index[0];
-        if (scaled >= (MAG_W + 17)'(threshold) && (energy != 0)) begin
-          offset <= OFF_W'(centre_done) - OFF_W'(SYNC_RANGE - OFF_BIAS) + OFF_W'(cand_index);
+        ok <= accept;
+        if (accept) begin
+          swap <= (best_index >= 3'd3);
+          skew   <= (best_index == 3'd1 || best_index == 3'd4) ? 2'b01
+                  : (best_index == 3'd2 || best_index == 3'd5) ? 2'b10 : 2'b00;
+          offset <= OFF_W'(centre_done) - OFF_W'(SYNC_RANGE - OFF_BIAS) + OFF_W'(best_offset);
         end else begin
+          swap   <= 1'b0;
+          skew   <= '0;
           offset <= OFF_W'(centre_done) + OFF_W'(OFF_BIAS);
         end
       end
     end
+  end
+
+  if (S_DONE > SYNC_LAT) begin : g_check
+    $error("osd_car_sync: decision later than SYNC_LAT");
   end
 
 endmodule

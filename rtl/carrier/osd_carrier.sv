@@ -159,7 +159,15 @@ module osd_carrier
   /* verilator lint_on UNUSEDSIGNAL */
   logic             sync_ok;
   logic             sync_swap;
+  logic [      1:0] sync_skew;
   logic [OFF_W-1:0] sync_offset;
+  logic [OFF_W-1:0] own_offset   [2];
+  logic [OFF_W-1:0] early_offset;
+
+  // the delayed output is placed one symbol ahead of the framing position
+  assign own_offset[0] = sync_offset - OFF_W'(sync_skew[0]);
+  assign own_offset[1] = sync_offset - OFF_W'(sync_skew[1]);
+  assign early_offset  = sync_offset - OFF_W'(|sync_skew);
 
   osd_car_sync #(
       .P(P)
@@ -175,6 +183,7 @@ module osd_carrier
       .done    (sync_done),
       .ok      (sync_ok),
       .swap    (sync_swap),
+      .skew    (sync_skew),
       .offset  (sync_offset)
   );
 
@@ -195,7 +204,7 @@ module osd_carrier
       .rst   (rst),
       .start (ctl_d[S_NOISE-2].first),
       .cycle (ctl_d[S_NOISE].cycle),
-      .offset(sync_offset),
+      .offset(sync_swap ? own_offset[1] : own_offset[0]),
       .sym   (known_sym[0]),
       .valid (known_valid[0])
   );
@@ -208,7 +217,7 @@ module osd_carrier
       .rst   (rst),
       .start (ctl_d[S_NOISE-2].first),
       .cycle (ctl_d[S_NOISE].cycle),
-      .offset(sync_offset),
+      .offset(sync_swap ? own_offset[0] : own_offset[1]),
       .sym   (known_sym[1]),
       .valid (known_valid[1])
   );
@@ -255,7 +264,7 @@ module osd_carrier
   // ===========================================================================
   // Viterbi-Viterbi phase per equalizer output
   // ===========================================================================
-  logic [     NB-1:0]              vv_gate;
+  logic [     NB-1:0]              vv_gate        [2];
   logic                            vv_start;
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_x;
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_y;
@@ -269,10 +278,12 @@ module osd_carrier
   // Sub-blocks past the burst end carry no signal and are left out. The end
   // comes from frame sync, which has decided long before a burst ends.
   always_comb begin
-    for (int b = 0; b < NB; b++) begin
-      vv_gate[b] = ctl_now.live && !ctl_now.trunc && (ctl_now.cycle >= CYC_W'(T_NCO_VALID))
-          && (POS_W'(ctl_now.cycle) * POS_W'(P) + POS_W'(b * SUB_SYMS + SUB_SYMS - 1)
-              < burst_end(sync_offset, ctl_now.length));
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        vv_gate[p][b] = ctl_now.live && !ctl_now.trunc && (ctl_now.cycle >= CYC_W'(T_NCO_VALID))
+            && (POS_W'(ctl_now.cycle) * POS_W'(P) + POS_W'(b * SUB_SYMS + SUB_SYMS - 1)
+                < burst_end(own_offset[p], ctl_now.length));
+      end
     end
   end
   assign vv_start = ctl_now.live && (ctl_now.cycle == CYC_W'(T_NCO_VALID));
@@ -285,7 +296,7 @@ module osd_carrier
       .rst    (rst),
       .z_re   (in.x_re),
       .z_im   (in.x_im),
-      .gate   (vv_gate),
+      .gate   (vv_gate[0]),
       .start  (vv_start),
       .half   (cfg.cfg.vv_half),
       .phase  (vv_phase_x),
@@ -299,7 +310,7 @@ module osd_carrier
       .rst    (rst),
       .z_re   (in.y_re),
       .z_im   (in.y_im),
-      .gate   (vv_gate),
+      .gate   (vv_gate[1]),
       .start  (vv_start),
       .half   (cfg.cfg.vv_half),
       .phase  (vv_phase_y),
@@ -445,9 +456,18 @@ module osd_carrier
   end
 
   // ===========================================================================
-  // Output, polarization order and quadrant applied
+  // Output, skew, polarization order and quadrant applied
   // ===========================================================================
+  // The earlier output is delayed by one symbol after its derotation, so its
+  // carrier phase and decision-directed errors stay on the equalizer lanes.
+  logic   [1:0]            out_skew;
+  lanes_t                  late_re      [2];
+  lanes_t                  late_im      [2];
+  logic   [1:0][SYM_W-1:0] tail_re;
+  logic   [1:0][SYM_W-1:0] tail_im;
   logic   [1:0][      1:0] quadrant;
+  logic   [1:0][      1:0] quadrant_now;
+  logic   [1:0][      1:0] quad_init;
   logic   [1:0][SYM_W-1:0] pilot_re;
   logic   [1:0][SYM_W-1:0] pilot_im;
   logic                    pilot_out;
@@ -455,8 +475,8 @@ module osd_carrier
   logic                    order_swap;
   logic                    flip;
   logic                    zero_now;
-  lanes_t                  sel_re     [2];
-  lanes_t                  sel_im     [2];
+  lanes_t                  sel_re       [2];
+  lanes_t                  sel_im       [2];
 
   function automatic logic [2*SYM_W-1:0] turn(logic [SYM_W-1:0] re, logic [SYM_W-1:0] im,
                                               logic [1:0] quarter);
@@ -468,18 +488,35 @@ module osd_carrier
     endcase
   endfunction
 
-  assign sel_re[0] = order_swap ? u_re_d[1] : u_re_d[0];
-  assign sel_im[0] = order_swap ? u_im_d[1] : u_im_d[0];
-  assign sel_re[1] = order_swap ? u_re_d[0] : u_re_d[1];
-  assign sel_im[1] = order_swap ? u_im_d[0] : u_im_d[1];
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      tail_re[p] <= u_re_d[p][P-1];
+      tail_im[p] <= u_im_d[p][P-1];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      late_re[p] = out_skew[p] ? {u_re_d[p][P-2:0], tail_re[p]} : u_re_d[p];
+      late_im[p] = out_skew[p] ? {u_im_d[p][P-2:0], tail_im[p]} : u_im_d[p];
+    end
+  end
+
+  assign sel_re[0] = order_swap ? late_re[1] : late_re[0];
+  assign sel_im[0] = order_swap ? late_im[1] : late_im[0];
+  assign sel_re[1] = order_swap ? late_re[0] : late_re[1];
+  assign sel_im[1] = order_swap ? late_im[0] : late_im[1];
+
+  // the decision is used in its own cycle, one ahead of the pilot register
+  assign quadrant_now = quad_done ? quad_init : quadrant;
 
   assign zero_now = ctl_d[S_OUT-1].trunc
       || (ctl_d[S_OUT-1].live && !sync_ok && (ctl_d[S_OUT-1].cycle >= CYC_W'(T_NCO_VALID)));
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < P; k++) begin
-      {out.x_re[k], out.x_im[k]} <= turn(sel_re[0][k], sel_im[0][k], quadrant[0]);
-      {out.y_re[k], out.y_im[k]} <= turn(sel_re[1][k], sel_im[1][k], quadrant[1]);
+      {out.x_re[k], out.x_im[k]} <= turn(sel_re[0][k], sel_im[0][k], quadrant_now[0]);
+      {out.y_re[k], out.y_im[k]} <= turn(sel_re[1][k], sel_im[1][k], quadrant_now[1]);
     end
     for (int p = 0; p < 2; p++) begin
       pilot_re[p] <= sel_re[p][pilot_lane];
@@ -514,11 +551,10 @@ module osd_carrier
   // ===========================================================================
   // Pilots, slips and lock
   // ===========================================================================
-  logic            quad_ready;
-  logic            lock_allowed;
-  logic            slip;
-  logic            locked;
-  logic [1:0][1:0] quad_init;
+  logic quad_ready;
+  logic lock_allowed;
+  logic slip;
+  logic locked;
 
   assign quad_init    = sync_swap ? {quad_x, quad_y} : {quad_y, quad_x};
   assign lock_allowed = sync_ok && (noise <= 16'(LOCK_NOISE));
@@ -556,8 +592,10 @@ module osd_carrier
   always_ff @(posedge clk) begin
     if (rst) begin
       order_swap <= 1'b0;
+      out_skew   <= '0;
     end else if (ctl_d[S_OUT-1].live && (ctl_d[S_OUT-1].cycle == CYC_W'(T_NCO_VALID))) begin
       order_swap <= sync_swap;
+      out_skew   <= sync_skew;
     end else if (flip) begin
       order_swap <= !order_swap;
     end
@@ -596,7 +634,8 @@ module osd_carrier
   assign evt.car_noise_valid = evt_noise_valid;
   assign evt.car_noise       = evt_noise;
   assign evt.car_locked      = locked;
-  assign evt.car_skew        = 2'b00;
+  assign evt.car_skew[0]     = order_swap ? out_skew[1] : out_skew[0];
+  assign evt.car_skew[1]     = order_swap ? out_skew[0] : out_skew[1];
 
   // ===========================================================================
   // Residual frequency feedback
@@ -618,7 +657,7 @@ module osd_carrier
       ffb.valid <= ctl_d[S_PHASE].live && !ctl_d[S_PHASE].trunc && sync_ok
           && (ctl_d[S_PHASE].cycle > CYC_W'(T_NCO_VALID))
           && (POS_W'(ctl_d[S_PHASE].cycle + 1'b1) * POS_W'(P)
-              <= burst_end(sync_offset, ctl_d[S_PHASE].length));
+              <= burst_end(early_offset, ctl_d[S_PHASE].length));
     end
     ffb.epoch <= sb_d[S_PHASE].epoch;
     if (advance_freq > (FREQ_W + 9)'(2 ** (FREQ_W - 1) - 1)) begin
@@ -647,9 +686,9 @@ module osd_carrier
       .dout({nco_phase, nco_freq})
   );
 
-  // every gradient lane must hold a symbol of this burst from cycle 32 on
+  // every gradient lane must hold a symbol of this burst on both outputs
   assign grad_last = POS_W'(ctl_d[S_ERR-1].cycle) * POS_W'(P) + POS_W'((NG - 1) * STRIDE)
-      - POS_W'(sync_offset) + POS_W'(OFF_BIAS);
+      - POS_W'(early_offset) + POS_W'(OFF_BIAS);
   assign err_valid = ctl_d[S_ERR-1].live && !ctl_d[S_ERR-1].trunc && sync_ok
       && (ctl_d[S_ERR-1].cycle >= CYC_W'(T_PAYLOAD))
       && (grad_last < POS_W'(ctl_d[S_ERR-1].length) * POS_W'(P));
@@ -676,6 +715,10 @@ module osd_carrier
 
   if (P < 8 || P > 64 || (P & (P - 1)) != 0) begin : g_check
     $error("osd_carrier: P must be a power of two from 8 to 64");
+  end
+
+  if (EST_LAST < EST_FIRST || SYNC_LAST + SYNC_LAT > EST_FIRST + S_NOISE) begin : g_check_window
+    $error("osd_carrier: quadrant and noise window do not fit ahead of the payload");
   end
 
 endmodule

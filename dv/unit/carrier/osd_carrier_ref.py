@@ -16,6 +16,8 @@ LAT_CARRIER = 24
 LAT_ERR = 25
 LAT_FFB = 20
 QPSK_LEVEL = 362
+FAIL_KINDS = ("sync_fail", "no_preamble", "corrupt")
+DEGENERATE_KINDS = ("line", "point")
 SEEDS = dict(PRE_X=0x7B3D, PRE_Y=0x1C6A, PIL_X=0x5E21, PIL_Y=0x33F4)
 DEFAULT_CFG = dict(sync_min=0x4000, vv_half=4, freq_fb_shift=2, slip_pilots=2, llr_scale_man=0)
 
@@ -47,10 +49,13 @@ def burst_plan(p, profile, rng):
     plans = []
     det_choices = list(range(32, 2 * p + 32, 2))
 
-    def base(**kw):
-        b = dict(L=48, det=int(rng.choice(det_choices)), e=0, swap=0, kx=0, ky=0,
-                 f=rng.uniform(-1e-3, 1e-3), lw=500e3, snr=20.0, kind="sync",
-                 cfg=dict(DEFAULT_CFG), trunc=None, slip=None, reorder=None)
+    # the later cases draw from their own generator, so the earlier ones keep their stimulus
+    extra = np.random.default_rng(3000 + p)
+
+    def base(gen=rng, **kw):
+        b = dict(L=48, det=int(gen.choice(det_choices)), e=0, swap=0, kx=0, ky=0,
+                 f=gen.uniform(-1e-3, 1e-3), lw=500e3, snr=20.0, kind="sync",
+                 cfg=dict(DEFAULT_CFG), trunc=None, slip=None, reorder=None, early=None)
         b.update(kw)
         return b
 
@@ -91,6 +96,16 @@ def burst_plan(p, profile, rng):
     # equalizer outputs exchanged in the payload, found again by the pilots
     plans.append(base(kind="reorder", L=48 if p == 64 else 145, reorder=200, e=4, lw=0.0,
                       f=0.0, kx=1, ky=3))
+    # one equalizer output a symbol early, as half-symbol DGD can leave it
+    for early, e, swap in ((1, 0, 0), (0, 5, 1), (1, -16, 0), (0, 16, 0), (1, 9, 1)):
+        plans.append(base(extra, kind="skew", early=early, e=e, swap=swap, kx=early, ky=2))
+    # degenerate preambles must not lock, a corrupted one must fail frame sync
+    plans.append(base(extra, kind="line", e=2))
+    plans.append(base(extra, kind="point", e=-3))
+    cfg = dict(DEFAULT_CFG)
+    cfg["sync_min"] = 0x6000
+    plans.append(base(extra, kind="corrupt", e=6, cfg=cfg))
+    plans.append(base(extra, kind="sync", e=1, swap=0, kx=3, ky=1))
     return plans
 
 
@@ -129,6 +144,15 @@ def generate(p, profile, outdir):
             if b["kind"] == "no_preamble":
                 tb = rng.integers(0, 2, size=(2, pre_len))
                 tx[pol, :pre_len] = qpsk(tb[0], tb[1])
+            elif b["kind"] == "line":
+                # binary phase on the diagonal, a line in Stokes space
+                tx[pol, :pre_len] = np.sign(pre[pol].real) * (1 + 1j) / np.sqrt(2)
+            elif b["kind"] == "point":
+                tx[pol, :pre_len] = (1 + 1j) / np.sqrt(2)
+            elif b["kind"] == "corrupt":
+                tb = rng.integers(0, 2, size=(2, pre_len))
+                hit = rng.random(pre_len) < 0.75
+                tx[pol, :pre_len] = np.where(hit, qpsk(tb[0], tb[1]), pre[pol])
             else:
                 tx[pol, :pre_len] = pre[pol]
             tx[pol, pre_len:] = pay
@@ -150,8 +174,9 @@ def generate(p, profile, outdir):
                 theta = theta + 0.25 * (j >= q0 + pre_len + b["slip"])
             thetas[out] = theta
             sig = np.zeros(npos, dtype=complex)
-            inside = (j >= q0) & (j < q0 + L * p)
-            sig[inside] = tx[src, j[inside] - q0]
+            q0_out = q0 - int(b["early"] == out)
+            inside = (j >= q0_out) & (j < q0_out + L * p)
+            sig[inside] = tx[src, j[inside] - q0_out]
             ideal[out] = sig * np.exp(2j * np.pi * theta)
             noise = sigma * (rng.normal(size=npos) + 1j * rng.normal(size=npos))
             z[out] = ideal[out] + noise
@@ -179,7 +204,7 @@ def generate(p, profile, outdir):
         truth.append(dict(start=t + 1, L=L, det=b["det"], c=c, e=b["e"], q0=q0, swap=b["swap"],
                           kx=b["kx"], ky=b["ky"], f=b["f"], snr=b["snr"], kind=b["kind"],
                           cfg=b["cfg"], trunc=b["trunc"], slip=b["slip"], win=win,
-                          reorder=b["reorder"],
+                          reorder=b["reorder"], early=b["early"],
                           total=total, epoch=epoch, tx=tx, z=zq, ideal=ideal, theta=thetas,
                           rot_phase=np.array(rot_phase), rot_freq=rot_freq))
         t += total
@@ -234,30 +259,58 @@ def frame_sync(p, z, c, sync_min):
         d.append(sat(pr >> 12, 511) + 1j * sat(pi >> 12, 511))
     energy = int(sum(np.sum(approx_mag(dd.real.astype(np.int64), dd.imag.astype(np.int64)))
                      for dd in d))
-    best = None
-    mags = []
+
+    # output p against sequence s at every offset
+    corr = {}
     for e in range(-18, 19):
-        q0 = c + e
-        idx = j - q0
+        idx = j - c - e
         ok = (idx >= 1) & (idx <= pre_len - 1)
-        for order in (0, 1):
-            total = 0j
-            for out in range(2):
-                s = out if order == 0 else 1 - out
+        for out in range(2):
+            for seq in range(2):
                 dref = np.zeros(len(j), dtype=complex)
-                dref[ok] = steps[s][idx[ok]]
-                total += np.sum(d[out] * np.conj(dref))
-            mag = int(approx_mag(int(round(total.real)), int(round(total.imag))))
-            mags.append(mag)
-            if best is None or mag > best[0]:
-                best = (mag, q0, order)
+                dref[ok] = steps[seq][idx[ok]]
+                corr[(out, seq, e)] = np.sum(d[out] * np.conj(dref))
+
+    def mag(v):
+        return int(approx_mag(int(round(v.real)), int(round(v.imag))))
+
+    # candidates per position f of the later output, in tie order
+    metric = {}
+    for f in range(-18, 19):
+        best = None
+        for order in (0, 1):
+            for k in (0, 1, 2):
+                if k and f - 1 < -18:
+                    continue
+                ex = f - 1 if k == 1 else f
+                ey = f - 1 if k == 2 else f
+                sx, sy = (0, 1) if order == 0 else (1, 0)
+                m = mag(corr[(0, sx, ex)] + corr[(1, sy, ey)])
+                if best is None or m > best[0]:
+                    best = (m, order, k)
+        metric[f] = best
+    f_win = max(range(-18, 19), key=lambda f: (metric[f][0], -f))
+    m_win, order, k = metric[f_win]
+    runner = max(metric[f][0] for f in range(-18, 19) if abs(f - f_win) >= 2)
     shift = 7 if p == 64 else 4
-    ok = energy > 0 and best[0] * 2 ** (16 - shift) >= sync_min * (energy >> shift)
-    runner = sorted(mags)[-2]
-    margin_win = (best[0] - runner) / max(best[0], 1)
-    margin_thr = abs(best[0] * 2 ** (16 - shift) - sync_min * (energy >> shift)) / \
-        max(sync_min * (energy >> shift), 1)
-    return dict(ok=ok, q0=best[1], swap=best[2], margin_win=margin_win, margin_thr=margin_thr)
+    lhs = m_win * 2 ** (16 - shift)
+    rhs = sync_min * (energy >> shift)
+    ok = energy > 0 and lhs >= rhs and m_win >= 2 * runner
+    second = max(metric[f][0] for f in range(-18, 19) if f != f_win)
+    return dict(ok=ok, q0=c + f_win, swap=order, skew=k,
+                early=None if k == 0 else (0 if k == 1 else 1),
+                margin_win=(m_win - second) / max(m_win, 1),
+                margin_thr=abs(lhs - rhs) / max(rhs, 1),
+                margin_runner=abs(m_win - 2 * runner) / max(2 * runner, 1),
+                ratio=m_win / max(runner, 1))
+
+
+def estimate_cycles(t_nco):
+    """Quadrant and noise window cycles, ending no later than window cycle 29."""
+    for count in (4, 2, 1):
+        if t_nco + count - 1 <= 29:
+            return count
+    return 0
 
 
 # -----------------------------------------------------------------------------
@@ -281,13 +334,13 @@ class Tally:
 
 
 def parse_log(p, path):
-    out, evt, err, ffb, inp = {}, {}, {}, {}, {}
+    out, evt, err, ffb, inp, const = {}, {}, {}, {}, {}, {}
     end = None
     for line in open(path):
         f = line.split()
         if not f:
             continue
-        t = int(f[1]) if len(f) > 1 else 0
+        t = int(f[1]) if len(f) > 1 and f[0] != "const" else 0
         if f[0] == "out":
             v = [int(x) for x in f[2:]]
             out[t] = v
@@ -301,7 +354,9 @@ def parse_log(p, path):
             inp[t] = [int(x) for x in f[2:]]
         elif f[0] == "end":
             end = t
-    return out, evt, err, ffb, inp, end
+        elif f[0] == "const":
+            const.update(zip(f[1::2], (int(x) for x in f[2::2])))
+    return out, evt, err, ffb, inp, end, const
 
 
 def signed(v, bits):
@@ -312,8 +367,10 @@ def signed(v, bits):
 def check(p, outdir):
     tally = Tally()
     truth = list(np.load(outdir + "/truth.npy", allow_pickle=True))
-    out, evt, err, ffb, inp, end = parse_log(p, outdir + "/carrier.log")
-    tally("run", end is not None, "run completed", "", "end line", "none")
+    out, evt, err, ffb, inp, end, const = parse_log(p, outdir + "/carrier.log")
+    tally("run", end is not None and "T_NCO_VALID" in const, "run completed", "",
+          "end line and constants", "none")
+    t_nco = const.get("T_NCO_VALID", 24)
     ng = min(p, 16)
     pre_len = PRE_CYCLES * p
 
@@ -335,28 +392,44 @@ def check(p, outdir):
         # frame sync by the rule
         ref = frame_sync(p, zwin, c, cfg["sync_min"])
         expect_ok = ref["ok"]
-        t24 = b["start"] + 24 + LAT_CARRIER
-        ev = evt.get(t24)
+        t_sync = b["start"] + t_nco + LAT_CARRIER
+        ev = evt.get(t_sync)
         if ev is None:
-            tally(group, False, "events logged", stim, "beat of window cycle 24", "none")
+            tally(group, False, "events logged", stim, "beat of window cycle T", "none")
             continue
         sync_done, sync_ok, swap = ev[0], ev[1], ev[2]
-        tally(group, sync_done == 1, "car_sync_done with window cycle 24", stim, 1, sync_done)
-        if ref["margin_thr"] > 0.02:
-            tally(group, sync_ok == int(expect_ok), "car_sync_ok", stim, int(expect_ok),
-                  sync_ok)
+        tally(group, sync_done == 1, "car_sync_done with window cycle %d" % t_nco, stim, 1,
+              sync_done)
+        if b["early"] is not None:
+            stim += " early output %d" % b["early"]
+        if ref["margin_thr"] > 0.02 and ref["margin_runner"] > 0.02:
+            tally(group, sync_ok == int(expect_ok), "car_sync_ok by the rule", stim,
+                  "%d (M / R %.2f)" % (int(expect_ok), ref["ratio"]), sync_ok)
         if expect_ok and ref["margin_win"] > 0.02:
             tally(group, swap == ref["swap"], "car_swap", stim, ref["swap"], swap)
-        if b["kind"] not in ("sync_fail", "no_preamble"):
-            tally(group, expect_ok and ref["q0"] == q0_true and ref["swap"] == b["swap"],
-                  "reference sync finds the true start", stim, (q0_true, b["swap"]),
-                  (ref["q0"], ref["swap"], expect_ok))
+        if b["kind"] not in FAIL_KINDS + DEGENERATE_KINDS:
+            tally(group, expect_ok and ref["q0"] == q0_true and ref["swap"] == b["swap"] and
+                  ref["early"] == b["early"], "reference sync finds the true start", stim,
+                  (q0_true, b["swap"], b["early"]),
+                  (ref["q0"], ref["swap"], ref["early"], expect_ok))
         ok_hw = sync_ok == 1
         q0 = ref["q0"] if ok_hw else c
         order = swap if ok_hw else 0
-        tally(group, bool(ok_hw) == (b["kind"] not in ("sync_fail", "no_preamble")),
-              "sync outcome for this stimulus", stim,
-              int(b["kind"] not in ("sync_fail", "no_preamble")), sync_ok)
+        if b["kind"] not in DEGENERATE_KINDS:
+            tally(group, bool(ok_hw) == (b["kind"] not in FAIL_KINDS),
+                  "sync outcome for this stimulus", stim, int(b["kind"] not in FAIL_KINDS),
+                  sync_ok)
+
+        # a line or point preamble never locks, whatever frame sync decided
+        if b["kind"] in DEGENERATE_KINDS:
+            locked = [t - b["start"] - LAT_CARRIER
+                      for t in range(b["start"] + 1 + LAT_CARRIER, b["start"] + b["total"] +
+                                     LAT_CARRIER) if t in evt and evt[t][6] == 1]
+            tally(group, not locked, "degenerate preamble does not lock", stim,
+                  "car_locked low, sync %d" % sync_ok, "locked from window cycle %s" %
+                  (locked[:1]))
+            if ok_hw:
+                continue
 
         # framing, beat by beat
         frame_bad = []
@@ -393,7 +466,7 @@ def check(p, outdir):
             if beat["last"]:
                 lasts.append(n)
             exp_zero = (b["trunc"] is not None and n >= b["trunc"]) or \
-                (not ok_hw and n >= 24)
+                (not ok_hw and n >= t_nco)
             if n <= last_live and exp_valid.any() and beat["zero"] != int(exp_zero):
                 zero_bad.append(n)
             if n >= 31 and exp_valid.any():
@@ -408,15 +481,18 @@ def check(p, outdir):
                         if np.sign(u.real) != np.sign(s.real) or np.sign(u.imag) != np.sign(s.imag):
                             symbol_errors.append((n, k, pol, i))
                         src = pol if order == 0 else 1 - pol
-                        residual.append((n * p + k, pol, u, b["z"][src, pos[k]],
-                                         b["theta"][src, pos[k]]))
+                        # a delayed output holds the symbol one position earlier
+                        at = pos[k] - int(ref["early"] == src)
+                        residual.append((at, pol, u, b["z"][src, at],
+                                         b["theta"][src, at]))
         tally(group, not frame_bad, "sym_valid, pilot, first and last marks", stim,
               "payload at q0 + 32 P", "bad beats %s" % sorted(set(frame_bad))[:6])
         tally(group, count == npay, "payload count (L - 32) P", stim, npay, count)
         tally(group, len(firsts) == 1 and len(lasts) == 1, "one first and one last beat", stim,
               "1 and 1", "%d and %d" % (len(firsts), len(lasts)))
         tally(group, not zero_bad, "zero flag", stim,
-              "trunc from %s, sync fail from 24" % b["trunc"], "bad beats %s" % zero_bad[:6])
+              "trunc from %s, sync fail from %d" % (b["trunc"], t_nco),
+              "bad beats %s" % zero_bad[:6])
 
         # phase continuity, and hard decisions
         if b["kind"] == "slip":
@@ -461,16 +537,16 @@ def check(p, outdir):
 
         # quadrant, noise and scale
         ev31 = evt.get(b["start"] + 31 + LAT_CARRIER)
-        if ev31 is not None and b["kind"] not in ("no_preamble",):
+        if ev31 is not None and b["kind"] not in ("no_preamble", "corrupt") + DEGENERATE_KINDS:
             tally(group, ev31[4] == 1, "car_noise_valid with window cycle 31", stim, 1, ev31[4])
             noise_hw = ev31[5]
             if ok_hw:
-                est = noise_reference(p, b, q0, order)
+                est = noise_reference(p, b, q0, order, ref["early"], t_nco)
                 tol = 0.05 * est * 4096 + 3
                 tally(group, abs(noise_hw - est * 4096) <= tol, "car_noise against the rule",
                       stim, "%.1f" % (est * 4096), noise_hw)
                 true = 10 ** (-b["snr"] / 10)
-                spread = 4 * np.sqrt(1 / (6 * p))
+                spread = 4 * np.sqrt(1 / (1.5 * estimate_cycles(t_nco) * p))
                 tally(group, abs(noise_hw / 4096 - true) <= spread * true + 2 / 4096,
                       "car_noise against the channel", stim, "%.1f" % (true * 4096), noise_hw)
             if cfg["llr_scale_man"]:
@@ -491,15 +567,25 @@ def check(p, outdir):
         if lock_start is not None:
             tally(group, lock_start[6] == 0, "lock cleared after window cycle 0", stim, 0,
                   lock_start[6])
-        if lock_end is not None and b["kind"] in ("sync", "phase", "man_scale", "noise"):
+        if lock_end is not None and b["kind"] in ("sync", "phase", "man_scale", "noise", "skew"):
             tally(group, lock_end[6] == 1, "car_locked at burst end", stim, 1, lock_end[6])
-        if lock_end is not None and b["kind"] in ("sync_fail", "no_preamble"):
+        if lock_end is not None and b["kind"] in FAIL_KINDS:
             tally(group, lock_end[6] == 0, "not locked after sync failure", stim, 0, lock_end[6])
+
+        # delayed polarization, counted in output polarizations (0 none, 1 X, 2 Y)
+        if lock_end is not None and ok_hw:
+            want = 0
+            if b["early"] is not None:
+                want = 1 + (b["early"] if order == 0 else 1 - b["early"])
+            tally(group, len(lock_end) > 7 and lock_end[7] == want, "car_skew", stim, want,
+                  lock_end[7] if len(lock_end) > 7 else "not logged")
 
         # decision-directed errors
         if b["kind"] != "reorder":
-            check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order)
-        check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0)
+            check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order,
+                      ref["early"] if ok_hw else None)
+        q_early = q0 - int(ok_hw and ref["early"] is not None)
+        check_ffb(tally, group, stim, p, b, ffb, ok_hw, q_early, t_nco)
 
     for g in sorted(tally.groups):
         print("GROUP %-14s %5d passed %3d failed" % (g, *tally.groups[g]))
@@ -526,15 +612,19 @@ def check_continuity(tally, group, stim, p, residual, steps_only=False):
     """The derotation applied to each symbol is angle(u / z), known exactly."""
     blocks = defaultdict(lambda: [[], []])
     worst_abs = 0.0
+    worst_at = None
     for pos, pol, u, z, theta in residual:
         if abs(z) < 200 or abs(u) < 200:
             continue
         rot = np.angle(u / z) / (2 * np.pi)
         blocks[pos // 4][pol].append((rot, theta))
-        worst_abs = max(worst_abs, abs(wrap(theta + rot)))
+        if abs(wrap(theta + rot)) > worst_abs:
+            worst_abs = abs(wrap(theta + rot))
+            worst_at = (pos // p, pos % p, pol)
     if not steps_only:
         tally(group, worst_abs <= 1 / 32, "applied phase against the channel phase", stim,
-              "<= 1/32 turn", "%.4f turn" % worst_abs)
+              "<= 1/32 turn", "%.4f turn at window cycle, lane, output %s" % (worst_abs,
+                                                                             worst_at))
     spread = 0.0
     phase = {}
     for blk, per_pol in blocks.items():
@@ -565,27 +655,28 @@ def check_continuity(tally, group, stim, p, residual, steps_only=False):
               "<= 1/32 turn", "cycle edges %.4f, inside %.4f turn" % (edge, inner))
 
 
-def noise_reference(p, b, q0, order):
+def noise_reference(p, b, q0, order, early, t_nco):
     pre_len = PRE_CYCLES * p
     pre = [lfsr_symbols(SEEDS["PRE_X"], pre_len), lfsr_symbols(SEEDS["PRE_Y"], pre_len)]
     total = 0.0
+    cycles = estimate_cycles(t_nco)
     for out in range(2):
         s = out if order == 0 else 1 - out
-        for blk in range(24 * p // 4, 28 * p // 4):
+        for blk in range(t_nco * p // 4, (t_nco + cycles) * p // 4):
             acc = 0.0
             corr = 0j
             for k in range(4):
                 j = blk * 4 + k
-                i = j - q0
+                i = j - q0 + int(early == out)
                 z = b["z"][out, j] / SYM_ONE
                 ref = pre[s][i] * np.sqrt(2) if 0 <= i < pre_len else 0
                 acc += abs(z) ** 2
                 corr += z * np.conj(ref)
             total += acc - abs(corr) ** 2 / 8
-    return total / (6 * p)
+    return total / (1.5 * cycles * p)
 
 
-def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order):
+def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order, early):
     lanes = [g * (p // ng) for g in range(ng)]
     L = b["L"]
     bad_timing = []
@@ -596,8 +687,9 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order):
     for n in range(b["total"]):
         t = b["start"] + n + LAT_ERR
         v = err.get(t)
+        q_early = q0 - int(early is not None)
         expect = ok_hw and (b["trunc"] is None or n < b["trunc"]) and n >= 32 and \
-            n * p + (ng - 1) * p // ng < q0 + L * p and n <= L + (b["c"] + 17) // p
+            n * p + (ng - 1) * p // ng < q_early + L * p and n <= L + (b["c"] + 17) // p
         seen = v is not None and v[0] == 1
         if seen != expect:
             bad_timing.append(n)
@@ -616,7 +708,15 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order):
             q = pol if order == 0 else 1 - pol
             for g, lane in enumerate(lanes):
                 j = n * p + lane
-                u = sym[q][lane]
+                # the error of a delayed output refers to the lane that produced it
+                k_out = j + int(early == pol)
+                if k_out // p == n:
+                    u = sym[q][k_out % p]
+                else:
+                    nxt = out.get(b["start"] + k_out // p + LAT_CARRIER)
+                    if nxt is None:
+                        continue
+                    u = decode_out(p, nxt)["sym"][q][k_out % p]
                 z = b["z"][pol, j]
                 if abs(u) < 64 or abs(z) < 64:
                     continue
@@ -637,14 +737,14 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order):
               "within 4 LSB + 2%", "worst excess %.1f at %s" % (worst, where))
 
 
-def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0):
+def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0, t_nco):
     L = b["L"]
     bad = []
     vals = []
     for n in range(b["total"]):
         t = b["start"] + n + LAT_FFB
         v = ffb.get(t)
-        expect = ok_hw and (b["trunc"] is None or n < b["trunc"]) and n >= 25 and \
+        expect = ok_hw and (b["trunc"] is None or n < b["trunc"]) and n > t_nco and \
             (n + 1) * p <= q0 + L * p
         seen = v is not None and v[0] == 1
         if seen != expect:
@@ -654,7 +754,7 @@ def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0):
             if v[1] != b["epoch"]:
                 bad.append(n)
             vals.append(v[2])
-    tally(group, not bad, "ffb valid and epoch", stim, "n >= 25 up to the burst end",
+    tally(group, not bad, "ffb valid and epoch", stim, "n > T up to the burst end",
           "bad cycles %s" % bad[:6])
     if vals and b["kind"] == "phase":
         cyc = [n for n in range(b["total"]) if ffb.get(b["start"] + n + LAT_FFB) is not None]

@@ -66,8 +66,8 @@ module osd_carrier_tb #(
 
       $fwrite(log_file, "evt %0d %0d %0d %0d", cycle, int'(evt.car_sync_done),
               int'(evt.car_sync_ok), int'(evt.car_swap));
-      $fwrite(log_file, " %0d %0d %0d %0d\n", int'(evt.car_slip), int'(evt.car_noise_valid),
-              int'(evt.car_noise), int'(evt.car_locked));
+      $fwrite(log_file, " %0d %0d %0d %0d %0d\n", int'(evt.car_slip), int'(evt.car_noise_valid),
+              int'(evt.car_noise), int'(evt.car_locked), int'(evt.car_skew));
 
       if (err.valid) begin
         $fwrite(log_file, "err %0d 1 %0d %0d", cycle, int'(err.epoch), int'(err.cycle));
@@ -107,6 +107,7 @@ module osd_carrier_tb #(
       $display("cannot open %s or %s", stim_path, log_path);
       $finish;
     end
+    $fwrite(log_file, "const T_NCO_VALID %0d\n", T_NCO_VALID);
 
     cfg.cfg               = '0;
     cfg.cfg.sync_min      = 16'h4000;

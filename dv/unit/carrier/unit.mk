@@ -5,11 +5,12 @@
 CAR_DIR     := dv/unit/carrier
 CAR_BUILD   := build/unit_carrier
 CAR_SEED    ?= 1
-CAR_COMMON  := rtl/common/osd_pkg.sv $(sort $(wildcard rtl/common/*_if.sv)) \
-               rtl/common/osd_ram_1p.sv rtl/common/osd_ram_1r1w.sv
-CAR_PKGS    := $(wildcard rtl/carrier/*_tables_pkg.sv) \
-               $(filter-out %_tables_pkg.sv,$(wildcard rtl/carrier/*_pkg.sv))
-CAR_RTL     := $(CAR_PKGS) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/carrier/*.sv)))
+CAR_SRC     ?= rtl
+CAR_COMMON  := $(CAR_SRC)/common/osd_pkg.sv $(sort $(wildcard $(CAR_SRC)/common/*_if.sv)) \
+               $(CAR_SRC)/common/osd_ram_1p.sv $(CAR_SRC)/common/osd_ram_1r1w.sv
+CAR_PKGS    := $(wildcard $(CAR_SRC)/carrier/*_tables_pkg.sv) \
+               $(filter-out %_tables_pkg.sv,$(wildcard $(CAR_SRC)/carrier/*_pkg.sv))
+CAR_RTL     := $(CAR_PKGS) $(filter-out %_pkg.sv,$(sort $(wildcard $(CAR_SRC)/carrier/*.sv)))
 CAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --build-jobs $(or $(JOBS),4) \
                --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
