@@ -4,22 +4,25 @@
 The equalizer is a 2x2 butterfly of four complex FIR filters with nine
 half-symbol-spaced taps. Each cycle it takes 2P gained samples per
 polarization from the Farrow and delivers P symbols per polarization, exactly
-9 cycles (``LAT_MIMO``) later. The sideband travels with the data.
+9 cycles (``LAT_MIMO``) later. The sideband travels with the data. The input
+window of a cycle can be moved by one sample either way, which applies the
+half-symbol decision of the trial (4.1) to a whole burst.
 
 Filter
 ~~~~~~
 
 Output lane l of polarization o in a cycle is
 
-  y_o[l] = sum_i sum_(k=0..8) h_(2o+i)[k] x_i[2l + 4 - k],
+  y_o[l] = sum_i sum_(k=0..8) h_(2o+i)[k] x_i[2l + 4 - k + s],
 
-where i = 0 is the X input and i = 1 the Y input, and filter indices 0 to 3
-are xx, xy, yx and yy. Sample index 2l + 4 - k counts from sample 0 of the
-same input cycle, so lane 0 reaches four samples into the previous cycle and
-lane P - 1 three samples into the next one. The convolution is therefore
-continuous across cycles, and every output cycle waits one cycle for the
-next input cycle. An input cycle with ``valid`` low enters as zeros, which
-defines the samples that the first and last cycle of a stream reach.
+where i = 0 is the X input and i = 1 the Y input, filter indices 0 to 3 are
+xx, xy, yx and yy, and s is the cycle's shift (-1, 0 or +1 samples). Sample
+index 2l + 4 - k + s counts from sample 0 of the same input cycle, so lane 0
+reaches up to five samples into the previous cycle and lane P - 1 up to four
+samples into the next one. The convolution is therefore continuous across
+cycles, and every output cycle waits one cycle for the next input cycle. An
+input cycle with ``valid`` low enters as zeros, which defines the samples
+that the first and last cycle of a stream reach.
 
 Every real product (tap 16 bits, sample 12 bits) is kept at its full 28
 bits, and the 36 products of an output part are summed exactly. The sum S
@@ -29,6 +32,38 @@ bits, and the 36 products of an output part are summed exactly. The sum S
 
 that is, rounding half up to the symbol format (1.0 = 512), saturated to
 -2048 and 2047.
+
+Shift
+~~~~~
+
+The shift is chosen in the window stage (stage 2), two cycles after the
+input port, by the rules in the following table, taken in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle in the window stage
+     - Shift
+   * - ``valid`` low
+     - 0
+   * - ``sb.trial`` high (trial replay)
+     - the cycle's own ``sb.shift``
+   * - window cycle 0 (``sb.active`` and ``sb.first`` high)
+     - the pending decision, or 0 without one
+   * - other cycle with ``sb.active`` high
+     - the shift of its window cycle 0
+   * - any other cycle
+     - 0
+
+A decision is pending from the cycle in which ``trial.decided`` is high for
+``TRIAL_HOLD`` = 4 cycles, that cycle included, and a newer decision
+replaces it. Window cycle 0 ends the pending decision, and a decision that
+meets no window cycle 0 in that time is dropped. The fixed trial cycles put
+``trial.decided`` at t0 + 173 and window cycle 0 in the window stage at
+t0 + 173 to t0 + 175, so a decision always meets its own window. Every
+output cycle carries in ``sb.shift`` the shift that produced it, which
+replaces the incoming ``sb.shift``. A reset clears the pending decision and
+the window's shift.
 
 Taps
 ~~~~
@@ -55,10 +90,11 @@ stages are listed in the following table.
    * - 1
      - input register, invalid cycles zeroed
    * - 2
-     - current cycle, with the previous cycle's last four samples and the
-       next cycle's first three (window of 2P + 7)
+     - current cycle, with the previous cycle's last five samples and the
+       next cycle's first four (window of 2P + 9), shift chosen and the
+       2P + 7 samples of that shift selected
    * - 3
-     - 16 x 12 products, taps of the use bank, epoch stamped
+     - 16 x 12 products, taps of the use bank, epoch and shift stamped
    * - 4
      - complex parts, then both inputs of each tap (two levels)
    * - 5
@@ -74,12 +110,42 @@ stages are listed in the following table.
 
 The last two additions exceed 32 bits, so each gets a stage of its own.
 
+Assertions
+~~~~~~~~~~
+
+The checker ``osd_mimo_sva`` holds the properties in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_valid_latency``
+     - ``valid`` leaves exactly ``LAT_MIMO`` cycles after it entered
+   * - ``a_sb_latency``
+     - the sideband, epoch and shift aside, leaves with its data
+   * - ``a_epoch_stamp``
+     - the output epoch is that of the taps presented with the input cycle
+   * - ``a_trial_shift``
+     - a trial cycle leaves with the shift it came in with
+   * - ``a_idle_shift``
+     - a cycle that is neither trial nor active leaves with shift 0
+   * - ``a_window_first_shift``
+     - window cycle 0 leaves with the newest decision of the
+       ``TRIAL_HOLD`` cycles up to its window stage, or 0
+   * - ``a_window_shift_held``
+     - every later cycle of a window has the shift of its cycle 0
+
 Verification notes
 ~~~~~~~~~~~~~~~~~~
 
-A scratch testbench compared every output lane with a direct evaluation of
-the formula above (integer arithmetic, same rounding and saturation) at
-P = 8, 16, 32 and 64, over 400 cycles with random full-scale samples and
-taps, random invalid cycles and random tap loads. It found no mismatch in
-data, epoch or latency. The checker ``osd_mimo_sva`` asserts the latency,
-the sideband and the epoch stamp.
+Before the shift was added, a scratch testbench compared every output lane
+with a direct evaluation of the formula above (integer arithmetic, same
+rounding and saturation) at P = 8, 16, 32 and 64, over 400 cycles with
+random full-scale samples and taps, random invalid cycles and random tap
+loads, and found no mismatch in data, epoch or latency. With the shift, a
+scratch testbench of the equalizer and the tap update together compared
+every output lane of trial, guard and window cycles with the formula at
+P = 8 and P = 64, with trial replays at both shifts and window cycle 0
+placed 0 to 4 cycles after the decision, and found no mismatch in data or
+shift.

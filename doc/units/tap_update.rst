@@ -2,19 +2,23 @@
 --------------
 
 ``osd_tap_update`` owns the 36 complex taps of the butterfly (4 filters of 9
-taps) and the seed epoch. At each handover it loads a seed built from the
-Stokes estimate and the pre-compensation taps. Over the preamble it runs a
-delayed block CMA on the equalizer output, and over the payload a
-decision-directed LMS on the errors returned by carrier recovery. It watches
-the taps for singularity and divergence and re-seeds from the newest
-confident payload Stokes estimate of the burst, matched in row order and
-phase to the last healthy DC response.
+taps) and the seed epoch. Before a burst reaches the equalizer it loads the
+burst's trial seed and decides the half-symbol shift from the replayed
+snapshot (4.1). At each handover it loads a seed built from the Stokes
+estimate and the pre-compensation taps. Over the preamble it runs a delayed
+block CMA on the equalizer output with a two-step schedule, and over the
+payload a decision-directed LMS on the errors returned by carrier recovery.
+Both gradients are formed at the shift the equalizer applied to the burst.
+It watches the taps for singularity and divergence and re-seeds from the
+newest confident payload Stokes estimate of the burst, matched in row order
+and phase to the last healthy DC response and centred on each path where
+the healthy taps held its energy.
 
 Every tap write replaces the whole set. ``taps.load`` is high for one cycle
 in the cycle in which a new set is first presented on ``taps.re``,
 ``taps.im`` and ``taps.epoch``, and the three hold their values otherwise.
-The epoch advances by one at every seed load (handover or re-seed) and never
-at a gradient step.
+The epoch advances by one at every seed load (trial, handover or re-seed)
+and never at a gradient step.
 
 7.7.1 Ports
 ~~~~~~~~~~~
@@ -29,8 +33,9 @@ Signals of an interface that are not listed are ignored.
      - Signals used
      - Use
    * - ``cfg`` (unit)
-     - ``precomp``, ``cma_shift``, ``dd_shift``, ``dd_enable``,
-       ``reseed_enable``, ``singular_min``, ``diverge_max``
+     - ``precomp``, ``cma_fast_shift``, ``cma_fast_cycles``,
+       ``cma_shift``, ``dd_shift``, ``dd_enable``, ``reseed_enable``,
+       ``singular_min``, ``diverge_max``
      - seed filter, steps, modes and limits, read every cycle
    * - ``hov`` (snk)
      - ``valid``, ``acq.a_re``, ``acq.a_im``, ``acq.b_re``, ``acq.b_im``,
@@ -38,13 +43,16 @@ Signals of an interface that are not listed are ignored.
      - seed and live epoch of the burst (7.7.6)
    * - ``in`` (snk, ``osd_samp_if #(P, SMP_W)``)
      - ``valid``, ``x_re``, ``x_im``, ``y_re``, ``y_im``, ``sb.active``,
-       ``sb.cycle``
-     - equalizer input, kept for the gradient
+       ``sb.first``, ``sb.trial``, ``sb.cycle``
+     - equalizer input, kept for the gradient at the burst's shift
    * - ``eq`` (snk, ``osd_sym_if #(P, SYM_W)``)
      - ``valid``, lanes ``g * P / NG`` of ``x_*`` and ``y_*``,
        ``sb.active``, ``sb.trunc``, ``sb.last``, ``sb.cycle``,
-       ``sb.epoch``
-     - CMA source and end of burst
+       ``sb.epoch``, ``sb.trial``, ``sb.shift``
+     - CMA source, trial replay and end of burst
+   * - ``trial`` (tap)
+     - all
+     - trial seed in, half-symbol decision out (7.7.2)
    * - ``err`` (snk)
      - all
      - decision-directed errors ``d - y`` at the equalizer output
@@ -73,16 +81,18 @@ in the following table.
    * - 64
      - 16
      - 4
-     - 129 (samples -4 to 124)
+     - 129 (samples -4 + s to 124 + s)
      - 64 words of 4128 bits
    * - 8
      - 8
      - 1
-     - 23 (samples -4 to 18)
+     - 23 (samples -4 + s to 18 + s)
      - 64 words of 736 bits
 
-7.7.2 Seeding
-~~~~~~~~~~~~~
+Here s is the shift of the burst (7.7.3).
+
+7.7.2 Seeding and half-symbol trial
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``hov.acq.confident`` high the seed matrix is
 M = [[a, b], [-conj(b), conj(a)]] from ``hov.acq``, and otherwise the
@@ -94,18 +104,94 @@ and ``precomp`` in the tap format (1.0 = 8192), each part is
 
 The seed is loaded 4 cycles after ``hov.valid``, so ``taps.load`` is high in
 cycle t + 4 for a handover in cycle t, together with the incremented epoch.
-Window cycle 0 reaches the equalizer input at t + ``LAT_TIMING`` = t + 9, so
-the whole window runs on the new taps. Gradients of the previous burst that
-are still in flight carry the old epoch and are dropped.
+Window cycle 0 reaches the equalizer input at t + ``LAT_TIMING`` = t + 13,
+so the whole window runs on the new taps. Gradients of the previous burst
+that are still in flight carry the old epoch and are dropped.
+
+The trial seed is built from ``trial.a``, ``trial.b`` and
+``trial.confident`` by the same rule and arithmetic. It is loaded
+``TRIAL_SEED_LAT`` = 3 cycles after ``trial.seed_valid`` with the
+incremented epoch, one cycle sooner than a handover seed because the trial
+port is not registered ahead of the products. The signs of -conj(b) and
+conj(a) are applied to the pre-compensation operand, which is kept negated
+in a register, so no negation stands in front of a multiplier. The negated
+copy saturates -32768 to 32767, so a ``precomp`` part of -32768 gives a
+seed one LSB of M off the formula in the second row.
+
+One seed is built at a time, and a request in the same cycle is served in
+the order trial, handover, re-seed. The others are dropped, which cannot
+happen at legal burst spacing. A gradient step that meets a seed load in
+its cycle is dropped, and a step whose epoch is older than the current one
+is never written.
+
+Half-symbol decision
+^^^^^^^^^^^^^^^^^^^^
+
+The decision is formed from the four replay outputs of the trial on
+``eq``. A replay output is a cycle with ``eq.valid`` and ``eq.sb.trial``
+high whose ``eq.sb.epoch`` equals the epoch of the last trial load. The
+epoch of the trial load is used rather than the current one, because the
+handover of the same burst loads its seed (t0 + 162 to t0 + 164) while the
+replay is still leaving the equalizer (t0 + 163 to t0 + 166).
+
+For every replay output the unit takes every lane l of both
+polarizations, with l >= 3 when ``eq.sb.cycle`` is even (snapshot 0) and
+l <= P - 5 when it is odd (snapshot 1). In symbol codes each lane gives
+
+``d = abs(y_re^2 + y_im^2 - 2^18)``.
+
+The terms of outputs with ``eq.sb.shift`` = 0 are summed into D_0 and those
+of the outputs with ``eq.sb.shift`` = h into D_h. With the fourth replay
+output in cycle t, ``trial.decided`` is high in cycle t + 7 with
+``trial.shift`` = h when D_h < D_0 and 0 otherwise. At the fixed trial
+cycles this is t0 + 173 (``T_TRIAL_DECIDE``), exactly
+``T_TRIAL_DECIDE`` - ``T_TRIAL_SEED`` = 22 cycles after
+``trial.seed_valid``. Fewer than four replay outputs give no decision, and
+the burst then runs at shift 0. The sums are exact, so ties give 0.
+
+The seven cycles are used as in the following table. Each lane slot l keeps
+the signed sum of its terms over the four outputs (shift h counted up,
+shift 0 down), so the last output needs only the lane tree. The tree takes
+three stages at P = 64 and two at P = 8, and the decision is read at the
+fixed seventh cycle in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the output
+     - Content
+   * - 1
+     - squares of the lane parts
+   * - 2
+     - abs(y)^2 and its distance from 2^18, lanes outside the snapshot set to 0
+   * - 3
+     - both polarizations added into the lane slot
+   * - 4 to 6
+     - lane tree, two levels per stage (P = 64 uses all three)
+   * - 7
+     - sign of the sum gives the decision
 
 7.7.3 Gradient
 ~~~~~~~~~~~~~~
 
+The shift s of a burst is the one that the equalizer applies (7.6). The
+unit repeats the equalizer's rule two cycles after ``in``, where the
+equalizer has its window stage and the RAM word below is written. A
+decision stays pending
+from its ``trial.decided`` cycle for ``TRIAL_HOLD`` = 4 cycles. A cycle with
+``in.valid``, ``sb.active`` and ``sb.first`` high and ``sb.trial`` low is
+window cycle 0, which takes the pending shift (0 without one) for every
+cycle of its window and ends the pending decision. A reset clears the
+pending decision and sets the burst shift to 0.
+
 The input samples of every active window cycle are truncated to 8 bits
 (``floor(x / 16)``, 1.0 = 32) and written, two cycles after ``in``, into a
-64-word RAM at the address ``sb.cycle mod 64``. A word holds samples -4 to
-2 l_max + 4 of its cycle for both polarizations, the negative ones from the
-previous bus cycle and those past 2P - 1 from the next.
+64-word RAM at the address ``sb.cycle mod 64``. A word holds samples
+-4 + s to 2 l_max + 4 + s of its cycle for both polarizations, where s is
+the shift of the burst, the negative ones from the previous bus cycle and
+those past 2P - 1 from the next. Word index j therefore holds sample
+j - 4 + s, and the gradient below reads x[2 l_g + 4 - k + s], the sample
+that the equalizer multiplied with tap k for lane l_g.
 
 A gradient is built from at most one source per cycle, and no source is
 accepted before the first handover after reset. A decision-directed source
@@ -116,42 +202,74 @@ equals the current epoch. Otherwise a CMA source is accepted when
 ``eq.sb.cycle`` is below ``T_PAYLOAD`` (32).
 
 The RAM word of the source's window cycle must also have been written since
-reset. Errors must arrive within 53 cycles of their equalizer output, or
+reset. Errors must arrive within 55 cycles of their equalizer output, or
 their word has been overwritten.
 
 For CMA the error of lane g is computed in integer codes (y in the symbol
 format, 1.0 = 512) as
 
 ``q = 2^18 - (y_re^2 + y_im^2)``, ``r = floor(max(q, -2^19) / 16)``,
-``e = sat12(floor(y * r / 2^14))``.
+``e = floor(y * r / 2^14)``.
 
-This is y (1 - |y|^2) with unit radius, with 1 - |y|^2 clamped at -2.
+This is y (1 - |y|^2) with unit radius, with 1 - |y|^2 clamped at -2. The
+error has 14 bits, so it needs no saturation (its range is -4096 to 4096).
 For decision-directed mode e is ``err`` as delivered (d - y, symbol format).
-The block sum of filter f = 2 a + b and tap k is
+Error lane g of ``err`` belongs to equalizer output lane g P / NG of window
+cycle ``err.cycle`` for both polarizations, also where carrier recovery
+delays one polarization by a symbol (interface specification, 8.4), so it
+meets the same RAM word as a CMA source of that cycle. The block sum of
+filter f = 2 a + b and tap k is
 
-``S_f[k] = sum over g of e_a[g] * conj(x_b[2 l_g + 4 - k])``,
+``S_f[k] = sum over g of e_a[g] * conj(x_b[2 l_g + 4 - k + s])``,
 
 with e in symbol codes and x in 8-bit codes, real and imaginary parts
 separately. The increment is
 
-``D_f[k] = sat25(floor(S_f[k] * 2^(L - shift)))``, with
-L = 9 - log2(NG) and ``shift = cma_shift`` for CMA, or L = 10 - log2(NG) and
-``shift = dd_shift`` for decision-directed mode.
+``D_f[k] = sat25(floor(S_f[k] * 2^(L - shift)))``, with L = 9 - log2(NG)
+for CMA and L = 10 - log2(NG) for decision-directed mode. For a CMA source
+``shift`` is ``cma_fast_shift`` when its ``eq.sb.cycle`` is below
+``cma_fast_cycles`` and ``cma_shift`` otherwise. For a decision-directed
+source it is ``dd_shift``.
 
 Each tap part is held in a 24-bit accumulator A (1.0 = 2^21), updated as
 ``A = sat24(A + D)``, and the tap is ``floor(A / 2^8)``. A seed sets A to
 ``sat24(floor((M * precomp)_part / 2^6))``. In real terms the step is
 
-``h_f[k] += mu * mean over g of e_a[g] * conj(x_b[2 l_g + 4 - k])``,
-``mu = 2^(2 - cma_shift)`` for CMA and ``mu = 2^(3 - dd_shift)`` for
-decision-directed mode.
+``h_f[k] += mu * mean over g of e_a[g] * conj(x_b[2 l_g + 4 - k + s])``,
+``mu = 2^(2 - cma_fast_shift)`` or ``mu = 2^(2 - cma_shift)`` for CMA and
+``mu = 2^(3 - dd_shift)`` for decision-directed mode.
 
 Averaging over the NG lanes makes the gain per cycle the same at every P.
-The factors 4 and 8 place both register reset values (8 and 9) at
-mu = 2^-6. A source accepted at the port in cycle t changes the taps in
-cycle t + 11, and a step is written only if its epoch still equals the
-current epoch then. A seed load in the same cycle wins and the step is
-dropped.
+A source accepted at the port in cycle t changes the taps in cycle t + 8,
+and a step is written only if its epoch still equals the current epoch
+then. A seed load in the same cycle wins and the step is dropped.
+
+The 8 cycles are the shortest that the stage rule of the design allows, as
+the following table shows. The sample RAM is read in cycle 2, so the word
+arrives with the error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the port
+     - Content
+   * - 1
+     - squares of the CMA lanes, registered errors
+   * - 2
+     - 1 - abs(y)^2 clamped, RAM read
+   * - 3
+     - CMA error y r
+   * - 4
+     - products e conj(x), one per filter, tap, lane and part
+   * - 5, 6
+     - lane tree, two levels each
+   * - 7
+     - last level, step scaling and saturation
+   * - 8
+     - tap accumulator
+
+The saturation limits of stage 7 are looked up from the step in stage 6,
+so stage 7 holds one adder level and one compare.
 
 7.7.4 Loop gain, delay and tracking lag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -167,13 +285,22 @@ for the low-pass mode of a half-symbol-spaced input. The loop is stable for
 constant rotation rate leaves the steady error ``w / g``, whatever D.
 
 The loop delay runs from a tap change through the equalizer (9 cycles), the
-error path and the 11 cycles of this unit. For CMA it is D = 20. For
+error path and the 8 cycles of this unit. For CMA it is D = 17. For
 decision-directed mode it adds the NCO (5 cycles) and the time carrier
-recovery takes to return an error, at most 24 cycles, so D is at most 49.
+recovery takes to return an error, at most 24 cycles, so D is at most 46.
+
+The fast CMA step is used for window cycles below ``cma_fast_cycles``. With
+``cma_fast_cycles`` at most D, every fast gradient is taken on the seed taps
+and lands before the first corrected cycle reaches the equalizer output, so
+the fast phase is one open-loop correction of ``cma_fast_cycles * mu`` and
+not a closed loop. Up to window cycle D the gradients of all cycles are
+taken on the seed taps, which adds 8 x 2^-4 + 9 x 2^-5 = 0.78 for a unit
+gain mode with the values below.
 
 A rotation of the state of polarization at 1 Mrad/s on the Poincare sphere
 is 0.5 Mrad/s in Jones space, or w = 1.25e-3 rad per 2.5 ns cycle. The
-resulting figures at the reset values are given in the following table.
+resulting figures for ``cma_fast_shift`` = 6, ``cma_fast_cycles`` = 8,
+``cma_shift`` = 7 and ``dd_shift`` = 9 are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -185,29 +312,40 @@ resulting figures at the reset values are given in the following table.
      - Stability limit of g
      - g (rotation, radius or low-pass mode)
      - Lag at 1 Mrad/s
-   * - CMA
-     - ``cma_shift`` = 8
-     - 2^-6
-     - 20
-     - 0.077
-     - 0.016, 0.031
-     - 0.08 rad Jones, 0.16 rad sphere
+   * - CMA, window cycles 0 to 7
+     - ``cma_fast_shift`` = 6
+     - 2^-4
+     - 17
+     - 0.090
+     - 0.063, 0.125
+     - open loop (see above)
+   * - CMA, window cycles 8 to 31
+     - ``cma_shift`` = 7
+     - 2^-5
+     - 17
+     - 0.090
+     - 0.031, 0.063
+     - 0.04 rad Jones, 0.08 rad sphere
    * - Decision-directed
      - ``dd_shift`` = 9
      - 2^-6
-     - at most 49
-     - 0.032
+     - at most 46
+     - 0.034
      - 0.016, 0.031
      - 0.08 rad Jones, 0.16 rad sphere
 
-The lag of 0.08 rad leaves a crosstalk of sin^2(0.08), or -21.9 dB. The time
-constant is 64 cycles (160 ns) for a rotation. The decision-directed loop at
-the reset step has a margin of a factor 2 at the largest delay, so
-``dd_shift`` must not be set below 9, and ``cma_shift`` must not be set below
-7. Larger shifts are stable and slower. The accumulator LSB is 2^-21, so at the
-largest shifts small gradients are lost to the floor.
+The lag of 0.08 rad leaves a crosstalk of sin^2(0.08), or -21.9 dB, and the
+CMA lag of 0.04 rad leaves -28.0 dB. The time constant is 32 cycles (80 ns)
+for a rotation under CMA and 64 cycles (160 ns) under decision-directed
+mode. The decision-directed loop at ``dd_shift`` = 9 has a margin of only
+1.1 in the low-pass mode at the largest delay, so ``dd_shift`` must not be
+set below 9. ``cma_shift`` must not be set below 7, and ``cma_fast_shift``
+below 6 only with ``cma_fast_cycles`` well below D, because the fast step
+is above the limit for the radius mode. Larger shifts are stable and
+slower. The accumulator LSB is 2^-21, so at the largest shifts small
+gradients are lost to the floor.
 
-From the seed the residual error decays with the 64-cycle time constant.
+From the seed the residual error decays with the 32-cycle time constant.
 From the identity (low confidence) the CMA converges to a separating
 solution in either output order, which takes several hundred cycles and can
 exceed the preamble. With ``dd_enable`` low the CMA runs over the whole
@@ -252,7 +390,20 @@ from ``floor(h / 16)`` squared, against ``diverge_max * 64``. The checks
 assume DC responses within +/-16, beyond which d saturates.
 
 Each healthy result of the current epoch during a burst stores d as the last
-healthy DC response. The store is cleared at each handover.
+healthy DC response, together with the energy offset of each path taken from
+the same taps. The store is cleared at each handover.
+
+The energy offset of filter f is computed from the taps cut to 12 bits
+(``c = floor(h / 16)``). With the tap energy ``e[k] = c_re^2 + c_im^2``,
+the energy ``E = sum of e[k]`` and the first moment
+``M = sum of (k - 4) e[k]`` (both exact), the offset is
+
+* +2 when 2 M >= 3 E, +1 when 2 M >= E,
+* -2 when 2 M <= -3 E, -1 when 2 M <= -E,
+* 0 otherwise,
+
+tested in that order. That is M / E rounded to whole taps and limited to
++/-2. The offset is ready with the check result of the same taps.
 
 7.7.6 Re-seeding
 ~~~~~~~~~~~~~~~~
@@ -262,7 +413,10 @@ divergent, ``reseed_enable`` is set, the burst is in the equalizer (from its
 handover seed load until ``eq`` shows the window's last cycle), no re-seed is
 in progress, and at least 64 cycles have passed since the last seed load.
 The new seed is loaded 21 cycles after the result, with ``evt.tap_reseed``
-high in the cycle of ``taps.load``.
+high in the cycle of ``taps.load``. A trial load ends the burst's time in
+the equalizer for this rule, and a trial seed or a handover aborts a
+re-seed in progress, so no re-seed of the previous burst is loaded after a
+trial load.
 
 The source matrix is the newest confident payload estimate of the burst,
 built as M = [[a, b], [-conj(b), conj(a)]] from ``reseed``, or the handover
@@ -284,6 +438,14 @@ is needed (accuracy about 0.03 degrees). The result keeps the order and the
 phase of each equalizer output, so carrier recovery and the pilots see no
 exchange. Without a stored response M is loaded as it is.
 
+The seed is built as in 7.7.2 from the matched M, except that filter f
+takes the pre-compensation moved by the stored energy offset o_f of that
+path, ``h_f[k] = M[r][c] * precomp[k - o_f]`` with taps outside 0 to 8
+taken as zero. Each path is thereby centred where the healthy taps held its
+energy, so the burst keeps its half-symbol shift (applied at the equalizer
+input and unchanged by a re-seed) and the relative delay of its paths to
+the nearest tap. Without a stored response every offset is 0.
+
 7.7.7 Events and reset
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -293,7 +455,8 @@ handover seed load.
 
 Reset clears the epoch to zero, the handover flag, the burst and mode flags,
 both estimate slots, the healthy response, the hold-off, the re-seed
-sequence and the valid bits of every pipeline. The tap accumulators and the
+sequence, the replay count, the pending decision, the burst shift and the
+valid bits of every pipeline. The tap accumulators and the
 sample RAM are not cleared. ``taps.load`` stays low until the first handover,
 and until then ``taps.re`` and ``taps.im`` are undefined. No gradient is
 accepted before that handover, and no RAM word is read that was not written
@@ -312,7 +475,7 @@ table.
      - Meaning
    * - ``a_no_stale_write``
      - a tap write that keeps the epoch comes from an accepted error or
-       equalizer cycle 11 cycles earlier that carried that same epoch
+       equalizer cycle 8 cycles earlier that carried that same epoch
    * - ``a_seed_after_handover``
      - ``hov.valid`` is followed 4 cycles later by a load with the next epoch
    * - ``a_epoch_with_load``
@@ -321,6 +484,13 @@ table.
      - ``evt.tap_reseed`` comes with a load and a new epoch
    * - ``a_dd_on_write``
      - ``evt.tap_dd`` rises only with a tap write
+   * - ``a_trial_load``
+     - ``trial.seed_valid`` is followed ``TRIAL_SEED_LAT`` cycles later by a
+       load with the next epoch
+   * - ``a_trial_deadline``
+     - ``trial.decided`` comes exactly 20 cycles after ``trial.seed_valid``
+   * - ``a_trial_shift_range``
+     - ``trial.shift`` is -1, 0 or +1
 
 7.7.9 Limits
 ~~~~~~~~~~~~
@@ -330,3 +500,11 @@ The estimate-to-burst rule of 7.7.6 needs the burst's live epoch in
 ``reseed.epoch``. If the handover carries another value, no payload estimate
 is used and every re-seed falls back to the handover seed. The stability
 and lag figures of 7.7.4 are derived, not measured by the project's tests.
+
+A re-seed keeps the delay of each path only to the nearest tap and loses
+the shape that the healthy taps had taken against DGD, because it rebuilds
+every path from the pre-compensation. A re-seed that keeps the healthy tap
+set and turns it by the change between the old and the new Stokes estimate
+would keep both, but it needs a stored tap set from before the fault and a
+reference for the old estimate that describes the adapted taps, and it is
+not built.

@@ -129,14 +129,16 @@ bind osd_top osd_stokes_sva #(
 );
 
 bind osd_top osd_mimo_sva u_mimo_sva (
-    .clk       (clk),
-    .rst       (rst),
-    .in_valid  (smp.valid),
-    .in_sb     (smp.sb),
-    .taps_load (taps.load),
-    .taps_epoch(taps.epoch),
-    .out_valid (eq.valid),
-    .out_sb    (eq.sb)
+    .clk          (clk),
+    .rst          (rst),
+    .in_valid     (smp.valid),
+    .in_sb        (smp.sb),
+    .taps_load    (taps.load),
+    .taps_epoch   (taps.epoch),
+    .trial_decided(trial.decided),
+    .trial_shift  (trial.shift),
+    .out_valid    (eq.valid),
+    .out_sb       (eq.sb)
 );
 
 bind osd_top osd_freq_sva u_freq_sva (
@@ -183,9 +185,11 @@ bind osd_top osd_carrier_sva #(
     .evt_sync_ok    (evt.car_sync_ok),
     .evt_noise_valid(evt.car_noise_valid),
     .evt_locked     (evt.car_locked),
+    .evt_skew       (evt.car_skew),
     .ffb_valid      (ffb.valid),
     .ffb_delta      (ffb.delta),
     .sync_done      (u_carrier.sync_done),
+    .quad_done      (u_carrier.quad_done),
     .vv_phase_valid (u_carrier.vv_phase_valid),
     .vv_phase_x     (u_carrier.vv_phase_x),
     .vv_phase_y     (u_carrier.vv_phase_y)

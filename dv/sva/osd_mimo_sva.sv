@@ -1,19 +1,26 @@
 // =============================================================================
-// osd_mimo_sva.sv : equalizer latency, sideband and epoch assertions
+// osd_mimo_sva.sv : equalizer latency, sideband, epoch and shift assertions
 // =============================================================================
 
 module osd_mimo_sva
   import osd_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  in_valid,
-    input osd_sb_t               in_sb,
-    input logic                  taps_load,
-    input logic    [EPOCH_W-1:0] taps_epoch,
-    input logic                  out_valid,
-    input osd_sb_t               out_sb
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      in_valid,
+    input osd_sb_t                   in_sb,
+    input logic                      taps_load,
+    input logic        [EPOCH_W-1:0] taps_epoch,
+    input logic                      trial_decided,
+    input logic signed [        1:0] trial_shift,
+    input logic                      out_valid,
+    input osd_sb_t                   out_sb
 );
+
+  // cycles from the input port to the window stage and on to the output
+  localparam int WIN_STAGE = 2;
+  localparam int WIN_TO_OUT = LAT_MIMO - WIN_STAGE;
+  localparam int HIST = WIN_TO_OUT + TRIAL_HOLD;
 
   // epoch of the taps that meet the input cycle now on the port
   logic               loaded;
@@ -43,15 +50,17 @@ module osd_mimo_sva
       in_valid, LAT_MIMO
   ));
 
-  // sideband travels with its data, epoch aside
+  // sideband travels with its data, epoch and shift aside
   osd_sb_t in_plain;
   osd_sb_t out_plain;
 
   always_comb begin
     in_plain        = in_sb;
     in_plain.epoch  = '0;
+    in_plain.shift  = '0;
     out_plain       = out_sb;
     out_plain.epoch = '0;
+    out_plain.shift = '0;
   end
 
   a_sb_latency :
@@ -66,5 +75,73 @@ module osd_mimo_sva
     out_valid && settled[LAT_MIMO] |-> out_sb.epoch == $past(
       epoch_now, LAT_MIMO
   ));
+
+  // ---------------------------------------------------------------------------
+  // Shift stamp
+  // ---------------------------------------------------------------------------
+  // Decision history, index d holds the decision of d cycles ago. Window
+  // cycle 0 leaving now was in the window stage WIN_TO_OUT cycles ago and
+  // takes the newest decision of the TRIAL_HOLD cycles up to then.
+  logic        [HIST:0]      dec_hist;
+  logic signed [HIST:0][1:0] shift_hist;
+  logic                      expect_pending;
+  logic signed [   1:0]      expect_shift;
+  logic                      window_seen;
+  logic signed [   1:0]      window_shift;
+  logic        [HIST:0]      rst_hist;
+
+  always_ff @(posedge clk) begin
+    dec_hist   <= {dec_hist[HIST-1:0], trial_decided};
+    shift_hist <= {shift_hist[HIST-1:0], trial_shift};
+    rst_hist   <= {rst_hist[HIST-1:0], rst};
+  end
+
+  always_comb begin
+    expect_pending = 1'b0;
+    expect_shift   = '0;
+    for (int j = TRIAL_HOLD - 1; j >= 0; j--) begin
+      if (dec_hist[WIN_TO_OUT+j-1]) begin
+        expect_pending = 1'b1;
+        expect_shift   = shift_hist[WIN_TO_OUT+j-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_seen  <= 1'b0;
+      window_shift <= '0;
+    end else if (out_valid && out_sb.active && out_sb.first && !out_sb.trial) begin
+      window_seen  <= 1'b1;
+      window_shift <= out_sb.shift;
+    end
+  end
+
+  a_trial_shift :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid && settled[LAT_MIMO] && out_sb.trial |-> out_sb.shift == $past(
+      in_sb.shift, LAT_MIMO
+  ));
+
+  a_idle_shift :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid && !out_sb.trial && !out_sb.active |-> out_sb.shift == '0);
+
+  a_window_first_shift :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid && out_sb.active && out_sb.first && !out_sb.trial && rst_hist == '0
+    |-> out_sb.shift == (expect_pending ? expect_shift : 2'sd0));
+
+  a_window_shift_held :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid && out_sb.active && !out_sb.first && !out_sb.trial && window_seen
+    |-> out_sb.shift == window_shift);
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (rst) out_valid |-> out_sb.shift != -2'sd2);
+
+  c_window_shifted :
+  cover property (@(posedge clk) disable iff (rst)
+    out_valid && out_sb.active && out_sb.first && out_sb.shift != '0);
 
 endmodule

@@ -16,14 +16,16 @@ module osd_tap_update_sva #(
           osd_sym_if.snk      eq,
           osd_err_if.snk      err,
           osd_reseed_if.snk   reseed,
+          osd_trial_if.tap    trial,
           osd_tap_if.src      taps,
           osd_evt_if.tap      evt
 );
 
   import osd_pkg::*;
 
-  localparam int GRAD_LAT = 11;  // source at the port to tap write
+  localparam int GRAD_LAT = 8;  // source at the port to tap write
   localparam int SEED_LAT = 4;  // handover to seed load
+  localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_SEED;  // trial seed to decision
 
   // ---------------------------------------------------------------------------
   // Gradient sources seen at the ports, delayed to their tap write
@@ -73,6 +75,27 @@ module osd_tap_update_sva #(
   assert property (@(posedge clk) disable iff (rst) $rose(evt.tap_dd) |-> step_write);
 
   // ---------------------------------------------------------------------------
+  // Half-symbol trial
+  // ---------------------------------------------------------------------------
+  a_trial_load :
+  assert property (@(posedge clk) disable iff (rst)
+    trial.seed_valid |-> ##TRIAL_SEED_LAT taps.load && taps.epoch == $past(
+      taps.epoch
+  ) + EPOCH_W'(1));
+
+  // the decision is never later than its fixed cycle after the trial seed
+  a_trial_deadline :
+  assert property (@(posedge clk) disable iff (rst) trial.decided |-> $past(
+      trial.seed_valid, DECIDE_LAT
+  ));
+
+  a_trial_shift_range :
+  assert property (@(posedge clk) disable iff (rst) trial.decided |-> trial.shift != -2'sd2);
+
+  c_trial_decided :
+  cover property (@(posedge clk) disable iff (rst) trial.decided && trial.shift != '0);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_reseed :
@@ -96,7 +119,8 @@ module osd_tap_update_sva #(
                     eq.y_re, eq.y_im, eq.sb, err.cycle, err.x_re, err.x_im, err.y_re,
                     err.y_im, reseed.valid, reseed.epoch, reseed.cycle, reseed.a_re,
                     reseed.a_im, reseed.b_re, reseed.b_im, reseed.confident, hov.sb, hov.acq,
-                    taps.re, taps.im, cfg.cfg};
+                    taps.re, taps.im, cfg.cfg, trial.a_re, trial.a_im, trial.b_re, trial.b_im,
+                    trial.confident};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

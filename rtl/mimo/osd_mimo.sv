@@ -18,9 +18,11 @@ module osd_mimo #(
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int NS = 2 * P;  // input samples per cycle
-  localparam int HALO_PRE = (NTAPS - 1) / 2;  // samples of the previous cycle
-  localparam int HALO_POST = (NTAPS - 1) / 2 - 1;  // samples of the next cycle
+  localparam int CENTRE = (NTAPS - 1) / 2;
+  localparam int HALO_PRE = CENTRE + 1;  // samples of the previous cycle
+  localparam int HALO_POST = CENTRE;  // samples of the next cycle
   localparam int WIN = NS + HALO_PRE + HALO_POST;
+  localparam int SPAN = WIN - 2;  // window at one shift
   localparam int NPOL = 2;
   localparam int PROD_W = TAP_W + SMP_W;  // one real product
   localparam int PAIR_W = PROD_W + 1;  // re or im of one complex product
@@ -79,6 +81,42 @@ module osd_mimo #(
   end
 
   // ---------------------------------------------------------------------------
+  // Valid and sideband
+  // ---------------------------------------------------------------------------
+  // Stage 2 is the product stage, where the epoch of the taps in use and the
+  // shift of the window are stamped on the sideband.
+  localparam int STAMP_STAGE = 2;
+
+  typedef logic signed [1:0] shift_t;
+
+  shift_t                 shift_sel;
+
+  logic    [LAT_MIMO-1:0] valid_pipe;
+  osd_sb_t                sb_pipe    [LAT_MIMO];
+  osd_sb_t                sb_stamped;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[LAT_MIMO-2:0], in.valid};
+    end
+  end
+
+  always_comb begin
+    sb_stamped       = sb_pipe[STAMP_STAGE-1];
+    sb_stamped.epoch = tap_use_epoch;
+    sb_stamped.shift = shift_sel;
+  end
+
+  always_ff @(posedge clk) begin
+    sb_pipe[0] <= in.sb;
+    for (int s = 1; s < LAT_MIMO; s++) begin
+      sb_pipe[s] <= (s == STAMP_STAGE) ? sb_stamped : sb_pipe[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Input registers and sample window
   // ---------------------------------------------------------------------------
   // Invalid cycles enter as zeros, so the halo of the first and last cycle of
@@ -120,10 +158,94 @@ module osd_mimo #(
   end
 
   // ---------------------------------------------------------------------------
+  // Half-symbol shift
+  // ---------------------------------------------------------------------------
+  // A decision waits up to TRIAL_HOLD cycles, counting its own, for window
+  // cycle 0 to reach this stage. It is then held for the whole window.
+  localparam int HOLD_W = $clog2(TRIAL_HOLD);
+
+  logic                valid_win;
+  logic                pend_q;
+  logic   [HOLD_W-1:0] pend_left_q;
+  shift_t              pend_shift_q;
+  shift_t              burst_shift_q;
+  logic                pend_now;
+  shift_t              pend_shift;
+  logic                window_first;
+
+  assign valid_win    = valid_pipe[1];
+  assign pend_now     = trial.decided || pend_q;
+  assign pend_shift   = trial.decided ? trial.shift : pend_shift_q;
+  assign window_first = valid_win && sb_pipe[1].active && sb_pipe[1].first && !sb_pipe[1].trial;
+
+  always_comb begin
+    if (!valid_win) begin
+      shift_sel = '0;
+    end else if (sb_pipe[1].trial) begin
+      shift_sel = sb_pipe[1].shift;
+    end else if (window_first) begin
+      shift_sel = pend_now ? pend_shift : '0;
+    end else if (sb_pipe[1].active) begin
+      shift_sel = burst_shift_q;
+    end else begin
+      shift_sel = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pend_q        <= 1'b0;
+      pend_left_q   <= '0;
+      pend_shift_q  <= '0;
+      burst_shift_q <= '0;
+    end else begin
+      if (window_first) begin
+        burst_shift_q <= shift_sel;
+      end
+
+      if (window_first) begin
+        pend_q <= 1'b0;
+      end else if (trial.decided) begin
+        pend_q       <= 1'b1;
+        pend_left_q  <= HOLD_W'(TRIAL_HOLD - 2);
+        pend_shift_q <= trial.shift;
+      end else if (pend_q) begin
+        pend_q      <= pend_left_q != '0;
+        pend_left_q <= pend_left_q - HOLD_W'(1);
+      end
+    end
+  end
+
+  // window index j of the selected span holds sample j - CENTRE + shift
+  logic signed [NPOL-1:0][SPAN-1:0][SMP_W-1:0] span_re;
+  logic signed [NPOL-1:0][SPAN-1:0][SMP_W-1:0] span_im;
+
+  always_comb begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int j = 0; j < SPAN; j++) begin
+        case (shift_sel)
+          -2'sd1: begin
+            span_re[pol][j] = win_re[pol][j];
+            span_im[pol][j] = win_im[pol][j];
+          end
+          2'sd1: begin
+            span_re[pol][j] = win_re[pol][j+2];
+            span_im[pol][j] = win_im[pol][j+2];
+          end
+          default: begin
+            span_re[pol][j] = win_re[pol][j+1];
+            span_im[pol][j] = win_im[pol][j+1];
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  // Output lane l of polarization o takes tap k of filter 2o + i on window
-  // index 2l + 2 * HALO_PRE - k of input polarization i.
+  // Output lane l of polarization o takes tap k of filter 2o + i on span
+  // index 2l + 2 * CENTRE - k of input polarization i.
   logic signed [PROD_W-1:0] prod_rr[NPOL][P][NPOL][NTAPS];
   logic signed [PROD_W-1:0] prod_ii[NPOL][P][NPOL][NTAPS];
   logic signed [PROD_W-1:0] prod_ri[NPOL][P][NPOL][NTAPS];
@@ -140,10 +262,10 @@ module osd_mimo #(
       for (int l = 0; l < P; l++) begin
         for (int i = 0; i < NPOL; i++) begin
           for (int k = 0; k < NTAPS; k++) begin
-            prod_rr[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], win_re[i][2*l+2*HALO_PRE-k]);
-            prod_ii[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], win_im[i][2*l+2*HALO_PRE-k]);
-            prod_ri[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], win_im[i][2*l+2*HALO_PRE-k]);
-            prod_ir[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], win_re[i][2*l+2*HALO_PRE-k]);
+            prod_rr[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], span_re[i][2*l+2*CENTRE-k]);
+            prod_ii[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], span_im[i][2*l+2*CENTRE-k]);
+            prod_ri[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], span_im[i][2*l+2*CENTRE-k]);
+            prod_ir[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], span_re[i][2*l+2*CENTRE-k]);
           end
         end
       end
@@ -261,43 +383,7 @@ module osd_mimo #(
   assign out.y_re = pad_re[OUT_PAD-1][1];
   assign out.y_im = pad_im[OUT_PAD-1][1];
 
-  // ---------------------------------------------------------------------------
-  // Valid and sideband
-  // ---------------------------------------------------------------------------
-  // Stage 2 is the product stage, where the epoch of the taps in use is
-  // stamped on the sideband.
-  localparam int STAMP_STAGE = 2;
-
-  logic    [LAT_MIMO-1:0] valid_pipe;
-  osd_sb_t                sb_pipe    [LAT_MIMO];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      valid_pipe <= '0;
-    end else begin
-      valid_pipe <= {valid_pipe[LAT_MIMO-2:0], in.valid};
-    end
-  end
-
-  osd_sb_t sb_stamped;
-
-  always_comb begin
-    sb_stamped       = sb_pipe[STAMP_STAGE-1];
-    sb_stamped.epoch = tap_use_epoch;
-  end
-
-  always_ff @(posedge clk) begin
-    sb_pipe[0] <= in.sb;
-    for (int s = 1; s < LAT_MIMO; s++) begin
-      sb_pipe[s] <= (s == STAMP_STAGE) ? sb_stamped : sb_pipe[s-1];
-    end
-  end
-
   assign out.valid = valid_pipe[LAT_MIMO-1];
   assign out.sb    = sb_pipe[LAT_MIMO-1];
-
-  // half-symbol decision, not yet applied
-  logic unused_trial;
-  assign unused_trial = ^{trial.decided, trial.shift};
 
 endmodule

@@ -15,10 +15,9 @@ module osd_tap_grad #(
     input logic src_dd,
     input logic [osd_pkg::EPOCH_W-1:0] src_epoch,
     input logic [5:0] src_addr,
+    input logic [3:0] src_shift,
     input logic signed [1:0][NG-1:0][1:0][osd_pkg::SYM_W-1:0] src_y,
     input logic signed [1:0][NG-1:0][1:0][osd_pkg::SYM_W-1:0] src_err,
-    input logic [3:0] cma_shift,
-    input logic [3:0] dd_shift,
     output logic rd_en,
     output logic [5:0] rd_addr,
     input logic [WORD_W-1:0] rd_data,
@@ -38,17 +37,19 @@ module osd_tap_grad #(
   localparam int SQ_W = 2 * SYM_W;
   localparam int R_W = 16;  // 1 - |y|^2, 1.0 = 2**14
   localparam int EF_W = SYM_W + R_W;  // y (1 - |y|^2), 1.0 = 2**23
-  localparam int PR_W = SYM_W + GX_W;  // e conj(x) term, 1.0 = 2**14
-  localparam int T7_W = PR_W + 2;
-  localparam int T8_W = T7_W + 2;
-  localparam int SUM_W = T8_W + 2;
-  localparam int N7 = NG / 2;
-  localparam int N8 = NG / 8;
+  localparam int E_W = SYM_W + 2;  // error, 1.0 = 2**9
+  localparam int PR_W = E_W + GX_W;  // e conj(x) term, 1.0 = 2**14
+  localparam int T5_W = PR_W + 2;
+  localparam int T6_W = T5_W + 2;
+  localparam int SUM_W = T6_W + 2;
+  localparam int THR_W = SUM_W + 1;
+  localparam int N5 = NG / 2;
+  localparam int N6 = NG / 8;
   localparam int LOG_NG = $clog2(NG);
-  localparam int LSH_CMA = 9 - LOG_NG;  // 2**(2 - cma_shift) per cycle
+  localparam int LSH_CMA = 9 - LOG_NG;  // 2**(2 - shift) per cycle
   localparam int LSH_DD = 10 - LOG_NG;  // 2**(3 - dd_shift) per cycle
   localparam int WIDE_W = SUM_W + LSH_DD;
-  localparam int NSTG = 10;
+  localparam int NSTG = 7;
 
   // the lane tree below assumes 8 or 16 gradient lanes
   if (NG != 8 && NG != 16) begin : g_lane_check
@@ -56,40 +57,45 @@ module osd_tap_grad #(
   end
 
   typedef logic signed [SYM_W-1:0] sym_t;
+  typedef logic signed [E_W-1:0] err_t;
   typedef logic signed [GX_W-1:0] gx_t;
   typedef logic signed [SQ_W-1:0] sq_t;
   typedef logic signed [R_W-1:0] rad_t;
   typedef logic signed [EF_W-1:0] ef_t;
   typedef logic signed [PR_W-1:0] pr_t;
-  typedef logic signed [T7_W-1:0] t7_t;
-  typedef logic signed [T8_W-1:0] t8_t;
+  typedef logic signed [T5_W-1:0] t5_t;
+  typedef logic signed [T6_W-1:0] t6_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [THR_W-1:0] thr_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
 
   // ---------------------------------------------------------------------------
   // Control pipeline, stage s holds the token of source cycle s
   // ---------------------------------------------------------------------------
-  logic [NSTG:2]              valid_q;
-  logic [NSTG:2]              dd_q;
-  logic [NSTG:2][EPOCH_W-1:0] epoch_q;
-  logic [   4:2][        5:0] addr_q;
+  logic [NSTG:1]              valid_q;
+  logic [NSTG:1]              dd_q;
+  logic [NSTG:1][EPOCH_W-1:0] epoch_q;
+  logic [   2:1][        5:0] addr_q;
+  logic [   5:1][        3:0] shift_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[NSTG-1:2], src_valid};
+      valid_q <= {valid_q[NSTG-1:1], src_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    dd_q    <= {dd_q[NSTG-1:2], src_dd};
-    epoch_q <= {epoch_q[NSTG-1:2], src_epoch};
-    addr_q  <= {addr_q[3:2], src_addr};
+    dd_q    <= {dd_q[NSTG-1:1], src_dd};
+    epoch_q <= {epoch_q[NSTG-1:1], src_epoch};
+    addr_q  <= {addr_q[1], src_addr};
+    shift_q <= {shift_q[4:1], src_shift};
   end
 
-  assign rd_en   = valid_q[4];
-  assign rd_addr = addr_q[4];
+  // the word arrives with the error, ready for the products
+  assign rd_en   = valid_q[2];
+  assign rd_addr = addr_q[2];
 
   // ---------------------------------------------------------------------------
   // CMA error y (1 - |y|^2), clamped at 1 - |y|^2 = -2
@@ -97,28 +103,25 @@ module osd_tap_grad #(
   localparam int FULL_W = SQ_W + 2;
   localparam logic signed [FULL_W-1:0] ONE_SQ = FULL_W'(1) <<< (2 * SYM_FRAC);
   localparam logic signed [FULL_W-1:0] RAD_MIN = -(FULL_W'(1) <<< (2 * SYM_FRAC + 1));
-  localparam logic signed [EF_W-1:0] EF_MAX = EF_W'((1 << (SYM_W - 1)) - 1) <<< 14;
-  localparam logic signed [EF_W-1:0] EF_MIN = -(EF_W'(1 << (SYM_W - 1)) <<< 14);
 
   sym_t [1:0][NG-1:0][1:0] y_in;
   sym_t [1:0][NG-1:0][1:0] err_in;
+  sym_t [1:0][NG-1:0][1:0] y_1;
   sym_t [1:0][NG-1:0][1:0] y_2;
-  sym_t [1:0][NG-1:0][1:0] y_3;
-  sq_t  [1:0][NG-1:0][1:0] sq_2;
+  sq_t  [1:0][NG-1:0][1:0] sq_1;
   rad_t [1:0][NG-1:0]      rad;
-  rad_t [1:0][NG-1:0]      rad_3;
-  ef_t  [1:0][NG-1:0][1:0] ef_4;
+  rad_t [1:0][NG-1:0]      rad_2;
+  ef_t  [1:0][NG-1:0][1:0] ef_3;
+  sym_t [1:0][NG-1:0][1:0] err_1;
   sym_t [1:0][NG-1:0][1:0] err_2;
   sym_t [1:0][NG-1:0][1:0] err_3;
-  sym_t [1:0][NG-1:0][1:0] err_4;
-  sym_t [1:0][NG-1:0][1:0] e_sel;
-  sym_t [1:0][NG-1:0][1:0] e_5;
+  err_t [1:0][NG-1:0][1:0] e_sel;
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         logic signed [FULL_W-1:0] full;
-        full = ONE_SQ - FULL_W'(sq_2[a][g][0]) - FULL_W'(sq_2[a][g][1]);
+        full = ONE_SQ - FULL_W'(sq_1[a][g][0]) - FULL_W'(sq_1[a][g][1]);
         if (full < RAD_MIN) begin
           rad[a][g] = -R_W'(1 << 15);
         end else begin
@@ -128,18 +131,16 @@ module osd_tap_grad #(
     end
   end
 
+  // The CMA error keeps two bits above the symbol format, so it needs no
+  // saturation between its multiplier and the gradient products.
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         for (int c = 0; c < 2; c++) begin
-          if (dd_q[4]) begin
-            e_sel[a][g][c] = err_4[a][g][c];
-          end else if (ef_4[a][g][c] > EF_MAX) begin
-            e_sel[a][g][c] = sym_t'((1 << (SYM_W - 1)) - 1);
-          end else if (ef_4[a][g][c] < EF_MIN) begin
-            e_sel[a][g][c] = sym_t'(-(1 << (SYM_W - 1)));
+          if (dd_q[3]) begin
+            e_sel[a][g][c] = E_W'(err_3[a][g][c]);
           end else begin
-            e_sel[a][g][c] = sym_t'(ef_4[a][g][c] >>> 14);
+            e_sel[a][g][c] = E_W'(ef_3[a][g][c] >>> 14);
           end
         end
       end
@@ -150,18 +151,17 @@ module osd_tap_grad #(
   assign err_in = src_err;
 
   always_ff @(posedge clk) begin
-    y_2   <= y_in;
-    y_3   <= y_2;
-    err_2 <= err_in;
+    y_1   <= y_in;
+    y_2   <= y_1;
+    err_1 <= err_in;
+    err_2 <= err_1;
     err_3 <= err_2;
-    err_4 <= err_3;
-    rad_3 <= rad;
-    e_5   <= e_sel;
+    rad_2 <= rad;
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         for (int c = 0; c < 2; c++) begin
-          sq_2[a][g][c] <= SQ_W'(y_in[a][g][c] * y_in[a][g][c]);
-          ef_4[a][g][c] <= EF_W'(y_3[a][g][c] * rad_3[a][g]);
+          sq_1[a][g][c] <= SQ_W'(y_in[a][g][c] * y_in[a][g][c]);
+          ef_3[a][g][c] <= EF_W'(y_2[a][g][c] * rad_2[a][g]);
         end
       end
     end
@@ -173,16 +173,16 @@ module osd_tap_grad #(
   gx_t [3:0][NSPAN-1:0] xw;
   assign xw = rd_data;
 
-  pr_t [NFILT-1:0][NTAPS-1:0][NG-1:0][3:0] prod_6;
+  pr_t [NFILT-1:0][NTAPS-1:0][NG-1:0][3:0] prod_4;
 
   always_ff @(posedge clk) begin
     for (int f = 0; f < NFILT; f++) begin
       for (int k = 0; k < NTAPS; k++) begin
         for (int g = 0; g < NG; g++) begin
-          prod_6[f][k][g][0] <= PR_W'(e_5[f/2][g][0] * xw[2*(f%2)][2*g*LSTEP+8-k]);
-          prod_6[f][k][g][1] <= PR_W'(e_5[f/2][g][1] * xw[2*(f%2)+1][2*g*LSTEP+8-k]);
-          prod_6[f][k][g][2] <= PR_W'(e_5[f/2][g][1] * xw[2*(f%2)][2*g*LSTEP+8-k]);
-          prod_6[f][k][g][3] <= PR_W'(e_5[f/2][g][0] * xw[2*(f%2)+1][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][0] <= PR_W'(e_sel[f/2][g][0] * xw[2*(f%2)][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][1] <= PR_W'(e_sel[f/2][g][1] * xw[2*(f%2)+1][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][2] <= PR_W'(e_sel[f/2][g][1] * xw[2*(f%2)][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][3] <= PR_W'(e_sel[f/2][g][0] * xw[2*(f%2)+1][2*g*LSTEP+8-k]);
         end
       end
     end
@@ -191,30 +191,24 @@ module osd_tap_grad #(
   // ---------------------------------------------------------------------------
   // Lane sum, registered every two adder levels
   // ---------------------------------------------------------------------------
-  t7_t [NFILT-1:0][NTAPS-1:0][1:0][N7-1:0] part;
-  t7_t [NFILT-1:0][NTAPS-1:0][1:0][N7-1:0] part_7;
-  t8_t [NFILT-1:0][NTAPS-1:0][1:0][N8-1:0] quad;
-  t8_t [NFILT-1:0][NTAPS-1:0][1:0][N8-1:0] part_8;
-  sum_t [NFILT-1:0][NTAPS-1:0][1:0] total;
-  sum_t [NFILT-1:0][NTAPS-1:0][1:0] sum_9;
+  t5_t [NFILT-1:0][NTAPS-1:0][1:0][N5-1:0] part;
+  t5_t [NFILT-1:0][NTAPS-1:0][1:0][N5-1:0] part_5;
+  t6_t [NFILT-1:0][NTAPS-1:0][1:0][N6-1:0] quad;
+  t6_t [NFILT-1:0][NTAPS-1:0][1:0][N6-1:0] part_6;
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
       for (int k = 0; k < NTAPS; k++) begin
-        for (int i = 0; i < N7; i++) begin
-          part[f][k][0][i] = (T7_W'(prod_6[f][k][2*i][0]) + T7_W'(prod_6[f][k][2*i][1]))
-                             + (T7_W'(prod_6[f][k][2*i+1][0]) + T7_W'(prod_6[f][k][2*i+1][1]));
-          part[f][k][1][i] = (T7_W'(prod_6[f][k][2*i][2]) - T7_W'(prod_6[f][k][2*i][3]))
-                             + (T7_W'(prod_6[f][k][2*i+1][2]) - T7_W'(prod_6[f][k][2*i+1][3]));
+        for (int i = 0; i < N5; i++) begin
+          part[f][k][0][i] = (T5_W'(prod_4[f][k][2*i][0]) + T5_W'(prod_4[f][k][2*i][1]))
+                             + (T5_W'(prod_4[f][k][2*i+1][0]) + T5_W'(prod_4[f][k][2*i+1][1]));
+          part[f][k][1][i] = (T5_W'(prod_4[f][k][2*i][2]) - T5_W'(prod_4[f][k][2*i][3]))
+                             + (T5_W'(prod_4[f][k][2*i+1][2]) - T5_W'(prod_4[f][k][2*i+1][3]));
         end
         for (int c = 0; c < 2; c++) begin
-          for (int i = 0; i < N8; i++) begin
-            quad[f][k][c][i] = (T8_W'(part_7[f][k][c][4*i]) + T8_W'(part_7[f][k][c][4*i+1]))
-                               + (T8_W'(part_7[f][k][c][4*i+2]) + T8_W'(part_7[f][k][c][4*i+3]));
-          end
-          total[f][k][c] = SUM_W'(part_8[f][k][c][0]);
-          if (N8 > 1) begin
-            total[f][k][c] = SUM_W'(part_8[f][k][c][0]) + SUM_W'(part_8[f][k][c][N8-1]);
+          for (int i = 0; i < N6; i++) begin
+            quad[f][k][c][i] = (T6_W'(part_5[f][k][c][4*i]) + T6_W'(part_5[f][k][c][4*i+1]))
+                               + (T6_W'(part_5[f][k][c][4*i+2]) + T6_W'(part_5[f][k][c][4*i+3]));
           end
         end
       end
@@ -222,37 +216,83 @@ module osd_tap_grad #(
   end
 
   always_ff @(posedge clk) begin
-    part_7 <= part;
-    part_8 <= quad;
-    sum_9  <= total;
+    part_5 <= part;
+    part_6 <= quad;
   end
 
   // ---------------------------------------------------------------------------
-  // Step scaling, floor, saturated to the increment width
+  // Saturation limits of the token's step, ahead of the last level
   // ---------------------------------------------------------------------------
-  localparam logic signed [WIDE_W-1:0] D_MAX = WIDE_W'((1 << (DELTA_W - 1)) - 1);
-  localparam logic signed [WIDE_W-1:0] D_MIN = -WIDE_W'(1 << (DELTA_W - 1));
+  // The limits are compared with the lane sum while the barrel shifter runs,
+  // so the last stage holds one add and one compare.
+  localparam longint DMAX = (64'sd1 <<< (DELTA_W - 1)) - 1;
+  localparam longint DMIN = -(64'sd1 <<< (DELTA_W - 1));
+  localparam longint TMAX = (64'sd1 <<< (THR_W - 1)) - 1;
+  localparam longint TMIN = -(64'sd1 <<< (THR_W - 1));
 
-  logic [3:0] shift_9;
+  function automatic thr_t clamp_thr(longint value);
+    if (value > TMAX) begin
+      return thr_t'(TMAX);
+    end else if (value < TMIN) begin
+      return thr_t'(TMIN);
+    end
+    return thr_t'(value);
+  endfunction
+
+  // largest sum that stays at or below D_MAX, smallest that stays at or above D_MIN
+  function automatic thr_t limit_hi(logic dd, logic [3:0] shift);
+    int up;
+    up = (dd ? LSH_DD : LSH_CMA) - int'(shift);
+    if (up >= 0) begin
+      return clamp_thr(DMAX >>> up);
+    end
+    return clamp_thr(((DMAX + 1) <<< (-up)) - 1);
+  endfunction
+
+  function automatic thr_t limit_lo(logic dd, logic [3:0] shift);
+    int up;
+    up = (dd ? LSH_DD : LSH_CMA) - int'(shift);
+    if (up >= 0) begin
+      return clamp_thr(DMIN >>> up);
+    end
+    return clamp_thr(DMIN <<< (-up));
+  endfunction
+
+  thr_t hi_6;
+  thr_t lo_6;
+  logic [3:0] shift_6;
+
+  always_ff @(posedge clk) begin
+    hi_6    <= limit_hi(dd_q[5], shift_q[5]);
+    lo_6    <= limit_lo(dd_q[5], shift_q[5]);
+    shift_6 <= shift_q[5];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Last level, step scaling, floor, saturated to the increment width
+  // ---------------------------------------------------------------------------
   delta_t [NFILT-1:0][NTAPS-1:0][1:0] step;
-
-  assign shift_9 = dd_q[9] ? dd_shift : cma_shift;
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
       for (int k = 0; k < NTAPS; k++) begin
         for (int c = 0; c < 2; c++) begin
+          sum_t total;
           logic signed [WIDE_W-1:0] wide;
-          if (dd_q[9]) begin
-            wide = WIDE_W'(sum_9[f][k][c]) <<< LSH_DD;
-          end else begin
-            wide = WIDE_W'(sum_9[f][k][c]) <<< LSH_CMA;
+          total = SUM_W'(part_6[f][k][c][0]);
+          if (N6 > 1) begin
+            total = SUM_W'(part_6[f][k][c][0]) + SUM_W'(part_6[f][k][c][N6-1]);
           end
-          wide = wide >>> shift_9;
-          if (wide > D_MAX) begin
-            step[f][k][c] = D_MAX[DELTA_W-1:0];
-          end else if (wide < D_MIN) begin
-            step[f][k][c] = D_MIN[DELTA_W-1:0];
+          if (dd_q[6]) begin
+            wide = WIDE_W'(total) <<< LSH_DD;
+          end else begin
+            wide = WIDE_W'(total) <<< LSH_CMA;
+          end
+          wide = wide >>> shift_6;
+          if (THR_W'(total) > hi_6) begin
+            step[f][k][c] = delta_t'(DMAX);
+          end else if (THR_W'(total) < lo_6) begin
+            step[f][k][c] = delta_t'(DMIN);
           end else begin
             step[f][k][c] = wide[DELTA_W-1:0];
           end

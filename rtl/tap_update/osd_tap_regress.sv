@@ -8,18 +8,22 @@ module osd_tap_regress #(
     localparam int NSPAN  = 2 * (NG - 1) * (P / NG) + 9,
     localparam int WORD_W = 4 * NSPAN * 8
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst,
-    input  logic                                  in_valid,
-    input  logic [       5:0]                     in_cycle,
-    input  logic [   2*P-1:0][osd_pkg::SMP_W-1:0] in_x_re,
-    input  logic [   2*P-1:0][osd_pkg::SMP_W-1:0] in_x_im,
-    input  logic [   2*P-1:0][osd_pkg::SMP_W-1:0] in_y_re,
-    input  logic [   2*P-1:0][osd_pkg::SMP_W-1:0] in_y_im,
-    input  logic                                  rd_en,
-    input  logic [       5:0]                     rd_addr,
-    output logic [      63:0]                     written,
-    output logic [WORD_W-1:0]                     rd_data
+    input  logic                                         clk,
+    input  logic                                         rst,
+    input  logic                                         in_valid,
+    input  logic                                         in_active,
+    input  logic                                         in_first,
+    input  logic        [       5:0]                     in_cycle,
+    input  logic                                         decided,
+    input  logic signed [       1:0]                     decided_shift,
+    input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_x_re,
+    input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_x_im,
+    input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_y_re,
+    input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_y_im,
+    input  logic                                         rd_en,
+    input  logic        [       5:0]                     rd_addr,
+    output logic        [      63:0]                     written,
+    output logic        [WORD_W-1:0]                     rd_data
 );
 
   import osd_pkg::*;
@@ -38,14 +42,19 @@ module osd_tap_regress #(
   // ---------------------------------------------------------------------------
   // Truncated input, two cycles deep, with the tail of the cycle before
   // ---------------------------------------------------------------------------
-  gx_t  [   3:0][NS-1:0] bus;
-  gx_t  [   3:0][NS-1:0] next_q;
-  gx_t  [   3:0][NS-1:0] cur_q;
-  gx_t  [   3:0][   3:0] tail_q;
-  logic                  valid_1;
-  logic                  valid_2;
-  logic [AW-1:0]         addr_1;
-  logic [AW-1:0]         addr_2;
+  localparam int TAIL = 5;
+  localparam int REACH = NSPAN + 2;  // span at every shift, sample -5 on
+
+  gx_t  [   3:0][  NS-1:0] bus;
+  gx_t  [   3:0][  NS-1:0] next_q;
+  gx_t  [   3:0][  NS-1:0] cur_q;
+  gx_t  [   3:0][TAIL-1:0] tail_q;
+  logic                    valid_1;
+  logic                    first_1;
+  logic                    first_2;
+  logic                    valid_2;
+  logic [AW-1:0]           addr_1;
+  logic [AW-1:0]           addr_2;
 
   always_comb begin
     for (int s = 0; s < NS; s++) begin
@@ -60,8 +69,8 @@ module osd_tap_regress #(
     next_q <= bus;
     cur_q  <= next_q;
     for (int c = 0; c < 4; c++) begin
-      for (int s = 0; s < 4; s++) begin
-        tail_q[c][s] <= cur_q[c][NS-4+s];
+      for (int s = 0; s < TAIL; s++) begin
+        tail_q[c][s] <= cur_q[c][NS-TAIL+s];
       end
     end
     addr_1 <= in_cycle;
@@ -72,25 +81,87 @@ module osd_tap_regress #(
     if (rst) begin
       valid_1 <= 1'b0;
       valid_2 <= 1'b0;
+      first_1 <= 1'b0;
+      first_2 <= 1'b0;
     end else begin
-      valid_1 <= in_valid;
+      valid_1 <= in_valid && in_active;
       valid_2 <= valid_1;
+      first_1 <= in_valid && in_active && in_first;
+      first_2 <= first_1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Word assembly, span index j is sample j - 4 of the cycle
+  // Half-symbol shift of the burst
   // ---------------------------------------------------------------------------
+  // The equalizer applies a decision in its window stage, two cycles after
+  // the input port. The same rule runs here at the word write, so the RAM
+  // holds the samples each output lane was filtered from.
+  localparam int PEND_W = $clog2(TRIAL_HOLD);
+
+  typedef logic signed [1:0] shift_t;
+
+  logic                pend_q;
+  logic   [PEND_W-1:0] pend_left_q;
+  shift_t              pend_shift_q;
+  shift_t              burst_shift_q;
+  logic                pend_now;
+  shift_t              pend_shift;
+  shift_t              shift_2;
+
+  assign pend_now   = decided || pend_q;
+  assign pend_shift = decided ? decided_shift : pend_shift_q;
+  assign shift_2    = first_2 ? (pend_now ? pend_shift : '0) : burst_shift_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pend_q        <= 1'b0;
+      pend_left_q   <= '0;
+      pend_shift_q  <= '0;
+      burst_shift_q <= '0;
+    end else begin
+      if (first_2) begin
+        burst_shift_q <= shift_2;
+        pend_q        <= 1'b0;
+      end else if (decided) begin
+        pend_q       <= 1'b1;
+        pend_left_q  <= PEND_W'(TRIAL_HOLD - 2);
+        pend_shift_q <= decided_shift;
+      end else if (pend_q) begin
+        pend_q      <= pend_left_q != '0;
+        pend_left_q <= pend_left_q - PEND_W'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word assembly at the burst's shift
+  // ---------------------------------------------------------------------------
+  // Reach index m is sample m - 5 of the cycle, and word index j takes sample
+  // j - 4 + shift, so the gradient reads the samples the equalizer used.
+  gx_t [3:0][REACH-1:0] reach;
   gx_t [3:0][NSPAN-1:0] word;
 
   for (genvar c = 0; c < 4; c++) begin : g_comp
-    for (genvar j = 0; j < NSPAN; j++) begin : g_span
-      if (j < 4) begin : g_prev
-        assign word[c][j] = tail_q[c][j];
-      end else if (j - 4 < NS) begin : g_cur
-        assign word[c][j] = cur_q[c][j-4];
+    for (genvar m = 0; m < REACH; m++) begin : g_reach
+      if (m < TAIL) begin : g_prev
+        assign reach[c][m] = tail_q[c][m];
+      end else if (m - TAIL < NS) begin : g_cur
+        assign reach[c][m] = cur_q[c][m-TAIL];
       end else begin : g_next
-        assign word[c][j] = next_q[c][j-4-NS];
+        assign reach[c][m] = next_q[c][m-TAIL-NS];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int j = 0; j < NSPAN; j++) begin
+        case (shift_2)
+          -2'sd1:  word[c][j] = reach[c][j];
+          2'sd1:   word[c][j] = reach[c][j+2];
+          default: word[c][j] = reach[c][j+1];
+        endcase
       end
     end
   end

@@ -8,11 +8,13 @@ module osd_tap_seed #(
     input logic clk,
     input logic rst,
     input logic start,
-    input logic start_reseed,
+    input logic [1:0] start_kind,
+    input logic su2,
+    input logic signed [osd_pkg::NFILT-1:0][2:0] offset,
     input logic signed [1:0][1:0][1:0][osd_pkg::JONES_W-1:0] jones,
     input logic signed [osd_pkg::NTAPS-1:0][1:0][osd_pkg::TAP_W-1:0] precomp,
     output logic done,
-    output logic done_reseed,
+    output logic [1:0] done_kind,
     output logic signed [osd_pkg::NFILT-1:0][osd_pkg::NTAPS-1:0][1:0][ACC_W-1:0] seed
 );
 
@@ -26,32 +28,84 @@ module osd_tap_seed #(
   localparam int DROP = JONES_FRAC + TAP_FRAC - (ACC_W - 3);
   localparam logic signed [CX_W-1:0] ACC_MAX = CX_W'((1 << (ACC_W - 1)) - 1) <<< DROP;
   localparam logic signed [CX_W-1:0] ACC_MIN = -(CX_W'(1 << (ACC_W - 1)) <<< DROP);
+  localparam logic signed [TAP_W-1:0] TAP_MAX = TAP_W'((1 << (TAP_W - 1)) - 1);
+  localparam logic signed [TAP_W-1:0] TAP_MIN = -TAP_W'(1 << (TAP_W - 1));
 
   typedef logic signed [JONES_W-1:0] jones_t;
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef logic signed [PR_W-1:0] pr_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
+  typedef logic signed [2:0] off_t;
+
   jones_t [1:0][1:0][1:0] m;
   tap_t [NTAPS-1:0][1:0] pre;
+  tap_t [NTAPS-1:0][1:0] pre_neg_q;
+  off_t [NFILT-1:0] off;
 
   assign m   = jones;
   assign pre = precomp;
+  assign off = offset;
+
+  // precomp tap k - offset of filter f, zero outside the filter
+  function automatic tap_t [1:0] pick(tap_t [NTAPS-1:0][1:0] taps, int k, off_t shift);
+    int src;
+    src = k - int'(shift);
+    if (src < 0 || src >= NTAPS) begin
+      return '0;
+    end
+    return taps[src];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Negated precomp, registered ahead of use
+  // ---------------------------------------------------------------------------
+  // A matrix in the form [[a, b], [-conj(b), conj(a)]] arrives as
+  // [[a, b], [b, a]] with su2 set, and its signs are taken on the precomp
+  // side, so no negation sits in front of a multiplier.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NTAPS; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        pre_neg_q[k][c] <= (pre[k][c] == TAP_MIN) ? TAP_MAX : -pre[k][c];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Element products, row f / 2 and column f % 2 of the matrix
   // ---------------------------------------------------------------------------
+  // Filter f takes the precomp moved by its offset in taps.
   logic                             valid_1;
-  logic                             reseed_1;
+  logic [      1:0]                 kind_1;
   pr_t  [NFILT-1:0][NTAPS-1:0][3:0] prod_1;
 
   always_ff @(posedge clk) begin
     for (int f = 0; f < NFILT; f++) begin
       for (int k = 0; k < NTAPS; k++) begin
-        prod_1[f][k][0] <= PR_W'(m[f/2][f%2][0] * pre[k][0]);
-        prod_1[f][k][1] <= PR_W'(m[f/2][f%2][1] * pre[k][1]);
-        prod_1[f][k][2] <= PR_W'(m[f/2][f%2][0] * pre[k][1]);
-        prod_1[f][k][3] <= PR_W'(m[f/2][f%2][1] * pre[k][0]);
+        tap_t [1:0] plain;
+        tap_t [1:0] negated;
+        tap_t p_re_for_re;
+        tap_t p_im_for_re;
+        tap_t p_re_for_im;
+        tap_t p_im_for_im;
+        plain       = pick(pre, k, off[f]);
+        negated     = pick(pre_neg_q, k, off[f]);
+        p_re_for_re = plain[0];
+        p_im_for_re = plain[1];
+        p_re_for_im = plain[0];
+        p_im_for_im = plain[1];
+        if (su2 && f == 2) begin
+          p_re_for_re = negated[0];
+          p_im_for_re = negated[1];
+        end
+        if (su2 && f == 3) begin
+          p_re_for_im = negated[0];
+          p_im_for_im = negated[1];
+        end
+        prod_1[f][k][0] <= PR_W'(m[f/2][f%2][0] * p_re_for_re);
+        prod_1[f][k][1] <= PR_W'(m[f/2][f%2][1] * p_im_for_im);
+        prod_1[f][k][2] <= PR_W'(m[f/2][f%2][0] * p_im_for_re);
+        prod_1[f][k][3] <= PR_W'(m[f/2][f%2][1] * p_re_for_im);
       end
     end
   end
@@ -89,15 +143,15 @@ module osd_tap_seed #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid_1     <= 1'b0;
-      reseed_1    <= 1'b0;
-      done        <= 1'b0;
-      done_reseed <= 1'b0;
+      valid_1   <= 1'b0;
+      kind_1    <= '0;
+      done      <= 1'b0;
+      done_kind <= '0;
     end else begin
-      valid_1     <= start;
-      reseed_1    <= start & start_reseed;
-      done        <= valid_1;
-      done_reseed <= reseed_1;
+      valid_1   <= start;
+      kind_1    <= start_kind;
+      done      <= valid_1;
+      done_kind <= kind_1;
     end
   end
 

@@ -32,6 +32,11 @@ module osd_tap_update #(
   localparam int HOLD = 64;  // cycles without re-seed after a load
   localparam int HOLD_W = $clog2(HOLD + 1);
 
+  // seed kinds at the seed builder
+  localparam logic [1:0] KIND_HANDOVER = 2'd0;
+  localparam logic [1:0] KIND_RESEED = 2'd1;
+  localparam logic [1:0] KIND_TRIAL = 2'd2;
+
   typedef logic signed [JONES_W-1:0] jones_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
@@ -55,6 +60,20 @@ module osd_tap_update #(
     return m;
   endfunction
 
+  // [[a, b], [b, a]], the form the seed builder takes with su2 set
+  function automatic matrix_t raw_matrix(jones_t a_re, jones_t a_im, jones_t b_re, jones_t b_im);
+    matrix_t m;
+    m[0][0][0] = a_re;
+    m[0][0][1] = a_im;
+    m[0][1][0] = b_re;
+    m[0][1][1] = b_im;
+    m[1][0][0] = b_re;
+    m[1][0][1] = b_im;
+    m[1][1][0] = a_re;
+    m[1][1][1] = a_im;
+    return m;
+  endfunction
+
   localparam jones_t ONE = jones_t'(1 << JONES_FRAC);
 
   // ---------------------------------------------------------------------------
@@ -75,6 +94,7 @@ module osd_tap_update #(
   logic                                  hov_valid_q;
   logic    [EPOCH_W-1:0]                 hov_epoch_q;
   matrix_t                               hov_seed_q;
+  matrix_t                               hov_raw_q;
   matrix_t                               seed0_q;
   logic                                  rs_valid_q;
   logic    [EPOCH_W-1:0]                 rs_epoch_q;
@@ -90,8 +110,10 @@ module osd_tap_update #(
   always_ff @(posedge clk) begin
     if (hov.acq.confident) begin
       hov_seed_q <= seed_matrix(hov.acq.a_re, hov.acq.a_im, hov.acq.b_re, hov.acq.b_im);
+      hov_raw_q  <= raw_matrix(hov.acq.a_re, hov.acq.a_im, hov.acq.b_re, hov.acq.b_im);
     end else begin
       hov_seed_q <= seed_matrix(ONE, '0, '0, '0);
+      hov_raw_q  <= raw_matrix(ONE, '0, '0, '0);
     end
     hov_epoch_q <= hov.sb.epoch;
     rs_seed_q   <= seed_matrix(reseed.a_re, reseed.a_im, reseed.b_re, reseed.b_im);
@@ -149,18 +171,21 @@ module osd_tap_update #(
     end
   end
 
+  // decision of u_trial below
+  logic                                       decided;
+  logic signed [ 1:0]                         decided_shift;
+
   // ---------------------------------------------------------------------------
   // Gradient sources, decision-directed errors first
   // ---------------------------------------------------------------------------
-  logic        [       63:0]                         written;
-  logic                                              cma_ok;
-  logic                                              dd_ok;
-  logic                                              src_valid_q;
-  logic                                              src_dd_q;
-  logic        [EPOCH_W-1:0]                         src_epoch_q;
-  logic        [        5:0]                         src_addr_q;
-  logic signed [        1:0][NG-1:0][1:0][SYM_W-1:0] src_y_q;
-  logic signed [        1:0][NG-1:0][1:0][SYM_W-1:0] src_err_q;
+  // A CMA source takes cma_fast_shift below window cycle cma_fast_cycles and
+  // cma_shift from there on.
+  logic        [63:0]                         written;
+  logic                                       cma_ok;
+  logic                                       dd_ok;
+  logic        [ 3:0]                         src_shift;
+  logic signed [ 1:0][NG-1:0][1:0][SYM_W-1:0] src_y;
+  logic signed [ 1:0][NG-1:0][1:0][SYM_W-1:0] src_err;
 
   assign cma_ok = live_q && eq.valid && eq.sb.active && !eq.sb.trunc
                   && eq.sb.epoch == epoch_q && written[eq.sb.cycle[5:0]]
@@ -168,27 +193,23 @@ module osd_tap_update #(
   assign dd_ok  = live_q && err.valid && cfg.cfg.dd_enable && err.epoch == epoch_q
                   && written[err.cycle[5:0]];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      src_valid_q <= 1'b0;
+  always_comb begin
+    if (dd_ok) begin
+      src_shift = cfg.cfg.dd_shift;
+    end else if (eq.sb.cycle < CYC_W'(cfg.cfg.cma_fast_cycles)) begin
+      src_shift = cfg.cfg.cma_fast_shift;
     end else begin
-      src_valid_q <= cma_ok || dd_ok;
+      src_shift = cfg.cfg.cma_shift;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    src_dd_q    <= dd_ok;
-    src_epoch_q <= epoch_q;
-    src_addr_q  <= dd_ok ? err.cycle[5:0] : eq.sb.cycle[5:0];
     for (int g = 0; g < NG; g++) begin
-      src_y_q[0][g][0]   <= eq.x_re[g*LSTEP];
-      src_y_q[0][g][1]   <= eq.x_im[g*LSTEP];
-      src_y_q[1][g][0]   <= eq.y_re[g*LSTEP];
-      src_y_q[1][g][1]   <= eq.y_im[g*LSTEP];
-      src_err_q[0][g][0] <= err.x_re[g];
-      src_err_q[0][g][1] <= err.x_im[g];
-      src_err_q[1][g][0] <= err.y_re[g];
-      src_err_q[1][g][1] <= err.y_im[g];
+      src_y[0][g][0]   = eq.x_re[g*LSTEP];
+      src_y[0][g][1]   = eq.x_im[g*LSTEP];
+      src_y[1][g][0]   = eq.y_re[g*LSTEP];
+      src_y[1][g][1]   = eq.y_im[g*LSTEP];
+      src_err[0][g][0] = err.x_re[g];
+      src_err[0][g][1] = err.x_im[g];
+      src_err[1][g][0] = err.y_re[g];
+      src_err[1][g][1] = err.y_im[g];
     end
   end
 
@@ -206,18 +227,22 @@ module osd_tap_update #(
   osd_tap_regress #(
       .P(P)
   ) u_regress (
-      .clk     (clk),
-      .rst     (rst),
-      .in_valid(in.valid && in.sb.active),
-      .in_cycle(in.sb.cycle[5:0]),
-      .in_x_re (in.x_re),
-      .in_x_im (in.x_im),
-      .in_y_re (in.y_re),
-      .in_y_im (in.y_im),
-      .rd_en   (rd_en),
-      .rd_addr (rd_addr),
-      .written (written),
-      .rd_data (rd_data)
+      .clk          (clk),
+      .rst          (rst),
+      .in_valid     (in.valid),
+      .in_active    (in.sb.active),
+      .in_first     (in.sb.first && !in.sb.trial),
+      .in_cycle     (in.sb.cycle[5:0]),
+      .decided      (decided),
+      .decided_shift(decided_shift),
+      .in_x_re      (in.x_re),
+      .in_x_im      (in.x_im),
+      .in_y_re      (in.y_re),
+      .in_y_im      (in.y_im),
+      .rd_en        (rd_en),
+      .rd_addr      (rd_addr),
+      .written      (written),
+      .rd_data      (rd_data)
   );
 
   osd_tap_grad #(
@@ -225,14 +250,13 @@ module osd_tap_update #(
   ) u_grad (
       .clk        (clk),
       .rst        (rst),
-      .src_valid  (src_valid_q),
-      .src_dd     (src_dd_q),
-      .src_epoch  (src_epoch_q),
-      .src_addr   (src_addr_q),
-      .src_y      (src_y_q),
-      .src_err    (src_err_q),
-      .cma_shift  (cfg.cfg.cma_shift),
-      .dd_shift   (cfg.cfg.dd_shift),
+      .src_valid  (cma_ok || dd_ok),
+      .src_dd     (dd_ok),
+      .src_epoch  (epoch_q),
+      .src_addr   (dd_ok ? err.cycle[5:0] : eq.sb.cycle[5:0]),
+      .src_shift  (src_shift),
+      .src_y      (src_y),
+      .src_err    (src_err),
       .rd_en      (rd_en),
       .rd_addr    (rd_addr),
       .rd_data    (rd_data),
@@ -243,8 +267,51 @@ module osd_tap_update #(
   );
 
   // ---------------------------------------------------------------------------
-  // Health checks and the last healthy DC response
+  // Half-symbol decision
   // ---------------------------------------------------------------------------
+  // The handover of the same burst loads its seed while the replay is still
+  // leaving the equalizer, so the replay is matched to the trial's own epoch.
+  logic                                              trial_load;
+  logic        [EPOCH_W-1:0]                         trial_epoch_q;
+  logic signed [        1:0][ P-1:0][1:0][SYM_W-1:0] trial_y;
+
+  always_ff @(posedge clk) begin
+    if (trial_load) begin
+      trial_epoch_q <= epoch_q + EPOCH_W'(1);
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < P; l++) begin
+      trial_y[0][l][0] = eq.x_re[l];
+      trial_y[0][l][1] = eq.x_im[l];
+      trial_y[1][l][0] = eq.y_re[l];
+      trial_y[1][l][1] = eq.y_im[l];
+    end
+  end
+
+  osd_tap_trial #(
+      .P(P)
+  ) u_trial (
+      .clk        (clk),
+      .rst        (rst),
+      .clear      (trial_load),
+      .eq_valid   (eq.valid),
+      .eq_trial   (eq.sb.trial),
+      .eq_current (eq.sb.epoch == trial_epoch_q),
+      .eq_snapshot(eq.sb.cycle[0]),
+      .eq_shift   (eq.sb.shift),
+      .eq_y       (trial_y),
+      .decided    (decided),
+      .shift      (decided_shift)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Health checks and the last healthy response
+  // ---------------------------------------------------------------------------
+  // With every healthy result the DC response and the energy centre of each
+  // path are kept. A re-seed matches its rows to the response and centres
+  // each path where the healthy taps held it, so the burst's skew survives.
   logic signed [  NFILT-1:0][NTAPS-1:0][ 1:0][TAP_W-1:0] tap_now;
   logic                                                  chk_valid;
   logic        [EPOCH_W-1:0]                             chk_epoch;
@@ -252,9 +319,12 @@ module osd_tap_update #(
   logic                                                  chk_diverge;
   logic                                                  chk_healthy;
   logic signed [  NFILT-1:0][      1:0][15:0]            chk_dc;
+  logic signed [  NFILT-1:0][      2:0]                  chk_offset;
   logic signed [  NFILT-1:0][      1:0][15:0]            dc_healthy_q;
+  logic signed [  NFILT-1:0][      2:0]                  offset_healthy_q;
   logic                                                  dc_valid_q;
   logic                                                  chk_current;
+  matrix_t                                               src_now;
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
@@ -265,6 +335,8 @@ module osd_tap_update #(
       end
     end
   end
+
+  assign src_now = est_valid_q ? est_seed_q : seed0_q;
 
   osd_tap_health u_health (
       .clk         (clk),
@@ -282,33 +354,46 @@ module osd_tap_update #(
       .chk_dc      (chk_dc)
   );
 
+  osd_tap_centre u_centre (
+      .clk   (clk),
+      .taps  (tap_now),
+      .offset(chk_offset)
+  );
+
   assign chk_current = chk_valid && chk_epoch == epoch_q && in_burst_q;
 
   // ---------------------------------------------------------------------------
   // Re-seed trigger, matching and seeding
   // ---------------------------------------------------------------------------
-  logic    match_busy;
-  logic    match_done;
-  matrix_t match_out;
-  logic    trigger;
-  logic    seed_start;
-  logic    seed_start_reseed;
-  matrix_t seed_jones;
-  logic    seed_done;
-  logic    seed_done_reseed;
-  logic [1:0] seed_flight_q;
+  logic                                               match_busy;
+  logic                                               match_done;
+  matrix_t                                            match_out;
+  logic                                               abort;
+  logic                                               trigger;
+  logic                                               seed_start;
+  logic        [      1:0]                            seed_kind;
+  logic                                               seed_su2;
+  matrix_t                                            seed_jones;
+  logic signed [NFILT-1:0][      2:0]                 seed_offset;
+  logic signed [NFILT-1:0][      2:0]                 offset_q;
+  logic                                               seed_done;
+  logic        [      1:0]                            seed_done_kind;
+  logic        [      1:0]                            seed_flight_q;
   logic signed [NFILT-1:0][NTAPS-1:0][1:0][ACC_W-1:0] seed_taps;
+  matrix_t                                            trial_raw;
 
+  // a trial or a handover ends every re-seed in progress
+  assign abort = hov_valid_q || trial.seed_valid;
   assign trigger = chk_current && (chk_singular || chk_diverge) && cfg.cfg.reseed_enable
                    && hold_q == '0 && !match_busy && !match_done && seed_flight_q == '0
-                   && !hov_valid_q;
+                   && !abort;
 
   osd_tap_match u_match (
       .clk       (clk),
       .rst       (rst),
       .start     (trigger),
-      .abort     (hov_valid_q),
-      .jones_in  (est_valid_q ? est_seed_q : seed0_q),
+      .abort     (abort),
+      .jones_in  (src_now),
       .dc_healthy(dc_healthy_q),
       .dc_valid  (dc_valid_q),
       .precomp   (cfg.cfg.precomp),
@@ -317,23 +402,56 @@ module osd_tap_update #(
       .jones_out (match_out)
   );
 
-  // handover wins over a re-seed finishing in the same cycle
-  assign seed_start        = hov_valid_q || match_done;
-  assign seed_start_reseed = !hov_valid_q;
-  assign seed_jones        = hov_valid_q ? hov_seed_q : match_out;
+  // offsets of the response the match was started on
+  always_ff @(posedge clk) begin
+    if (trigger) begin
+      offset_q <= dc_valid_q ? offset_healthy_q : '0;
+    end
+  end
+
+  always_comb begin
+    if (trial.confident) begin
+      trial_raw = raw_matrix(trial.a_re, trial.a_im, trial.b_re, trial.b_im);
+    end else begin
+      trial_raw = raw_matrix(ONE, '0, '0, '0);
+    end
+  end
+
+  // trial first, then the handover, then a re-seed
+  always_comb begin
+    seed_start  = 1'b1;
+    seed_su2    = 1'b1;
+    seed_jones  = trial_raw;
+    seed_kind   = KIND_TRIAL;
+    seed_offset = '0;
+    if (trial.seed_valid) begin
+      seed_kind = KIND_TRIAL;
+    end else if (hov_valid_q) begin
+      seed_kind  = KIND_HANDOVER;
+      seed_jones = hov_raw_q;
+    end else begin
+      seed_start  = match_done;
+      seed_kind   = KIND_RESEED;
+      seed_su2    = 1'b0;
+      seed_jones  = match_out;
+      seed_offset = offset_q;
+    end
+  end
 
   osd_tap_seed #(
       .ACC_W(ACC_W)
   ) u_seed (
-      .clk         (clk),
-      .rst         (rst),
-      .start       (seed_start),
-      .start_reseed(seed_start_reseed),
-      .jones       (seed_jones),
-      .precomp     (cfg.cfg.precomp),
-      .done        (seed_done),
-      .done_reseed (seed_done_reseed),
-      .seed        (seed_taps)
+      .clk       (clk),
+      .rst       (rst),
+      .start     (seed_start),
+      .start_kind(seed_kind),
+      .su2       (seed_su2),
+      .offset    (seed_offset),
+      .jones     (seed_jones),
+      .precomp   (cfg.cfg.precomp),
+      .done      (seed_done),
+      .done_kind (seed_done_kind),
+      .seed      (seed_taps)
   );
 
   always_ff @(posedge clk) begin
@@ -350,12 +468,19 @@ module osd_tap_update #(
   localparam logic signed [ACC_W+1:0] ACC_MAX = (ACC_W + 2)'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [ACC_W+1:0] ACC_MIN = -(ACC_W + 2)'(1 << (ACC_W - 1));
 
-  logic grad_write;
-  acc_t [NFILT-1:0][NTAPS-1:0][1:0] acc_step;
+  logic                               seed_load;
+  logic                               reseed_load;
+  logic                               handover_load;
+  logic                               grad_write;
+  acc_t   [NFILT-1:0][NTAPS-1:0][1:0] acc_step;
   delta_t [NFILT-1:0][NTAPS-1:0][1:0] delta_s;
 
-  assign grad_write = delta_valid && delta_epoch == epoch_q && !seed_done;
-  assign delta_s    = delta;
+  assign trial_load    = seed_done && seed_done_kind == KIND_TRIAL;
+  assign handover_load = seed_done && seed_done_kind == KIND_HANDOVER;
+  assign reseed_load   = seed_done && seed_done_kind == KIND_RESEED;
+  assign seed_load     = seed_done;
+  assign grad_write    = delta_valid && delta_epoch == epoch_q && !seed_load;
+  assign delta_s       = delta;
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
@@ -397,8 +522,8 @@ module osd_tap_update #(
       reseed_pulse_q <= 1'b0;
       dc_valid_q     <= 1'b0;
     end else begin
-      load_q         <= seed_done || grad_write;
-      reseed_pulse_q <= seed_done && seed_done_reseed;
+      load_q         <= seed_load || grad_write;
+      reseed_pulse_q <= reseed_load;
 
       if (hold_q != '0) begin
         hold_q <= hold_q - HOLD_W'(1);
@@ -416,22 +541,30 @@ module osd_tap_update #(
         dc_valid_q <= 1'b1;
       end
 
-      if (seed_done) begin
+      if (seed_load) begin
         epoch_q <= epoch_q + EPOCH_W'(1);
         hold_q  <= HOLD_W'(HOLD);
-        if (!seed_done_reseed) begin
-          live_q     <= 1'b1;
-          in_burst_q <= 1'b1;
-          dd_mode_q  <= 1'b0;
-          dc_valid_q <= 1'b0;
-        end
+      end
+
+      // The trial taps belong to the next burst, so the previous burst gets
+      // no re-seed after them.
+      if (trial_load) begin
+        in_burst_q <= 1'b0;
+      end
+
+      if (handover_load) begin
+        live_q     <= 1'b1;
+        in_burst_q <= 1'b1;
+        dd_mode_q  <= 1'b0;
+        dc_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (chk_current && chk_healthy && !match_busy) begin
-      dc_healthy_q <= chk_dc;
+      dc_healthy_q     <= chk_dc;
+      offset_healthy_q <= chk_offset;
     end
   end
 
@@ -451,6 +584,8 @@ module osd_tap_update #(
   assign taps.epoch     = epoch_q;
   assign evt.tap_reseed = reseed_pulse_q;
   assign evt.tap_dd     = dd_mode_q;
+  assign trial.decided  = decided;
+  assign trial.shift    = decided_shift;
 
   // ---------------------------------------------------------------------------
   // Inputs without a use here
@@ -461,12 +596,5 @@ module osd_tap_update #(
   logic unused;
   assign unused = ^{in.sb, eq.sb, hov.sb, hov.acq, reseed.cycle, err.cycle[CYC_W-1:6], cfg.cfg};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // half-symbol trial, not yet run
-  logic unused_trial;
-  assign unused_trial  = ^{trial.seed_valid, trial.a_re, trial.a_im, trial.b_re, trial.b_im,
-                           trial.confident};
-  assign trial.decided = 1'b0;
-  assign trial.shift   = '0;
 
 endmodule

@@ -2,7 +2,7 @@
 # =============================================================================
 # osd_tap_update_check.py : tap update log against its section's rules
 # =============================================================================
-"""Usage: osd_tap_update_check.py P LOG"""
+"""Usage: osd_tap_update_check.py P LOG [GRAD_LAT]"""
 
 import sys
 from collections import defaultdict
@@ -10,7 +10,12 @@ from collections import defaultdict
 import numpy as np
 
 SEED_LAT = 4
-GRAD_LAT = 11
+GRAD_LAT = 8
+LAT_MIMO = 9
+TRIAL_SEED_LAT = 3
+TRIAL_DECIDE = 22
+TRIAL_CYCLES = 4
+TRIAL_DECIDE_LAT = 7
 RESEED_HOLDOFF = 64
 T_PAYLOAD = 32
 NTAPS = 9
@@ -86,7 +91,25 @@ def parse(path):
                            [v[5] + 1j * v[6], v[7] + 1j * v[8]]])
             log["jones"].append(dict(start=int(v[0]), j0=j0, rate=v[9]))
         elif f[0] in ("eq", "err"):
-            log[f[0]].append([int(x) for x in f[1:]])
+            v = [int(x) for x in f[1:]]
+            log[f[0]].append(v[:4] if f[0] == "eq" else v[:3])
+            log[f[0] + "_data"].append(v)
+        elif f[0] == "x":
+            v = [int(x) for x in f[1:]]
+            log["x"].append(v)
+        elif f[0] == "fast":
+            log["fast"].append([int(x) for x in f[1:]])
+        elif f[0] == "decided":
+            log["decided"].append((int(f[1]), int(f[2])))
+        elif f[0] == "replay":
+            log["replay"].append([int(x) for x in f[1:]])
+        elif f[0] == "trialseed":
+            v = [int(x) for x in f[1:8]]
+            pc = [int(x) for x in f[9:]]
+            log["trialseed"].append(dict(cycle=v[0], a=(v[1], v[2]), b=(v[3], v[4]), conf=v[5],
+                                         h=v[6], label=f[8],
+                                         precomp=[(pc[2 * k], pc[2 * k + 1])
+                                                  for k in range(NTAPS)]))
         elif f[0] == "tapdd":
             log["tapdd"].append((int(f[1]), int(f[2])))
         elif f[0] in ("hold", "reseed_alone", "reset"):
@@ -128,9 +151,278 @@ def energy(load):
     return float(np.sum((load["re"] / 8192.0) ** 2 + (load["im"] / 8192.0) ** 2))
 
 
+# -----------------------------------------------------------------------------
+# Half-symbol trial
+# -----------------------------------------------------------------------------
+def decision_lanes(p, snap):
+    return [l for l in range(p) if (l >= 3 if snap == 0 else l <= p - 5)]
+
+
+def check_trials(tally, p, log, loads):
+    load_at = {ld["cycle"]: ld for ld in loads}
+    hov_cycles = sorted(h["cycle"] for h in log["hov"])
+    for ts in log["trialseed"]:
+        group = ts["label"]
+        stim = "%s trial seed at %d, h = %+d" % (group, ts["cycle"], ts["h"])
+        t_load = ts["cycle"] + TRIAL_SEED_LAT
+        before = [ld for ld in loads if ld["cycle"] < t_load]
+        ld = load_at.get(t_load)
+        want_epoch = (before[-1]["epoch"] + 1) % 16 if before else 1
+        tally(group, ld is not None and ld["epoch"] == want_epoch,
+              "trial taps loaded 3 cycles after seed_valid with a new epoch", stim,
+              "load at %d, epoch %d" % (t_load, want_epoch),
+              "none" if ld is None else "epoch %d" % ld["epoch"])
+        if ld is not None:
+            re, im = seed_taps(ts["a"], ts["b"], ts["conf"], ts["precomp"])
+            diff = int(max(np.max(np.abs(re - ld["re"])), np.max(np.abs(im - ld["im"]))))
+            tally(group, diff == 0, "trial seed taps as a handover seed, no same-cycle step "
+                  "mixed in", stim, "exact", "largest difference %d" % diff)
+
+        # no write between the trial load and the handover load
+        nxt = [h for h in hov_cycles if h > ts["cycle"]]
+        seed_load = nxt[0] + SEED_LAT if nxt else t_load
+        between = [x["cycle"] for x in loads if t_load < x["cycle"] < seed_load]
+        tally(group, not between, "older-epoch steps dropped after the trial load", stim,
+              "no write in %d..%d" % (t_load + 1, seed_load - 1), between[:4])
+
+        # decision over the replay outputs of the trial epoch
+        first = ts["cycle"] + TRIAL_SEED_LAT + LAT_MIMO
+        replay = [r for r in log["replay"] if first <= r[0] < first + TRIAL_CYCLES]
+        d = {0: 0, 1: 0}
+        for r in replay:
+            t, snap, shift, epoch = r[:4]
+            if ld is None or epoch != ld["epoch"]:
+                continue
+            data = np.array(r[4:]).reshape(2, 2, p)
+            for pol in range(2):
+                for l in decision_lanes(p, snap):
+                    mag = int(data[pol, 0, l]) ** 2 + int(data[pol, 1, l]) ** 2
+                    d[int(shift != 0)] += abs(mag - 2 ** 18)
+        expect = ts["h"] if d[1] < d[0] else 0
+        # seven cycles after the fourth replay output, which is seed + 22
+        when = first + TRIAL_CYCLES - 1 + TRIAL_DECIDE_LAT
+        anywhere = [(t, v) for t, v in log["decided"]
+                    if ts["cycle"] < t <= ts["cycle"] + TRIAL_DECIDE + 10]
+        tally(group, anywhere == [(when, expect)] and when <= ts["cycle"] + TRIAL_DECIDE,
+              "trial.decided once, 7 cycles after the last replay output, with the shift "
+              "of the smaller sum", stim, "cycle %d, shift %+d (D_0 %d, D_h %d)" %
+              (when, expect, d[0], d[1]), "%s" % anywhere)
+
+
+# -----------------------------------------------------------------------------
+# Gradient steps, bit-exact from the accepted sources
+# -----------------------------------------------------------------------------
+def seed_accumulators(a, b, conf, precomp):
+    if not conf:
+        a, b = (16384, 0), (0, 0)
+    m = [[a, b], [(-b[0], b[1]), (a[0], -a[1])]]
+    acc = np.zeros((2, 4, NTAPS), dtype=np.int64)
+    for r in range(2):
+        for c in range(2):
+            mr, mi = m[r][c]
+            for k in range(NTAPS):
+                pr, pi = precomp[k]
+                acc[0, 2 * r + c, k] = sat(floor_div(mr * pr - mi * pi, 2 ** 6), 24)
+                acc[1, 2 * r + c, k] = sat(floor_div(mr * pi + mi * pr, 2 ** 6), 24)
+    return acc
+
+
+def check_gradients(tally, p, log, loads, grad_lat):
+    ng = min(p, 16)
+    step = p // ng
+    log2ng = int(np.log2(ng))
+    ns = 2 * p
+    xs = {v[0]: v for v in log["x"]}
+    eq_data = {v[0]: v for v in log["eq_data"]}
+    err_data = {v[0]: v for v in log["err_data"]}
+    hovs = log["hov"]
+    cfgs = log["cfg"]
+    fasts = log["fast"]
+    trial_loads = {ts["cycle"] + TRIAL_SEED_LAT: ts for ts in log["trialseed"]}
+    hov_loads = {h["cycle"] + SEED_LAT: (h, cfgs[k]) for k, h in enumerate(hovs)}
+    resets = sorted(log["reset"])
+    load_at = {ld["cycle"]: ld for ld in loads}
+
+    def last_before(items, t):
+        cur = None
+        for it in items:
+            if it[0] <= t:
+                cur = it
+        return cur
+
+    cfg_list = [(c["cycle"], c) for c in cfgs]
+    fast_list = [(f[0], f) for f in fasts]
+
+    def samples(t_in, shift, pol):
+        """Truncated samples of input cycle t_in, index -5 .. 2P + 4."""
+        out = {}
+        for dt in (-1, 0, 1):
+            v = xs.get(t_in + dt)
+            if v is None:
+                continue
+            base = 3 + pol * 2 * ns
+            for s in range(ns):
+                out[s + dt * ns] = (v[base + s] // 16, v[base + ns + s] // 16)
+        return out
+
+    def increment(t_src, kind):
+        c = last_before(cfg_list, t_src)[1]
+        fast = last_before(fast_list, t_src)[1]
+        if kind == "dd":
+            v = err_data[t_src]
+            epoch, wcycle = v[1], v[2]
+            e = np.array(v[3:3 + 4 * ng]).reshape(ng, 4)
+            ex = [(e[g, 0], e[g, 1]) for g in range(ng)]
+            ey = [(e[g, 2], e[g, 3]) for g in range(ng)]
+            # the shift of the equalizer output that the error refers to
+            shift = 0
+            for t in range(t_src - 1, t_src - 80, -1):
+                if t in eq_data and eq_data[t][1] == epoch and eq_data[t][2] == wcycle:
+                    shift = eq_data[t][4]
+                    break
+            lsh = 10 - log2ng - c["dds"]
+            t_in = None
+            for t in range(t_src - 1, t_src - 80, -1):
+                if t in xs and xs[t][1] == 1 and xs[t][2] == wcycle:
+                    t_in = t
+                    break
+        else:
+            v = eq_data[t_src]
+            wcycle, shift = v[2], v[4]
+            lanes = np.array(v[5:5 + 4 * ng]).reshape(ng, 4)
+            errs = []
+            for col in (0, 2):
+                row = []
+                for g in range(ng):
+                    yr, yi = int(lanes[g, col]), int(lanes[g, col + 1])
+                    q = 2 ** 18 - (yr * yr + yi * yi)
+                    r = max(q, -2 ** 19) // 16
+                    row.append(((yr * r) // 2 ** 14, (yi * r) // 2 ** 14))
+                errs.append(row)
+            ex, ey = errs
+            mu = fast[1] if wcycle < fast[2] else c["cma"]
+            lsh = 9 - log2ng - mu
+            t_in = t_src - LAT_MIMO
+        if t_in is None or t_in not in xs:
+            return None
+        x = [samples(t_in, shift, 0), samples(t_in, shift, 1)]
+        d = np.zeros((2, 4, NTAPS), dtype=np.int64)
+        for a, e in enumerate((ex, ey)):
+            for b in range(2):
+                for k in range(NTAPS):
+                    sr = si = 0
+                    for g in range(ng):
+                        xr, xi = x[b][2 * g * step + 4 - k + shift]
+                        er, ei = e[g]
+                        sr += er * xr + ei * xi
+                        si += ei * xr - er * xi
+                    for part, val in ((0, sr), (1, si)):
+                        val = val << lsh if lsh >= 0 else val >> -lsh
+                        d[part, 2 * a + b, k] = sat(val, 25)
+        return d
+
+    def burst_of(t):
+        label = None
+        for h in hovs:
+            if h["cycle"] - 12 <= t:
+                label = h["label"]
+        return label
+
+    acc = None
+    high = None
+    exact = True
+    handed = False
+    epoch = None
+    pending = defaultdict(list)
+    bad = []
+    loose = []
+    missing = []
+    checked = defaultdict(int)
+    t_end = max(xs) if xs else 0
+    t0 = min(xs) if xs else 0
+    for t in range(t0, t_end + 1):
+        while resets and resets[0] <= t:
+            resets.pop(0)
+            acc, handed, epoch = None, False, None
+            pending.clear()
+        ld = load_at.get(t)
+        steps = pending.pop(t, [])
+        if ld is not None and (epoch is None or ld["epoch"] != epoch):
+            # seed, trial seed or re-seed
+            epoch = ld["epoch"]
+            if t in hov_loads:
+                h, c = hov_loads[t]
+                acc = seed_accumulators(h["a"], h["b"], h["conf"], c["precomp"])
+                high = acc.copy()
+                exact = True
+                handed = True
+            elif t in trial_loads:
+                ts = trial_loads[t]
+                acc = seed_accumulators(ts["a"], ts["b"], ts["conf"], ts["precomp"])
+                high = acc.copy()
+                exact = True
+            else:
+                # the re-seed's bits below the tap LSB are not visible, so track both ends
+                acc = np.stack([ld["re"], ld["im"]]).astype(np.int64) * 256
+                high = acc + 255
+                exact = False
+        else:
+            for step_epoch, d, src in steps:
+                if step_epoch != epoch or acc is None:
+                    continue
+                new = np.clip(acc + d, -2 ** 23, 2 ** 23 - 1)
+                new_high = np.clip(high + d, -2 ** 23, 2 ** 23 - 1)
+                if ld is None:
+                    if np.any(new >> 8 != acc >> 8) and np.any(new_high >> 8 != high >> 8):
+                        missing.append((src, t, burst_of(t)))
+                    acc, high = new, new_high
+                    continue
+                seen = np.stack([ld["re"], ld["im"]])
+                off = (seen < new >> 8) | (seen > new_high >> 8)
+                checked[burst_of(t)] += 1
+                if np.any(off):
+                    diff = int(np.max(np.abs(seen - (new >> 8))))
+                    (bad if exact else loose).append((src, t, diff, burst_of(t)))
+                    new = np.where(off, seen * 256, new)
+                    new_high = np.where(off, seen * 256 + 255, new_high)
+                acc, high = new, new_high
+
+        # source accepted in this cycle
+        if not handed or epoch is None:
+            continue
+        c = last_before(cfg_list, t)[1]
+        kind = None
+        if t in err_data and err_data[t][1] == epoch and c["dd"]:
+            kind = "dd"
+        elif t in eq_data:
+            v = eq_data[t]
+            if v[1] == epoch and not v[3] and (not c["dd"] or v[2] < T_PAYLOAD):
+                kind = "cma"
+        if kind is None:
+            continue
+        d = increment(t, kind)
+        if d is not None:
+            pending[t + grad_lat].append((epoch, d, (kind, t)))
+
+    tally("gradient", sum(checked.values()) > 0, "gradient steps checked", "all bursts",
+          "> 0", sum(checked.values()))
+    for label in sorted(checked, key=str):
+        mine = [x for x in bad if x[-1] == label]
+        tally(label, not mine, "every step bit-exact from its source", "%d steps" %
+              checked[label], "exact", "%d differ, first %s" % (len(mine), mine[:2]))
+        mine = [x for x in loose if x[-1] == label]
+        tally(label, not mine, "steps after a re-seed within their range", "%d steps" %
+              checked[label], "seed bits unknown", "%d outside, first %s" % (len(mine),
+                                                                            mine[:2]))
+        mine = [x for x in missing if x[-1] == label]
+        tally(label, not mine, "every nonzero step is written", "%d steps" % checked[label],
+              "write", "missing %s" % mine[:2])
+
+
 def main():
     p = int(sys.argv[1])
     log, end = parse(sys.argv[2])
+    grad_lat = int(sys.argv[3]) if len(sys.argv) > 3 else GRAD_LAT
     tally = Tally()
     tally("run", end is not None, "run completed", "", "end line", "none")
     tally("hold", not log["hold"], "taps and epoch hold between loads", "every cycle",
@@ -163,7 +455,8 @@ def main():
 
     # ---- epoch and seed loads ------------------------------------------------
     epoch = 0
-    seed_cycles = {h["cycle"] + SEED_LAT for h in hovs}
+    seed_cycles = {h["cycle"] + SEED_LAT for h in hovs} | \
+        {ts["cycle"] + TRIAL_SEED_LAT for ts in log["trialseed"]}
     prev = None
     seed_loads = []
     grad_bad = []
@@ -191,9 +484,9 @@ def main():
             seed_loads.append(ld)
         else:
             # a gradient write traced back to an accepted source of this epoch
-            cfg = cfg_at(t - GRAD_LAT)
+            cfg = cfg_at(t - grad_lat)
             ok = False
-            for kind, e, wcycle, trunc in sources.get(t - GRAD_LAT, []):
+            for kind, e, wcycle, trunc in sources.get(t - grad_lat, []):
                 if e != ld["epoch"]:
                     continue
                 if kind == "dd" and cfg["dd"]:
@@ -203,8 +496,8 @@ def main():
             if not ok:
                 grad_bad.append(t)
         prev = ld
-    tally("epoch", not grad_bad, "every gradient write has an accepted source 11 cycles "
-          "earlier with the current epoch", "all writes", "none without", "%d writes, first %s"
+    tally("epoch", not grad_bad, "every gradient write has an accepted source %d cycles "
+          "earlier with the current epoch" % grad_lat, "all writes", "none without", "%d writes, first %s"
           % (len(grad_bad), grad_bad[:5]))
 
     for b in bursts:
@@ -236,9 +529,9 @@ def main():
                                           (not cfg["dd"] or wcycle < T_PAYLOAD))):
                     first_src = t if first_src is None else min(first_src, t)
         early = [x["cycle"] for x in loads
-                 if ld["cycle"] < x["cycle"] < (first_src or 10 ** 9) + GRAD_LAT]
-        tally(group, not early, "no write before the first current source + 11 (stale "
-              "errors dropped)", stim, "after %s" % ((first_src or 0) + GRAD_LAT),
+                 if ld["cycle"] < x["cycle"] < (first_src or 10 ** 9) + grad_lat]
+        tally(group, not early, "no write before the first current source + %d (stale "
+              "errors dropped)" % grad_lat, stim, "after %s" % ((first_src or 0) + grad_lat),
               "writes at %s" % early[:4])
 
         in_burst = [x for x in loads if ld["cycle"] <= x["cycle"] < b["until"]]
@@ -249,7 +542,7 @@ def main():
             dd_writes = [x["cycle"] for x in in_burst
                          if x["epoch"] == ld["epoch"] and x["cycle"] != ld["cycle"] and
                          any(k == "dd" and e == x["epoch"]
-                             for k, e, _, _ in sources.get(x["cycle"] - GRAD_LAT, []))]
+                             for k, e, _, _ in sources.get(x["cycle"] - grad_lat, []))]
             rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < b["until"]]
             if group in ("dd_switch", "track"):
                 tally(group, bool(dd_writes) and bool(rises) and rises[0] == dd_writes[0],
@@ -258,9 +551,9 @@ def main():
             if group == "dd_silent":
                 last_cma = max([t for t, e, w, tr in log["eq"]
                                 if b["cycle"] < t < b["until"] and w < T_PAYLOAD] or [0])
-                late = [x["cycle"] for x in in_burst if x["cycle"] > last_cma + GRAD_LAT]
+                late = [x["cycle"] for x in in_burst if x["cycle"] > last_cma + grad_lat]
                 tally(group, not late, "no write after the preamble without errors", stim,
-                      "none after %d" % (last_cma + GRAD_LAT), late[:4])
+                      "none after %d" % (last_cma + grad_lat), late[:4])
         falls = [t for t, v in log["tapdd"] if v == 0 and t == ld["cycle"]]
         was_dd = [t for t, v in log["tapdd"] if t < ld["cycle"]]
         if was_dd and log["tapdd"][[t for t, v in log["tapdd"]].index(was_dd[-1])][1] == 1:
@@ -284,7 +577,7 @@ def main():
             tally(group, energy(last) < 4.0, "tap energy bounded", stim, "< 4",
                   "%.2f" % energy(last))
             if group in ("cma_seed", "cma_fast"):
-                t5 = in_burst[0]["cycle"] + 9 + GRAD_LAT + 5 * 64
+                t5 = in_burst[0]["cycle"] + 9 + grad_lat + 5 * 64
                 near = [x for x in in_burst if x["cycle"] <= t5]
                 db5 = xt(near[-1])[0]
                 tally(group, db5 <= first_db - 15, "decay over five time constants", stim,
@@ -301,6 +594,13 @@ def main():
                       "<= %d dB, lag 0.08 rad gives -21.9 dB" % limit, "%.1f dB" % worst)
             reseeds = [x for x in in_burst if x["reseed"]]
             tally(group, not reseeds, "no re-seed", stim, 0, len(reseeds))
+
+        if group == "reseed_shift":
+            reseeds = [x for x in in_burst if x["reseed"]]
+            shifts = {v[4] for v in log["eq_data"] if b["cycle"] < v[0] < b["until"]}
+            tally(group, bool(reseeds) and shifts == {1}, "re-seed in a burst at shift +1",
+                  stim, "re-seed, eq shift {1}", "%d re-seeds, shifts %s" % (len(reseeds),
+                                                                         sorted(shifts)))
 
         if group in ("singular", "diverge", "singular_off"):
             reseeds = [x for x in in_burst if x["reseed"]]
@@ -325,6 +625,9 @@ def main():
                 turn = np.degrees(abs(np.angle(g_after[0, 0] * np.conj(g_before[0, 0]))))
                 tally(group, turn <= 5.0, "re-seed keeps the phase of output X", stim,
                       "<= 5 deg", "%.2f deg" % turn)
+
+    check_trials(tally, p, log, loads)
+    check_gradients(tally, p, log, loads, grad_lat)
 
     for g in sorted(tally.groups):
         print("GROUP %-14s %5d passed %3d failed" % (g, *tally.groups[g]))

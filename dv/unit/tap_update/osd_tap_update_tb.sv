@@ -13,7 +13,8 @@ module osd_tap_update_tb #(
   localparam int LANE_STEP = P / NG;
   localparam int QPSK = 362;
   localparam int RING = 128;
-  localparam int NBURST = 16;
+  localparam int NBURST = 24;
+  localparam int HIST = 4;
   localparam real PI = 3.14159265358979323846;
 
   // ---------------------------------------------------------------------------
@@ -56,15 +57,9 @@ module osd_tap_update_tb #(
       .evt   (evt.tap)
   );
 
-  // no half-symbol trial in these cases
-  assign trial.seed_valid = 1'b0;
-  assign trial.a_re       = '0;
-  assign trial.a_im       = '0;
-  assign trial.b_re       = '0;
-  assign trial.b_im       = '0;
-  assign trial.confident  = 1'b0;
-  assign trial.gain       = '0;
-  assign trial.clk_phase  = '0;
+  // snapshot gain and phase are for the timing unit only
+  assign trial.gain      = '0;
+  assign trial.clk_phase = '0;
 
   // ---------------------------------------------------------------------------
   // Burst plan
@@ -72,6 +67,10 @@ module osd_tap_update_tb #(
   // seed: 0 exact inverse, 1 inverse tilted by tilt radians, 2 identity (low
   // confidence), 3 random unitary. err_mode: 0 none, 1 decisions, 2 pull
   // output Y onto X, 3 twice the output, 4 decisions plus stale errors.
+  // trial: 0 none, 1 shift h clearly better, 2 both halves equal, 3 as 1
+  // with large symbols on the lanes that the decision must leave out, 4
+  // shift 0 clearly better. trial_lead: seed to handover, 7 to 9 cycles as
+  // the sequencer gives them.
   typedef struct {
     string label;
     int    hov_cycle;
@@ -88,6 +87,12 @@ module osd_tap_update_tb #(
     int    precomp_random;
     int    estimate;
     int    reset_before;
+    int    trial;
+    int    trial_h;
+    int    trial_confident;
+    int    trial_lead;
+    int    fast_shift;
+    int    fast_cycles;
   } burst_t;
 
   burst_t  plan       [NBURST];
@@ -104,11 +109,11 @@ module osd_tap_update_tb #(
   real     sym_re     [     2] [  P+1];
   real     sym_im     [     2] [  P+1];
 
-  // input cycles kept for the equalizer model
-  int      x_re       [     3] [    2] [   NS];
-  int      x_im       [     3] [    2] [   NS];
-  int      in_active  [     3];
-  osd_sb_t in_sb      [     3];
+  // input cycles kept for the equalizer model, newest last
+  int      x_re       [  HIST] [    2] [   NS];
+  int      x_im       [  HIST] [    2] [   NS];
+  int      in_active  [  HIST];
+  osd_sb_t in_sb      [  HIST];
 
   // taps seen in each cycle
   int      tap_re     [  RING] [NFILT] [NTAPS];
@@ -149,21 +154,27 @@ module osd_tap_update_tb #(
   function automatic burst_t make_burst(string label, int hov_cycle, int length, int seed,
                                         real tilt, int err_mode, int dd_enable);
     burst_t b;
-    b.label          = label;
-    b.hov_cycle      = hov_cycle;
-    b.length         = length;
-    b.seed           = seed;
-    b.tilt           = tilt;
-    b.rate           = 0.0;
-    b.err_mode       = err_mode;
-    b.err_delay      = 29;
-    b.dd_enable      = dd_enable;
-    b.cma_shift      = 8;
-    b.dd_shift       = 9;
-    b.reseed_enable  = 0;
-    b.precomp_random = 0;
-    b.estimate       = 0;
-    b.reset_before   = 0;
+    b.label           = label;
+    b.hov_cycle       = hov_cycle;
+    b.length          = length;
+    b.seed            = seed;
+    b.tilt            = tilt;
+    b.rate            = 0.0;
+    b.err_mode        = err_mode;
+    b.err_delay       = 29;
+    b.dd_enable       = dd_enable;
+    b.cma_shift       = 8;
+    b.dd_shift        = 9;
+    b.reseed_enable   = 0;
+    b.precomp_random  = 0;
+    b.estimate        = 0;
+    b.reset_before    = 0;
+    b.trial           = 0;
+    b.trial_h         = 1;
+    b.trial_confident = 1;
+    b.trial_lead      = 8;
+    b.fast_shift      = 8;
+    b.fast_cycles     = 0;
     return b;
   endfunction
 
@@ -203,6 +214,35 @@ module osd_tap_update_tb #(
     end
   endtask
 
+  // lanes that the half-symbol decision takes from a replay output
+  function automatic int decision_lane(int snap, int l);
+    return snap == 0 ? l >= 3 : l <= P - 5;
+  endfunction
+
+  // replay outputs: QPSK points whose radius spread marks the better half
+  task automatic make_replay(input int mode, output int rr[4][2][P], output int ri[4][2][P]);
+    real spread;
+    real a;
+    int  good;
+    good = (mode == 4) ? 0 : 1;
+    for (int k = 0; k < 4; k++) begin
+      for (int r = 0; r < 2; r++) begin
+        for (int l = 0; l < P; l++) begin
+          spread = ((k >= 2) == (good == 1)) ? 0.08 : 0.35;
+          if (mode == 2 && k >= 2) begin
+            rr[k][r][l] = rr[k-2][r][l];
+            ri[k][r][l] = ri[k-2][r][l];
+            continue;
+          end
+          a = 1.0 + spread * (2.0 * real'($urandom_range(0, 1000)) / 1000.0 - 1.0);
+          if (mode == 3 && !decision_lane(k % 2, l)) a = (k >= 2) ? 5.6 : 1.0;
+          rr[k][r][l] = clip(a * (($urandom_range(0, 1) != 0) ? QPSK : -QPSK), 2047);
+          ri[k][r][l] = clip(a * (($urandom_range(0, 1) != 0) ? QPSK : -QPSK), 2047);
+        end
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Plan by build size
   // ---------------------------------------------------------------------------
@@ -219,6 +259,8 @@ module osd_tap_update_tb #(
     for (int k = 0; k < 4; k++) begin
       plan[nburst] = make_burst("seed", t, 48, (k == 2) ? 2 : 3, 0.0, 4, 1);
       plan[nburst].precomp_random = 1;
+      // at P = 8 the first decision-directed step lands one cycle before the next seed
+      plan[nburst].err_delay = 25;
       t += 48 + win_extra + guard_gap - 9;
       nburst++;
     end
@@ -269,6 +311,54 @@ module osd_tap_update_tb #(
     plan[nburst].reseed_enable = 1;
     t += 300 + win_extra + guard_gap + 40;
     nburst++;
+
+    // half-symbol trials, each while the errors of the burst before are in flight
+    plan[nburst] = make_burst("pre_trial", t, 100, 0, 0.0, 1, 1);
+    t += 100 + win_extra + guard_gap;
+    nburst++;
+    plan[nburst] = make_burst("trial_plus", t, 100, 1, 0.1, 1, 1);
+    plan[nburst].trial = 1;
+    plan[nburst].trial_h = 1;
+    plan[nburst].trial_lead = 7;
+    t += 100 + win_extra + guard_gap;
+    nburst++;
+    plan[nburst] = make_burst("trial_tie", t, 100, 1, 0.1, 1, 1);
+    plan[nburst].trial = 2;
+    plan[nburst].trial_h = -1;
+    t += 100 + win_extra + guard_gap;
+    nburst++;
+    plan[nburst] = make_burst("trial_lanes", t, 100, 1, 0.1, 1, 1);
+    plan[nburst].trial = 3;
+    plan[nburst].trial_h = -1;
+    plan[nburst].trial_confident = 0;
+    plan[nburst].trial_lead = 9;
+    t += 100 + win_extra + guard_gap;
+    nburst++;
+    plan[nburst] = make_burst("trial_zero", t, 100, 1, 0.1, 4, 1);
+    plan[nburst].trial = 4;
+    plan[nburst].trial_h = 1;
+    plan[nburst].trial_lead = 7;
+    t += 100 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // fast CMA steps over the first window cycles
+    plan[nburst] = make_burst("cma_sched", t, 300, 1, 0.25, 0, 0);
+    plan[nburst].fast_shift = 5;
+    plan[nburst].fast_cycles = 8;
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // re-seed in a burst that runs at a half-symbol shift
+    plan[nburst] = make_burst("reseed_shift", t, 400, 0, 0.0, 2, 1);
+    plan[nburst].trial = 1;
+    plan[nburst].trial_h = 1;
+    plan[nburst].trial_lead = 9;
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    plan[nburst].fast_shift = 6;
+    plan[nburst].fast_cycles = 4;
+    t += 400 + win_extra + guard_gap + 40;
+    nburst++;
   end
 
   // ---------------------------------------------------------------------------
@@ -291,6 +381,17 @@ module osd_tap_update_tb #(
     int    end_cycle;
     int    slot;
     int    changed;
+    int    trial_base;
+    int    trial_burst;
+    int    pending_shift;
+    int    pending_valid;
+    int    pending_until;
+    int    window_shift;
+    int    stage_shift;
+    real   t_re          [    2][    2];
+    real   t_im          [    2][    2];
+    int    replay_re     [    4][    2] [P];
+    int    replay_im     [    4][    2] [P];
 
     if (!$value$plusargs("log=%s", log_path)) log_path = "tap_update.log";
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
@@ -304,6 +405,7 @@ module osd_tap_update_tb #(
     cfg.cfg.dd_shift      = 4'd9;
     cfg.cfg.singular_min  = 16'h1000;
     cfg.cfg.diverge_max   = 16'hC000;
+    cfg.cfg.trial_enable  = 1'b1;
     hov.valid             = 1'b0;
     hov.sb                = '0;
     hov.acq               = '0;
@@ -317,16 +419,37 @@ module osd_tap_update_tb #(
       eq_valid_q[k]  = 0;
       err_valid_q[k] = 0;
     end
-    for (int k = 0; k < 3; k++) in_active[k] = 0;
+    for (int k = 0; k < HIST; k++) begin
+      in_active[k] = 0;
+      in_sb[k]     = '0;
+      for (int r = 0; r < 2; r++) begin
+        for (int s = 0; s < NS; s++) begin
+          x_re[k][r][s] = 0;
+          x_im[k][r][s] = 0;
+        end
+      end
+    end
     random_su2(j0_re, j0_im);
-    rate          = 0.0;
-    rot_start     = 0;
-    active_burst  = -1;
-    window_cycle  = 0;
-    epoch_live    = 0;
-    prev_epoch    = -1;
-    prev_dd       = 0;
-    window_length = 0;
+    rate             = 0.0;
+    rot_start        = 0;
+    active_burst     = -1;
+    window_cycle     = 0;
+    epoch_live       = 0;
+    trial_base       = -100;
+    trial_burst      = 0;
+    pending_shift    = 0;
+    pending_valid    = 0;
+    pending_until    = 0;
+    window_shift     = 0;
+    trial.seed_valid = 1'b0;
+    trial.a_re       = '0;
+    trial.a_im       = '0;
+    trial.b_re       = '0;
+    trial.b_im       = '0;
+    trial.confident  = 1'b0;
+    prev_epoch       = -1;
+    prev_dd          = 0;
+    window_length    = 0;
     for (int pol = 0; pol < 2; pol++) begin
       sym_re[pol][P] = QPSK;
       sym_im[pol][P] = QPSK;
@@ -381,6 +504,8 @@ module osd_tap_update_tb #(
         if (plan[b].reset_before && cycle == plan[b].hov_cycle - 30) begin
           rst = 1'b1;
           prev_epoch = -1;
+          pending_valid = 0;
+          window_shift = 0;
           $fwrite(log_file, "reset %0d\n", cycle);
         end
         if (plan[b].reset_before && cycle == plan[b].hov_cycle - 27) rst = 1'b0;
@@ -399,17 +524,51 @@ module osd_tap_update_tb #(
       end
 
       // handover and burst start
-      hov.valid    = 1'b0;
-      reseed.valid = 1'b0;
+      hov.valid        = 1'b0;
+      reseed.valid     = 1'b0;
+      trial.seed_valid = 1'b0;
+
+      // half-symbol decision, pending for TRIAL_HOLD cycles including this one
+      if (pending_valid && cycle > pending_until) pending_valid = 0;
+      if (trial.decided) begin
+        $fwrite(log_file, "decided %0d %0d\n", cycle, int'($signed(trial.shift)));
+        pending_shift = int'($signed(trial.shift));
+        pending_valid = 1;
+        pending_until = cycle + TRIAL_HOLD - 1;
+      end
+
+      // trial seed ahead of the handover, then the four replay outputs
+      for (int b = 0; b < nburst; b++) begin
+        if (plan[b].trial != 0 && cycle == plan[b].hov_cycle - plan[b].trial_lead) begin
+          random_su2(t_re, t_im);
+          trial_base       = cycle;
+          trial_burst      = b;
+          trial.seed_valid = 1'b1;
+          trial.a_re       = JONES_W'(int'(t_re[0][0] * 16384.0));
+          trial.a_im       = JONES_W'(int'(t_im[0][0] * 16384.0));
+          trial.b_re       = JONES_W'(int'(t_re[0][1] * 16384.0));
+          trial.b_im       = JONES_W'(int'(t_im[0][1] * 16384.0));
+          trial.confident  = plan[b].trial_confident[0];
+          $fwrite(log_file, "trialseed %0d %0d %0d %0d %0d %0d %0d %s", cycle, int'(trial.a_re),
+                  int'(trial.a_im), int'(trial.b_re), int'(trial.b_im), int'(trial.confident),
+                  plan[b].trial_h, plan[b].label);
+          for (int k = 0; k < NTAPS; k++) begin
+            $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])), int'($signed
+                    (cfg.cfg.precomp[k][1])));
+          end
+          $fwrite(log_file, "\n");
+          make_replay(plan[b].trial, replay_re, replay_im);
+        end
+      end
       for (int b = 0; b < nburst; b++) begin
         if (cycle == plan[b].hov_cycle) begin
           random_su2(j0_re, j0_im);
           rate       = plan[b].rate;
-          rot_start  = cycle + 9;
+          rot_start  = cycle + LAT_TIMING;
           epoch_live = (epoch_live + 3) % 16;
 
           // seed matrix for the channel, M = J^H for J in SU(2)
-          jones_at(cycle + 9, m_re, m_im);
+          jones_at(cycle + LAT_TIMING, m_re, m_im);
           s_re[0][0] = m_re[0][0];
           s_im[0][0] = -m_im[0][0];
           s_re[0][1] = -m_re[0][1];
@@ -427,28 +586,35 @@ module osd_tap_update_tb #(
           end else if (plan[b].seed == 3) begin
             random_su2(s_re, s_im);
           end
-          hov.valid             = 1'b1;
-          hov.sb                = '0;
-          hov.sb.active         = 1'b1;
-          hov.sb.first          = 1'b1;
-          hov.sb.length         = LEN_W'(plan[b].length);
-          hov.sb.epoch          = EPOCH_W'(epoch_live);
-          hov.acq               = '0;
-          hov.acq.confident     = plan[b].seed != 2;
-          hov.acq.a_re          = JONES_W'(int'(s_re[0][0] * 16384.0));
-          hov.acq.a_im          = JONES_W'(int'(s_im[0][0] * 16384.0));
-          hov.acq.b_re          = JONES_W'(int'(s_re[0][1] * 16384.0));
-          hov.acq.b_im          = JONES_W'(int'(s_im[0][1] * 16384.0));
+          hov.valid               = 1'b1;
+          hov.sb                  = '0;
+          hov.sb.active           = 1'b1;
+          hov.sb.first            = 1'b1;
+          hov.sb.length           = LEN_W'(plan[b].length);
+          hov.sb.epoch            = EPOCH_W'(epoch_live);
+          hov.acq                 = '0;
+          hov.acq.confident       = plan[b].seed != 2;
+          hov.acq.a_re            = JONES_W'(int'(s_re[0][0] * 16384.0));
+          hov.acq.a_im            = JONES_W'(int'(s_im[0][0] * 16384.0));
+          hov.acq.b_re            = JONES_W'(int'(s_re[0][1] * 16384.0));
+          hov.acq.b_im            = JONES_W'(int'(s_im[0][1] * 16384.0));
 
           // controls for the burst
-          cfg.cfg.dd_enable     = plan[b].dd_enable[0];
-          cfg.cfg.cma_shift     = 4'(plan[b].cma_shift);
-          cfg.cfg.dd_shift      = 4'(plan[b].dd_shift);
-          cfg.cfg.reseed_enable = plan[b].reseed_enable[0];
+          cfg.cfg.dd_enable       = plan[b].dd_enable[0];
+          cfg.cfg.cma_shift       = 4'(plan[b].cma_shift);
+          cfg.cfg.dd_shift        = 4'(plan[b].dd_shift);
+          cfg.cfg.reseed_enable   = plan[b].reseed_enable[0];
+          cfg.cfg.cma_fast_shift  = 4'(plan[b].fast_shift);
+          cfg.cfg.cma_fast_cycles = 4'(plan[b].fast_cycles);
+          $fwrite(log_file, "fast %0d %0d %0d\n", cycle, plan[b].fast_shift, plan[b].fast_cycles);
           for (int k = 0; k < NTAPS; k++) begin
             if (plan[b].precomp_random) begin
+              // -32768 is left out, because the second seed row is one LSB off the
+              // formula there by design
               cfg.cfg.precomp[k][0] = TAP_W'($urandom_range(0, 65535));
               cfg.cfg.precomp[k][1] = TAP_W'($urandom_range(0, 65535));
+              if (cfg.cfg.precomp[k][0] == 16'h8000) cfg.cfg.precomp[k][0] = 16'h8001;
+              if (cfg.cfg.precomp[k][1] == 16'h8000) cfg.cfg.precomp[k][1] = 16'h8001;
             end else begin
               cfg.cfg.precomp[k][0] = (k == 4) ? 16'sd8192 : 16'sd0;
               cfg.cfg.precomp[k][1] = '0;
@@ -473,7 +639,7 @@ module osd_tap_update_tb #(
                   j0_im[0][0], j0_re[0][1], j0_im[0][1], j0_re[1][0], j0_im[1][0], j0_re[1][1],
                   j0_im[1][1], rate);
         end
-        if (cycle == plan[b].hov_cycle + 9) begin
+        if (cycle == plan[b].hov_cycle + LAT_TIMING) begin
           active_burst  = b;
           window_cycle  = 0;
           window_length = plan[b].length + (32 + P - 1) / P;
@@ -497,7 +663,7 @@ module osd_tap_update_tb #(
       end
 
       // input cycle: symbols at even samples, midpoints at odd samples
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < HIST - 1; k++) begin
         x_re[k] = x_re[k+1];
         x_im[k] = x_im[k+1];
         in_active[k] = in_active[k+1];
@@ -527,42 +693,66 @@ module osd_tap_update_tb #(
               yr += m_re[r][c] * vr[c] - m_im[r][c] * vi[c];
               yi += m_re[r][c] * vi[c] + m_im[r][c] * vr[c];
             end
-            x_re[2][r][2*m+half] = clip(yr, 2047);
-            x_im[2][r][2*m+half] = clip(yi, 2047);
+            x_re[HIST-1][r][2*m+half] = clip(yr, 2047);
+            x_im[HIST-1][r][2*m+half] = clip(yi, 2047);
           end
         end
       end
-      in_sb[2] = '0;
-      in_active[2] = 0;
+      // sideband, shift 0 outside the replay
+      in_sb[HIST-1] = '0;
+      in_active[HIST-1] = 0;
       if (active_burst >= 0 && window_cycle < window_length) begin
-        in_active[2]    = 1;
-        in_sb[2].active = 1'b1;
-        in_sb[2].first  = window_cycle == 0;
-        in_sb[2].last   = window_cycle == window_length - 1;
-        in_sb[2].cycle  = CYC_W'(window_cycle);
-        in_sb[2].length = LEN_W'(plan[active_burst].length);
-        in_sb[2].epoch  = EPOCH_W'(epoch_live);
+        in_active[HIST-1]    = 1;
+        in_sb[HIST-1].active = 1'b1;
+        in_sb[HIST-1].first  = window_cycle == 0;
+        in_sb[HIST-1].last   = window_cycle == window_length - 1;
+        in_sb[HIST-1].cycle  = CYC_W'(window_cycle);
+        in_sb[HIST-1].length = LEN_W'(plan[active_burst].length);
+        in_sb[HIST-1].epoch  = EPOCH_W'(epoch_live);
         window_cycle++;
+      end else if (cycle >= trial_base + TRIAL_SEED_LAT &&
+                   cycle < trial_base + TRIAL_SEED_LAT + TRIAL_CYCLES) begin
+        automatic int k = cycle - trial_base - TRIAL_SEED_LAT;
+        in_sb[HIST-1].trial = 1'b1;
+        in_sb[HIST-1].cycle = CYC_W'(k % 2);
+        in_sb[HIST-1].shift = 2'(k < 2 ? 0 : plan[trial_burst].trial_h);
       end
       in_smp.valid = 1'b1;
-      in_smp.sb    = in_sb[2];
+      $fwrite(log_file, "x %0d %0d %0d", cycle, int'(in_sb[HIST-1].active),
+              int'(in_sb[HIST-1].cycle));
+      for (int r = 0; r < 2; r++) begin
+        for (int s = 0; s < NS; s++) $fwrite(log_file, " %0d", x_re[HIST-1][r][s]);
+        for (int s = 0; s < NS; s++) $fwrite(log_file, " %0d", x_im[HIST-1][r][s]);
+      end
+      $fwrite(log_file, "\n");
+      in_smp.sb = in_sb[HIST-1];
       for (int s = 0; s < NS; s++) begin
-        in_smp.x_re[s] = SMP_W'(x_re[2][0][s]);
-        in_smp.x_im[s] = SMP_W'(x_im[2][0][s]);
-        in_smp.y_re[s] = SMP_W'(x_re[2][1][s]);
-        in_smp.y_im[s] = SMP_W'(x_im[2][1][s]);
+        in_smp.x_re[s] = SMP_W'(x_re[HIST-1][0][s]);
+        in_smp.x_im[s] = SMP_W'(x_im[HIST-1][0][s]);
+        in_smp.y_re[s] = SMP_W'(x_re[HIST-1][1][s]);
+        in_smp.y_im[s] = SMP_W'(x_im[HIST-1][1][s]);
       end
 
-      // equalizer model: the previous input cycle, now that the next is known,
-      // with the taps seen when it entered, out 9 cycles after it entered
+      // window stage: the input cycle of two cycles ago picks its shift now
+      if (in_sb[1].trial) stage_shift = int'($signed(in_sb[1].shift));
+      else if (in_sb[1].active && in_sb[1].first) begin
+        window_shift  = pending_valid ? pending_shift : 0;
+        pending_valid = 0;
+        stage_shift   = window_shift;
+      end else if (in_sb[1].active) stage_shift = window_shift;
+      else stage_shift = 0;
+
+      // equalizer model: the window stage cycle with the taps seen when it
+      // entered, out LAT_MIMO cycles after it entered
       begin
         int src_slot;
         int dst;
-        src_slot = (cycle - 1) % RING;
-        dst = (cycle - 1 + LAT_MIMO) % RING;
+        src_slot = (cycle - 2) % RING;
+        dst = (cycle - 2 + LAT_MIMO) % RING;
         eq_valid_q[dst] = 1;
         eq_sb_q[dst]    = in_sb[1];
         eq_sb_q[dst].epoch = EPOCH_W'(tap_epoch[src_slot]);
+        eq_sb_q[dst].shift = 2'(stage_shift);
         for (int r = 0; r < 2; r++) begin
           for (int l = 0; l < P; l++) begin
             automatic real acc_re = 0.0;
@@ -570,7 +760,7 @@ module osd_tap_update_tb #(
             for (int c = 0; c < 2; c++) begin
               automatic int f = 2 * r + c;
               for (int k = 0; k < NTAPS; k++) begin
-                automatic int s = 2 * l + 4 - k;
+                automatic int s = 2 * l + 4 - k + stage_shift;
                 int sr;
                 int si;
                 if (s < 0) begin
@@ -603,9 +793,39 @@ module osd_tap_update_tb #(
         eq.y_im[l] = SYM_W'(eq_im_q[slot][1][l]);
       end
       eq_valid_q[slot] = 0;
+      if (cycle >= trial_base + TRIAL_SEED_LAT + LAT_MIMO &&
+          cycle < trial_base + TRIAL_SEED_LAT + LAT_MIMO + TRIAL_CYCLES) begin
+        automatic int k = cycle - trial_base - TRIAL_SEED_LAT - LAT_MIMO;
+        eq.valid    = 1'b1;
+        eq.sb       = '0;
+        eq.sb.trial = 1'b1;
+        eq.sb.cycle = CYC_W'(k % 2);
+        eq.sb.shift = 2'(k < 2 ? 0 : plan[trial_burst].trial_h);
+        eq.sb.epoch = EPOCH_W'(tap_epoch[(cycle-LAT_MIMO)%RING]);
+        $fwrite(log_file, "replay %0d %0d %0d %0d", cycle, k % 2, int'($signed(eq.sb.shift)),
+                int'(eq.sb.epoch));
+        for (int l = 0; l < P; l++) begin
+          eq.x_re[l] = SYM_W'(replay_re[k][0][l]);
+          eq.x_im[l] = SYM_W'(replay_im[k][0][l]);
+          eq.y_re[l] = SYM_W'(replay_re[k][1][l]);
+          eq.y_im[l] = SYM_W'(replay_im[k][1][l]);
+        end
+        for (int r = 0; r < 2; r++) begin
+          for (int l = 0; l < P; l++) $fwrite(log_file, " %0d", replay_re[k][r][l]);
+          for (int l = 0; l < P; l++) $fwrite(log_file, " %0d", replay_im[k][r][l]);
+        end
+        $fwrite(log_file, "\n");
+      end
       if (eq.valid && eq.sb.active) begin
-        $fwrite(log_file, "eq %0d %0d %0d %0d\n", cycle, int'(eq.sb.epoch), int'(eq.sb.cycle),
+        $fwrite(log_file, "eq %0d %0d %0d %0d", cycle, int'(eq.sb.epoch), int'(eq.sb.cycle),
                 int'(eq.sb.trunc));
+        $fwrite(log_file, " %0d", int'($signed(eq.sb.shift)));
+        for (int g = 0; g < NG; g++) begin
+          $fwrite(log_file, " %0d %0d %0d %0d", int'($signed(eq.x_re[g*LANE_STEP])), int'($signed
+                  (eq.x_im[g*LANE_STEP])), int'($signed(eq.y_re[g*LANE_STEP])), int'($signed
+                  (eq.y_im[g*LANE_STEP])));
+        end
+        $fwrite(log_file, "\n");
       end
 
       // error path, a behavioural carrier recovery on the payload
@@ -662,7 +882,12 @@ module osd_tap_update_tb #(
         err.y_im[g] = SYM_W'(err_im_q[slot][1][g]);
       end
       if (err.valid) begin
-        $fwrite(log_file, "err %0d %0d %0d\n", cycle, err_epoch_q[slot], err_cycle_q[slot]);
+        $fwrite(log_file, "err %0d %0d %0d", cycle, err_epoch_q[slot], err_cycle_q[slot]);
+        for (int g = 0; g < NG; g++) begin
+          $fwrite(log_file, " %0d %0d %0d %0d", err_re_q[slot][0][g], err_im_q[slot][0][g],
+                  err_re_q[slot][1][g], err_im_q[slot][1][g]);
+        end
+        $fwrite(log_file, "\n");
       end
       err_valid_q[slot] = 0;
     end

@@ -5,9 +5,11 @@
 TAP_DIR     := dv/unit/tap_update
 TAP_BUILD   := build/unit_tap_update
 TAP_SEED    ?= 1
-TAP_COMMON  := rtl/common/osd_pkg.sv $(sort $(wildcard rtl/common/*_if.sv)) \
-               rtl/common/osd_ram_1p.sv rtl/common/osd_ram_1r1w.sv
-TAP_RTL     := $(sort $(wildcard rtl/tap_update/*.sv))
+TAP_SRC     ?= rtl
+TAP_GRAD_LAT ?= 8
+TAP_COMMON  := $(TAP_SRC)/common/osd_pkg.sv $(sort $(wildcard $(TAP_SRC)/common/*_if.sv)) \
+               $(TAP_SRC)/common/osd_ram_1p.sv $(TAP_SRC)/common/osd_ram_1r1w.sv
+TAP_RTL     := $(sort $(wildcard $(TAP_SRC)/tap_update/*.sv))
 TAP_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --build-jobs $(or $(JOBS),4) \
                --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
@@ -28,6 +30,7 @@ $(TAP_BUILD)/p%/Vosd_tap_update_tb: $(TAP_DIR)/osd_tap_update_tb.sv $(TAP_COMMON
 test-unit-tap-update-p%: $(TAP_BUILD)/p%/Vosd_tap_update_tb | $(PYTHON)
 	$< +log=$(TAP_BUILD)/p$*/tap_update.log +seed=$(TAP_SEED) $(TAP_RUNARGS) \
 	  > $(TAP_BUILD)/p$*/run.log 2>&1 || { tail -20 $(TAP_BUILD)/p$*/run.log; exit 1; }
-	$(PYTHON) $(TAP_DIR)/osd_tap_update_check.py $* $(TAP_BUILD)/p$*/tap_update.log
+	$(PYTHON) $(TAP_DIR)/osd_tap_update_check.py $* $(TAP_BUILD)/p$*/tap_update.log \
+	  $(TAP_GRAD_LAT)
 
 .PRECIOUS: $(TAP_BUILD)/p%/Vosd_tap_update_tb
