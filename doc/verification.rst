@@ -21,6 +21,11 @@ The components are listed in the following table.
    * - ADC driver
      - calls the model once per cycle and drives the four lanes at the
        falling edge, in the cycle whose ``time_base`` the model time maps to
+   * - Stimulus knobs
+     - bursts that the model cannot draw (scrambled preamble, degenerate
+       payload symbols, noise ahead of the preamble, a dimmed start,
+       principal states that turn in mid-burst), added to the model's
+       samples of the same cycle
    * - Grant model
      - AXI4-Stream source of 96-bit descriptors, each held from its send time
        until accepted
@@ -42,6 +47,11 @@ The components are listed in the following table.
 The model's time never restarts. A reset of the block only moves the offset
 between the model cycle and ``time_base``, and bursts are placed in the time
 base of the block.
+
+The knobs build their bursts with the model's own generator, so bits, truth
+and predictions come from the same code. Their samples are rounded once more
+on top of the model's quantized samples, which adds 1/12 LSB squared of
+noise per lane.
 
 2. Checks
 =========
@@ -75,9 +85,9 @@ follows it without a gap. The checks below are made on every beat.
    * - Range
      - every LLR within +/-15
    * - Latency
-     - beat cycle minus the arrival cycle of the symbol's centre sample is 220
-       or 221, the same for every symbol of the burst (not checked on
-       SYNC_FAIL, whose payload is placed at the detected start)
+     - every symbol leaves exactly 224 cycles after the ADC cycle of its grid
+       position (section 2.4), not checked on SYNC_FAIL, whose payload is
+       placed at the detected start
    * - Bits
      - hard decision (negative LLR is bit 1) against ``osd_model_bit``, a zero
        LLR counted as half an error
@@ -108,8 +118,10 @@ compared with the model.
    * - ``gain``
      - 1 dB against the model's expected gain
    * - ``clk_phase``
-     - 0.125 symbol against the model's clock phase, skipped with
-       CLK_FALLBACK
+     - 0.125 symbol against the model's clock phase, modulo half a symbol
+       at a DGD of 0.375 symbol or more, skipped with CLK_FALLBACK. The
+       half-symbol tests accept CLK_FALLBACK only where the model finds the
+       clock line weak.
    * - ``freq``
      - 30 MHz against the model's offset
    * - ``flags``
@@ -129,6 +141,44 @@ was offered must stay unchanged until it is accepted. A grant must never be
 accepted while 16 reports are reserved and not yet delivered. ``time_base``
 must advance by one in every cycle outside reset and read 0 or 1 in the first
 cycle after it.
+
+2.4 Symbol grid and latency
+---------------------------
+
+The receiver places symbol n at input sample 2 n + o from the placed start,
+with o = 2 ``clk_phase`` in samples. The placed start lies on a sub-block
+edge and therefore on an even sample, so every grid position equals o
+modulo 2. For each burst the scoreboard collects, over every delivered
+symbol, the grid offsets d from the true symbol centre for which the symbol
+leaves exactly 224 cycles after the ADC cycle of its centre plus d. These
+form an interval at most two samples wide, which is empty when the latency
+varies within the burst. The burst passes when one offset in that
+interval equals o minus the centre modulo 2 and is allowed by the following
+table. A burst delivered a symbol early or late therefore fails, whatever
+its BER.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Allowed offsets (samples)
+   * - DGD below 0.375 symbol
+     - 0, within 0.25
+   * - DGD of 0.375 symbol or more, principal states split or random
+     - 0, -1 or +1, each within 0.25
+   * - DGD of 0.375 symbol or more, principal states on X and Y
+     - 0 or +1, each within 0.25
+   * - CLK_FALLBACK
+     - anywhere within 1.25 of 0
+
+The true centre is the mean of the two principal states. At half a symbol of
+DGD with the principal states on X and Y, the later polarization is centred
+half a sample after it and the earlier one half a sample before it. A grid
+one sample off the centre therefore holds the later polarization one sample
+after the centre and the earlier one a sample before it, one symbol apart
+(section 8.4 of the interface specification). The latency counts from the
+later polarization, so the offset is +1 whichever polarization is later,
+and -1 shows a latency taken from the earlier one.
 
 3. Test list
 ============
@@ -186,13 +236,17 @@ following table.
        part in the overlap check
      -
    * - ``sync_fail``
-     - ``sync_min`` at its maximum, then restored
-     - SYNC_FAIL with all LLRs zero, then OK
-     -
+     - 64-cycle burst whose preamble symbols are all replaced by random
+       ones, then a clean burst
+     - SYNC_FAIL with the SYNC_FAIL flag, no LOCKED, every payload symbol
+       delivered with zero LLRs, then OK
+     - status, flags, the model's frame-sync verdict
    * - ``low_conf``
-     - line and point preambles
-     - LOW_CONF flag, status LOW_CONFIDENCE (SYNC_FAIL allowed by priority)
-     - status, flags, BER and latency of each preamble
+     - line and point bursts (preamble and payload)
+     - LOW_CONF flag, status LOW_CONFIDENCE (SYNC_FAIL allowed by
+       priority), latency exact when delivered, BER at most 0.1 with
+       LOW_CONFIDENCE and at most 1e-2 with LOCKED
+     - status, flags, BER and latency of each burst
    * - ``window_edges``
      - bursts at the first and last symbol of a window, 17 and 40 symbols
        outside each edge
@@ -233,6 +287,62 @@ following table.
      - both OK, exactly one re-seed in the report, no slip run, BER at most
        1e-3, so X and Y keep their order
      - re-seeds, reported slips, SWAP flag, BER
+   * - ``half_even``
+     - two 128-cycle bursts with half a symbol of DGD, principal states
+       split evenly over X and Y, clock phase in [0.1, 0.4] and
+       [0.6, 0.9] symbol, then a clean burst
+     - all OK with LOCKED, every field checked, BER at most 1e-4, latency
+       exact
+     - clock phase, grid offset, BER per burst
+   * - ``half_skew``
+     - four 128-cycle bursts with half a symbol of DGD on the transmitted
+       polarizations, X late and Y late, each at both clock halves
+     - as ``half_even``
+     - as ``half_even``
+   * - ``half_spacing``
+     - three 48-cycle half-symbol bursts (even, X late, Y late) and a clean
+       one at 32-cycle guards
+     - as ``half_even``, no COLLISION flag
+     - as ``half_even``
+   * - ``half_limits``
+     - four skewed half-symbol bursts placed 15 to 16 symbols early (noise
+       6 dB below the burst ahead of the preamble) and late (first 16
+       symbols 30 dB down), each at both clock halves
+     - as ``half_even``
+     - placement error, then as ``half_even``
+   * - ``half_reseed``
+     - 512-cycle skewed half-symbol burst whose principal states turn to an
+       even split over payload cycles 20 to 260, singular verdict forced as
+       in ``reseed`` near payload cycle 380
+     - OK, exactly one re-seed, no slip run, BER at most 1e-3 from payload
+       cycle 300, latency exact
+     - re-seeds, BER after the turn
+   * - ``half_reset``
+     - four rounds: a skewed half-symbol burst, reset 141, 150, 160 and 168
+       cycles after its t0, then a grant and an ID read in the first cycle
+       after reset and an even half-symbol burst
+     - no report or LLR of the burst cut by the reset, grant accepted within
+       two cycles, ID read without wait state, the later burst as
+       ``half_even``
+     - cycles to acceptance
+   * - ``half_solver``
+     - six 128-cycle half-symbol bursts at 32-cycle guards, so a payload job
+       of one burst and the preamble job of the next are in the Stokes
+       solver together
+     - as ``half_spacing``
+     - as ``half_even``
+   * - ``payload_degenerate``
+     - 512-cycle burst with a 45-degree Jones matrix whose payload data
+       symbols are line-shaped from payload cycle 40 to 400 (pilots kept),
+       singular verdict forced near payload cycle 300
+     - OK with LOCKED, no LOW_CONF flag, exactly one re-seed, no slip run,
+       BER at most 1e-3
+     - re-seeds, reported slips, SWAP flag, BER
+   * - ``collision_late``
+     - 9 dB power steps at burst cycles 200 and 300 of two 384-cycle bursts,
+       after window cycle 0 has left the delay line
+     - COLLISION with LLRs and the COLLISION flag, then a clean burst OK
+     - status and flags
    * - ``acquisition``
      - 500 bursts of 128 cycles at 32-cycle guards, Es/N0 7 dB, DGD up to
        half a symbol, random ONU, power within +/-7.5 dB
@@ -244,7 +354,7 @@ following table.
        penalty at 1e-3
      - BER per point
    * - ``tracking``
-     - 6 bursts of 4095 cycles at 32-cycle guards, Es/N0 8 dB, polarization
+     - 50 bursts of 4095 cycles at 32-cycle guards, Es/N0 8 dB, polarization
        rotating at 1 Mrad/s on the Poincare sphere about a random axis, DGD
        up to half a symbol, random ONU, power within +/-7.5 dB
      - every burst OK with LOCKED, no slip run, no reported slip, BER at
@@ -267,15 +377,38 @@ Where the specification leaves room, the tests take the readings below.
 
    * - Topic
      - Reading
-   * - Centre sample
-     - the sample at or before the true centre, so every lane of a symbol
-       stream has the same latency. A centre within the clock-phase
-       tolerance (0.125 symbol) of a cycle edge may be judged on either side
-       of it, because the receiver's own estimate may fall there.
+   * - Position of a symbol
+     - the grid position 2 n + o of section 2.4, taken from the reported
+       clock phase, not the true centre, so a centre near a cycle edge
+       needs no allowance
+   * - Half-symbol DGD
+     - from a DGD of 0.375 symbol the half-symbol choice of the trial is
+       free, so the clock phase is judged modulo half a symbol and the grid
+       may lie one sample off the true centre
+   * - Later polarization
+     - in the model a principal state s1 = +1 delays X by half the DGD and
+       advances Y by as much, and s1 = -1 does the reverse. The skew tests
+       use both.
+   * - Degenerate payload window
+     - the interface specification gives no report field for it, so
+       ``payload_degenerate`` checks only that the re-seed does not use its
+       estimate: an identity seed against a 45-degree Jones matrix would
+       mix X and Y
+   * - Turning principal states
+     - the knobs cross-fade two renders of the same symbols and noise with
+       different principal states. The channel is not unitary during the
+       turn, which is faster than the tracking target, so ``half_reseed``
+       bounds the BER only after it
+   * - Placement limits
+     - the 16-symbol tolerance of section 7.1 of the interface
+       specification holds at the acquisition conditions. ``half_limits``
+       reaches 15 to 16 symbols with noise ahead of the burst or a dimmed
+       start, and frame sync must still find the burst within its
+       +/-18-symbol search
    * - Lock with low confidence
      - LOCKED may be set on a LOW_CONFIDENCE burst, because lock follows the
        normal decision-directed criteria and the LOW_CONF flag already makes
-       it visible
+       it visible. A lock at a BER above 1e-2 is a silent lock and fails.
    * - Window edges at 17 symbols
      - the detector may place the start up to 16 symbols late or early, so
        a burst 17 symbols outside a window may still be received; only
@@ -307,13 +440,19 @@ Where the specification leaves room, the tests take the readings below.
    * - LOW_CONFIDENCE with SYNC_FAIL
      - a degenerate preamble may also fail frame sync, and SYNC_FAIL then
        wins by priority with the LOW_CONF flag set
+   * - Power step after window cycle 0
+     - the COLLISION condition of section 7.3 of the interface specification
+       holds while the burst is active, so a step seen after window cycle 0
+       must still reach the report
 
 5. Running
 ==========
 
 ``make test`` builds both sizes side by side into ``build/tb_p64`` and
 ``build/tb_p8`` and then runs the list in ``dv/tb/tests.txt`` on both at
-once, each with half of ``TB_JOBS`` (the core count by default). ``make
+once, each with half of ``TB_JOBS`` (the core count by default). The
+stimulus knobs are compiled by ``dv/tb/tb.mk`` apart from the model archive
+and linked into both builds. ``make
 test-acq``, ``make test-penalty`` and ``make test-tracking`` run the long
 target tests at P = 64. ``dv/tb/run_tests.sh`` runs a list on one build,
 prints each result and the figures, and ends with ``N passed, M failed``. A
@@ -362,17 +501,27 @@ is counted from the FIGURE lines and the logs.
      - ``gain``
    * - both acquisition contexts busy
      - ``collision_context``
+   * - half-symbol shift of +1 and of -1 sample, principal states split and
+       on X or Y
+     - ``half_even``, ``half_skew``
+   * - placement 15 to 16 symbols early and late
+     - ``half_limits``
+   * - reset between t0 + 138 and t0 + 171
+     - ``half_reset``
+   * - payload and preamble jobs in the Stokes solver together
+     - ``half_solver``
 
 7. Results
 ==========
 
-The results below were measured at seed 1 on the design of commit a82c6cb,
-and again on a8f17b2 with the same outcome in every test. The default list
-was run by ``make -k -j 4 lint test elab`` and by ``make test-top``, and the
-target tests by ``make test-acq``, ``make test-penalty`` and ``make
-test-tracking``.
-The results of the default list are given in the following table. A test
-that is not listed passed at both sizes.
+The results below were measured at seed 1 on the design of commit 61d4479,
+which holds the shared definitions of the half-symbol trial but not yet its
+logic. The default list was run by ``dv/tb/run_tests.sh -j 3 -s 1`` on
+``build/tb_p64`` and ``-j 2`` on ``build/tb_p8``, and the target tests by
+``make test-acq``, ``make test-penalty`` and ``make test-tracking`` with
+``TB_JOBS=2``. Lint, elaboration and the unit testbenches were not run for
+these results. The results of the default list are given in the following
+table. A test that is not listed passed at both sizes.
 
 .. list-table::
    :header-rows: 1
@@ -381,27 +530,70 @@ that is not listed passed at both sizes.
      - P = 64
      - P = 8
    * - ``sync_fail``
-     - FAIL, OK with LOCKED and nonzero LLRs at ``sync_min`` 0xFFFF
-     - FAIL, as at P = 64
+     - PASS, SYNC_FAIL with zero LLRs on all 2,048 symbols
+     - FAIL, SYNC_FAIL as at P = 64, but the clean burst after it is
+       LOW_CONFIDENCE
+   * - ``low_conf``
+     - PASS, line burst LOW_CONFIDENCE without LOCKED, exact latency, BER
+       0.24, point burst SYNC_FAIL with LOW_CONF
+     - FAIL, line burst LOW_CONFIDENCE with LOCKED, 6.5 symbols off, BER
+       0.48
    * - ``gain``
      - FAIL, the -12 dB burst after the +8 dB burst ends in SYNC_FAIL
-     - PASS, gain error within 0.16 dB
-   * - ``low_conf``
      - PASS
-     - FAIL, the line preamble's payload has latencies 219 and 220, BER
-       0.48 with LOCKED set (0.24 without lock at P = 64)
    * - ``min_spacing``
      - PASS
      - FAIL, LOW_CONFIDENCE on a normal burst at 20 dB
    * - ``reset_mid``
      - PASS
      - FAIL, LOW_CONFIDENCE on both bursts after the reset
-   * - ``reseed``
-     - PASS, one re-seed with SWAP, no bit error
-     - PASS, as at P = 64
+   * - ``half_even``
+     - PASS, neither burst shifted by the trial
+     - FAIL, the burst at clock phase 0.126 takes the other half (0.643),
+       estimates the frequency 0.10 turn per symbol off and locks at BER
+       0.51
+   * - ``half_skew``
+     - FAIL, the X-late burst whose grid lies one sample late keeps one
+       polarization a symbol off, BER 0.25 with LOCKED
+     - FAIL, as at P = 64, and the Y-late burst on the grid one sample
+       early counts its latency from the earlier polarization
+   * - ``half_spacing``
+     - FAIL, the X-late burst counts its latency from the earlier
+       polarization (grid offset -0.98), both skewed bursts at BER 0.25
+     - FAIL, as at P = 64, and the even and the clean burst are
+       LOW_CONFIDENCE
+   * - ``half_limits``
+     - FAIL, three of four skewed bursts at BER 0.25, two without LOCKED,
+       one with its latency from the earlier polarization
+     - FAIL, as at P = 64, and the early X-late burst is LOW_CONFIDENCE
+       with a wrong frequency
+   * - ``half_reseed``
+     - FAIL, the skewed burst counts its latency from the earlier
+       polarization, 6 reported slips, BER 0.26 before and 0.28 after the
+       re-seed
+     - PASS, one re-seed, BER 6.9e-4 after the turn
+   * - ``half_reset``
+     - PASS, grant accepted one cycle after each reset, all four later
+       bursts OK at BER 0
+     - FAIL, every burst after a reset LOW_CONFIDENCE, three at BER 0.5
+   * - ``half_solver``
+     - FAIL, as ``half_spacing`` for the X-late and Y-late bursts
+     - FAIL, as at P = 64, and one even burst takes the other half at BER
+       0.5
+   * - ``payload_degenerate``
+     - PASS, one re-seed, no slip, no bit error
+     - FAIL, the normal preamble is LOW_CONFIDENCE, then SWAP, a slip and
+       BER 0.49
+   * - ``collision_late``
+     - FAIL, both steps end OK without the COLLISION flag
+     - FAIL, as at P = 64
    * - all others (12)
      - PASS
      - PASS
+
+At seed 2 the new tests at P = 8 gave the same failures, except that
+``payload_degenerate`` passed and ``half_reseed`` failed as at P = 64 at
+seed 1.
 
 The target tests ran at P = 64 only. Their results are given in the
 following table.
@@ -415,21 +607,23 @@ following table.
    * - ``acquisition``
      - FAIL
      - 405 of 500 bursts (81.0%) locked without slip. The reference model
-       predicts 406 and agrees on 487. Below 0.2 symbol of DGD 198 of 200
-       bursts lock, above 0.45 symbol 11 of 44. The frequency error is
-       507 MHz rms and the gain error 0.10 dB rms.
+       predicts 406 and agrees on 487. Every delivered burst met the
+       latency of section 2.4. The frequency error is 507 MHz rms and the
+       gain error 0.10 dB rms. The run took 7.5 minutes.
    * - ``penalty``
      - FAIL
      - BER 4.9e-3, 2.1e-3, 6.1e-4 and 1.6e-4 at 9, 10, 11 and 12 dB, a
        penalty of 0.80 dB at 1e-3
    * - ``tracking``
      - FAIL
-     - 4 of 6 bursts held lock with BER 8.3e-3 to 9.7e-3. The two bursts
-       with DGD of 0.46 and 0.49 symbol reported 3 and 5 slips, and they
-       also slip without rotation (``+rotation=0``).
+     - 46 of 50 bursts held lock with BER 8.2e-3 to 1.0e-2. The four
+       losses have DGD of 0.40, 0.46, 0.49 and 0.49 symbol, with 3 to 12
+       reported slips and BER 1.2e-2 to 8.6e-2. The run took 14 minutes.
 
-``make -k -j 4 lint test elab``, the command of the continuous
-integration, took 352 s and 380 s of wall time in two runs on a shared
+The figures below were measured on earlier designs, and they were not
+measured again.
+On the design of commit a82c6cb, ``make -k -j 4 lint test elab``, the
+command of the continuous integration, took 352 s and 380 s of wall time in two runs on a shared
 machine of 8 cores. The build of the P = 64 testbench took 256 s to 286 s of
 that, and the default list about 10 s at each size. On the design of commit b3d3d96 the P = 64 build
 took 209 s with ``TB_OPT=-O0`` and no function split and 279 s at the

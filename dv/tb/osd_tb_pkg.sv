@@ -7,6 +7,7 @@ package osd_tb_pkg;
   import osd_pkg::*;
 
   `include "osd_model_dpi.svh"
+  `include "osd_model_knobs.svh"
 
   // ---------------------------------------------------------------------------
   // Limits and tolerances
@@ -14,8 +15,7 @@ package osd_tb_pkg;
   localparam int PMAX = 64;
   localparam int LLR_DW_MAX = LLR_W * LLR_BITS * 2 * PMAX;
   localparam int LLR_UW_MAX = 2 * PMAX + 18;
-  localparam int LAT_MIN = 224;
-  localparam int LAT_MAX = 225;
+  localparam int LATENCY = 224;
   localparam int SLIP_WINDOW = 32;  // symbols per polarization
   localparam int SLIP_ENTER = 16;  // symbol errors in the window
   localparam int SLIP_LEAVE = 4;
@@ -24,8 +24,9 @@ package osd_tb_pkg;
   localparam int TRUNC_MARGIN = 64;
   localparam real GAIN_TOL_DB = 1.0;
   localparam real PHASE_TOL = 0.125;  // symbol periods
-  // A centre this close to a cycle edge may be judged on either side of it
   localparam real EDGE_TOL = 2.0 * PHASE_TOL;  // samples
+  // From this DGD on, the clock phase is judged modulo half a symbol
+  localparam real HALF_DGD_MIN = 0.375;  // symbols
   localparam real FREQ_TOL_HZ = 30.0e6;  // at P = 64, the same per symbol at P = 8
   localparam real EVM_MAX = 0.25;
   localparam real SNR_TOL_DB = 0.5;
@@ -40,6 +41,14 @@ package osd_tb_pkg;
   localparam bit [7:0] ALLOW_INV = 8'(1 << ST_INVALID);
   localparam bit [7:0] ALLOW_SYNC = 8'(1 << ST_SYNC_FAIL);
   localparam bit [7:0] ALLOW_LOWC = 8'(1 << ST_LOW_CONF);
+
+  // principal states of the DGD against the transmitted polarizations
+  typedef enum int {
+    PSP_RANDOM,
+    PSP_EVEN,
+    PSP_X_LATE,
+    PSP_Y_LATE
+  } osd_tb_psp_e;
 
   // ---------------------------------------------------------------------------
   // Signed report fields, sign-extended by hand
@@ -117,10 +126,15 @@ package osd_tb_pkg;
 
     // stimulus (h < 0: no burst on the ADC)
     int h = -1;
+    bit knob;  // handle of the stimulus knobs, not of the model
     longint start_sample;  // first preamble centre, samples of this time base
     real frac;
     real esn0_db;
     real power_db;
+    real freq_hz;
+    real dgd;
+    osd_tb_psp_e psp = PSP_RANDOM;
+    bit half;  // DGD near half a symbol
     int trunc_symbol = -1;
     int step_symbol = -1;
     int mode;
@@ -134,6 +148,7 @@ package osd_tb_pkg;
     bit expect_lock = 1'b1;
     bit check_monitor;  // EVM and SNR fields
     bit check_latency = 1'b1;
+    bit check_clock_line;  // CLK_FALLBACK only where the model finds the line weak
 
     // LLR stream results
     bit llr_started;
@@ -143,11 +158,16 @@ package osd_tb_pkg;
     int symbols;
     longint bits;
     longint errors2;  // twice the bit errors, zero LLRs count half
+    int late_from = -1;  // payload symbol from which bits are also counted apart
+    longint late_bits;
+    longint late_errors2;
     int slips;
-    int latency = -1;  // lowest and highest over the burst
+    int latency = -1;  // lowest and highest at the true centre, for figures
     int latency_max = -1;
-    int edge_min[2] = '{-1, -1};  // the same with the centre moved early, late
-    int edge_max[2] = '{-1, -1};
+    real centre0;  // centre of payload symbol 0, samples of this time base
+    real grid_low = -1.0e9;  // offsets from the centre that give the fixed latency
+    real grid_high = 1.0e9;
+    real grid_offset = 99.0;  // offset of the reported clock phase that fits them
     int zero_from = -1;  // first payload symbol of the trailing zero run
     bit any_nonzero;
 
@@ -159,19 +179,64 @@ package osd_tb_pkg;
       return (bits == 0) ? 0.0 : real'(errors2) / (2.0 * real'(bits));
     endfunction
 
+    function real late_ber();
+      return (late_bits == 0) ? 0.0 : real'(late_errors2) / (2.0 * real'(late_bits));
+    endfunction
+
     function bit received();
       return llr_started;
     endfunction
 
-    static function bit latency_fixed(int low, int high);
-      return low == high && low >= LAT_MIN && high <= LAT_MAX;
+    // model or knob handle
+    function real truth(int what);
+      return knob ? osd_knobs_true(h, what) : osd_model_true(h, what);
     endfunction
 
-    // one latency for the whole burst, judged on the true centre or on the
-    // centre moved by the phase tolerance towards either side
-    function bit latency_ok();
-      return latency_fixed(latency, latency_max) || latency_fixed(edge_min[0], edge_max[0]) ||
-          latency_fixed(edge_min[1], edge_max[1]);
+    function int tx_bit(int pol, int n, int b);
+      return knob ? osd_knobs_bit(h, pol, n, b) : osd_model_bit(h, pol, n, b);
+    endfunction
+
+    function bit predict_lock();
+      return (knob ? osd_knobs_predict(h, 0) : osd_model_predict_lock(h)) != 0;
+    endfunction
+
+    function bit predict_clock_weak();
+      return knob ? osd_knobs_predict(h, 1) != 0 : osd_model_estimate(h, 7) != 0.0;
+    endfunction
+
+    // Offsets of the symbol grid from the true centre that the clock phase
+    // may take. Near half a symbol of DGD the half-symbol choice adds one
+    // sample either way. With the principal states on X and Y a grid one
+    // sample off holds the later polarization one sample after the centre
+    // and the earlier one a sample before it, and the later one counts.
+    function bit offset_allowed(real d, bit fallback);
+      real centres[$];
+      if (fallback) return d >= -1.0 - EDGE_TOL && d <= 1.0 + EDGE_TOL;
+      centres.push_back(0.0);
+      if (half) begin
+        centres.push_back(1.0);
+        if (psp == PSP_RANDOM || psp == PSP_EVEN) centres.push_back(-1.0);
+      end
+      foreach (centres[i])
+      if (d - centres[i] <= EDGE_TOL && centres[i] - d <= EDGE_TOL) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The symbol grid is placed at an even sample plus o = 2 clk_phase, and
+    // every symbol must leave exactly LATENCY cycles after the cycle of its
+    // grid position. Of the grid positions that give that, one must be an
+    // allowed offset from the true centre.
+    function bit latency_ok(real o, bit fallback);
+      real d0 = o - centre0;
+      d0 = d0 - 2.0 * $floor((d0 + 1.0) / 2.0);
+      for (int k = -1; k <= 1; k++) begin
+        real d = d0 + 2.0 * real'(k);
+        if (d >= grid_low && d < grid_high && offset_allowed(d, fallback)) begin
+          grid_offset = d;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     function string name();
@@ -252,6 +317,7 @@ package osd_tb_pkg;
         s0 = 0;
       end
       current.llr_started = 1'b1;
+      current.centre0 = real'(current.start_sample) + current.frac + 2.0 * real'(PRE_CYCLES * p);
       $display("LLR    %s first beat at %0d, payload symbol 0 in lane %0d", current.name(), cycle,
                s0);
       lin0       = cycle * p + s0;
@@ -344,35 +410,32 @@ package osd_tb_pkg;
             if (llr[0] != 0 || llr[1] != 0) all_zero = 1'b0;
             if (current.h >= 0 && current.check_ber && n < trunc_n - TRUNC_MARGIN) begin
               bit wrong = 1'b0;
+              bit late = current.late_from >= 0 && n >= current.late_from;
               for (int b = 0; b < 2; b++) begin
-                int tx = osd_model_bit(current.h, pol, int'(n), b);
-                if (llr[b] == 0) current.errors2 += 1;
-                else if ((llr[b] < 0) != (tx != 0)) begin
-                  current.errors2 += 2;
-                  wrong = 1'b1;
-                end
+                int tx = current.tx_bit(pol, int'(n), b);
+                int weight = (llr[b] == 0) ? 1 : (((llr[b] < 0) != (tx != 0)) ? 2 : 0);
+                current.errors2 += weight;
                 current.bits++;
+                if (late) begin
+                  current.late_errors2 += weight;
+                  current.late_bits++;
+                end
+                if (weight == 2) wrong = 1'b1;
               end
               slip_push(pol, wrong);
             end
           end
         end
         if (exp_valid) begin
-          // latency of the centre sample of this symbol
+          // grid offsets that put this symbol exactly LATENCY cycles ahead
           if (current.h >= 0) begin
-            real    centre = real'(current.start_sample) + current.frac
-                             + 2.0 * real'(PRE_CYCLES * p + n);
-            longint t = longint'($floor(centre / real'(2 * p)));
-            int lat = int'(cycle - t);
+            real centre = current.centre0 + 2.0 * real'(n);
+            real low = real'((cycle - LATENCY) * 2 * p) - centre;
+            int  lat = int'(cycle - longint'($floor(centre / real'(2 * p))));
+            if (low > current.grid_low) current.grid_low = low;
+            if (low + real'(2 * p) < current.grid_high) current.grid_high = low + real'(2 * p);
             if (current.latency < 0 || lat < current.latency) current.latency = lat;
             if (lat > current.latency_max) current.latency_max = lat;
-            for (int side = 0; side < 2; side++) begin
-              real moved = centre + ((side == 0) ? -EDGE_TOL : EDGE_TOL);
-              int  edge_lat = int'(cycle - longint'($floor(moved / real'(2 * p))));
-              if (current.edge_min[side] < 0 || edge_lat < current.edge_min[side])
-                current.edge_min[side] = edge_lat;
-              if (edge_lat > current.edge_max[side]) current.edge_max[side] = edge_lat;
-            end
           end
           seen++;
         end
@@ -456,26 +519,25 @@ package osd_tb_pkg;
           freq_code(r), r.clk_phase, r.evm, q8_8(r.snr), q8_8(r.pdl), r.reseeds, r.slips);
       if (b.h >= 0)
         $display(
-            "MODEL  %s freq %0.6f gain %0.1f tau %0.3f pdl %0.2f dgd %0.3f lock %0d",
+            "MODEL  %s freq %0.6f gain %0.1f tau %0.3f pdl %0.2f dgd %0.3f psp %s lock %0d",
             b.name(),
-            osd_model_true(
-                b.h, 0
+            b.truth(
+                0
             ),
-            osd_model_true(
-                b.h, 1
+            b.truth(
+                1
             ),
-            osd_model_true(
-                b.h, 2
+            b.truth(
+                2
             ),
-            osd_model_true(
-                b.h, 6
+            b.truth(
+                6
             ),
-            osd_model_true(
-                b.h, 7
+            b.truth(
+                7
             ),
-            osd_model_predict_lock(
-                b.h
-            )
+            b.psp.name(),
+            b.predict_lock()
         );
       if (r.tag != b.grant.tag || r.onu != b.grant.onu || r.fmt != b.grant.fmt) begin
         osd_tb_log::error(
@@ -548,23 +610,32 @@ package osd_tb_pkg;
       if (b.expect_lock && !r.flags[FLAG_LOCKED])
         osd_tb_log::error($sformatf("%s not locked (flags %08b)", b.name(), r.flags));
       begin
-        real g_true = osd_model_true(b.h, 1);
+        real g_true = b.truth(1);
         real g_err = 20.0 * $log10((real'(r.gain) + 0.5) / (g_true + 0.5));
         if (g_err > GAIN_TOL_DB || g_err < -GAIN_TOL_DB)
           osd_tb_log::error(
               $sformatf("%s gain %0d, model %0.1f (%0.2f dB)", b.name(), r.gain, g_true, g_err));
       end
+      // the half-symbol choice is free near half a symbol of DGD
       if (!r.flags[FLAG_CLK_FBK]) begin
-        real tau = osd_model_true(b.h, 2);
+        real tau = b.truth(2);
+        real period = b.half ? 0.5 : 1.0;
         real d = real'(r.clk_phase) / 65536.0 - tau;
-        d = d - $floor(d + 0.5);
+        d = d - period * $floor(d / period + 0.5);
         if (d > PHASE_TOL || d < -PHASE_TOL)
-          osd_tb_log::error(
-              $sformatf(
-              "%s clock phase %0.3f, model %0.3f", b.name(), real'(r.clk_phase) / 65536.0, tau));
+          osd_tb_log::error($sformatf(
+                            "%s clock phase %0.3f, model %0.3f modulo %0.1f",
+                            b.name(),
+                            real'(r.clk_phase) / 65536.0,
+                            tau,
+                            period
+                            ));
+      end else if (b.check_clock_line && !b.predict_clock_weak()) begin
+        osd_tb_log::error($sformatf("%s CLK_FALLBACK where the model finds the clock line", b.name()
+                          ));
       end
       begin
-        real f_true = osd_model_true(b.h, 0);
+        real f_true = b.truth(0);
         real f = freq_turns(r);
         real tol = FREQ_TOL_HZ / (CYCLE_HZ * 64.0);
         if (f - f_true > tol || f_true - f > tol)
@@ -595,9 +666,20 @@ package osd_tb_pkg;
               $sformatf(
               "%s report says %0d beats, stream had %0d", b.name(), b.report.llr_beats, b.beats));
         // a failed frame sync places the payload at the detected start
-        if (b.check_latency && b.report.status != ST_SYNC_FAIL && b.h >= 0 && !b.latency_ok())
+        if (b.check_latency && b.report.status != ST_SYNC_FAIL && b.h >= 0 && b.symbols > 0 &&
+            !b.latency_ok(
+                2.0 * real'(b.report.clk_phase) / 65536.0, b.report.flags[FLAG_CLK_FBK]
+            ))
           osd_tb_log::error($sformatf(
-                            "%s latency %0d to %0d cycles", b.name(), b.latency, b.latency_max));
+                            "%s latency not %0d for o = %0.3f: grid offsets %0.2f to %0.2f fit, %0d to %0d cycles at the true centre",
+                            b.name(),
+                            LATENCY,
+                            2.0 * real'(b.report.clk_phase) / 65536.0,
+                            b.grid_low,
+                            b.grid_high,
+                            b.latency,
+                            b.latency_max
+                            ));
         if (b.report.status == ST_SYNC_FAIL && b.any_nonzero)
           osd_tb_log::error($sformatf("%s SYNC_FAIL with nonzero LLRs", b.name()));
         if (b.report.status == ST_OK && b.check_ber && b.ber() > b.max_ber)

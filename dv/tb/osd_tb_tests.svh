@@ -234,29 +234,46 @@ task automatic test_invalid();
   summarize_llr();
 endtask
 
+// random symbols in place of the whole preamble, so frame sync finds nothing
 task automatic test_sync_fail();
-  osd_tb_burst        b;
-  longint             w;
-  logic        [31:0] car_cfg;
+  osd_tb_burst b;
+  longint      w;
   setup_receiver();
-  reg_read(12'h03C, car_cfg);
-  reg_write(12'h03C, {car_cfg[31:16], 16'hFFFF});
   w = now() + 100;
-  b = clean_burst(40, w, 64);
+  b = new_grant(40, w, 8, 64);
+  add_burst(b, w * NS + osd_tb_rand::range(NS, 6 * NS), HIGH_ESN0, 0.0, 1'b1);
+  osd_knobs_scramble(b.h, 0, PRE_CYCLES * P);
   expect_status(b, ALLOW_SYNC);
   send(b);
-  wait_done(2000);
+  send(clean_burst(41, next_window(b, 60), 64));
+  wait_done(3000);
+  if (!b.llr_done) osd_tb_log::error($sformatf("%s delivered no LLR burst", b.name()));
   if (b.any_nonzero) osd_tb_log::error($sformatf("%s nonzero LLRs after a failed sync", b.name()));
-  figure($sformatf("status=%0d llr_nonzero=%0d", b.report.status, b.any_nonzero));
-  reg_write(12'h03C, car_cfg);
-  grants.delete();
-  send(clean_burst(41, now() + 100, 64));
-  wait_done(2000);
+  if (b.reported) begin
+    if (!b.report.flags[FLAG_SYNC_FAIL])
+      osd_tb_log::error($sformatf("%s SYNC_FAIL flag missing (flags %08b)", b.name(), b.report.flags
+                        ));
+    if (b.report.flags[FLAG_LOCKED])
+      osd_tb_log::error($sformatf("%s LOCKED after a failed frame sync", b.name()));
+  end
+  figure($sformatf(
+         "status=%0d flags=%08b symbols=%0d llr_nonzero=%0d model_sync=%0d",
+         b.report.status,
+         b.report.flags,
+         b.symbols,
+         b.any_nonzero,
+         osd_knobs_predict(
+             b.h, 3
+         )
+         ));
   summarize_llr();
 endtask
 
-// line and point preambles raise low confidence
+// Line and point preambles raise low confidence. A delivered burst must still
+// be placed on the right symbol, which the latency check sees, and a lock
+// with wrong bits fails.
 task automatic test_low_conf();
+  localparam real LockedBerMax = 1.0e-2;
   osd_tb_burst b [2];
   longint      w;
   setup_receiver();
@@ -275,16 +292,20 @@ task automatic test_low_conf();
   wait_done(3000);
   foreach (b[i]) begin
     if (b[i].reported) begin
-      if (!b[i].report.flags[FLAG_LOW_CONF])
+      osd_report_t r = b[i].report;
+      if (!r.flags[FLAG_LOW_CONF])
+        osd_tb_log::error(
+            $sformatf("%s mode %0d without LOW_CONF (flags %08b)", b[i].name(), b[i].mode, r.flags
+            ));
+      if (r.flags[FLAG_LOCKED] && b[i].ber() > LockedBerMax)
         osd_tb_log::error(
             $sformatf(
-            "%s mode %0d without LOW_CONF (flags %08b)", b[i].name(), b[i].mode, b[i].report.flags
-            ));
+            "%s mode %0d locked silently with BER %0.2e", b[i].name(), b[i].mode, b[i].ber()));
       figure($sformatf(
              "mode%0d_status=%0d flags=%08b ber=%0.2e latency=%0d..%0d",
              b[i].mode,
-             b[i].report.status,
-             b[i].report.flags,
+             r.status,
+             r.flags,
              b[i].ber(),
              b[i].latency,
              b[i].latency_max
@@ -405,7 +426,7 @@ task automatic test_gain();
   wait_done(w - now() + 2000);
   foreach (grants[i]) begin
     if (grants[i].reported && grants[i].h >= 0) begin
-      real g_true = osd_model_true(grants[i].h, 1);
+      real g_true = grants[i].truth(1);
       text = {
         text,
         $sformatf("%0.2f,", 20.0 * $log10((real'(grants[i].report.gain) + 0.5) / (g_true + 0.5)))
@@ -672,8 +693,7 @@ task automatic random_train(int count, real esn0_db, real power_spread, int leng
     add_burst(b, start, esn0_db, osd_tb_rand::uniform(-power_spread, power_spread));
     expect_status(b, ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
     b.check_ber = 1'b1;
-    b.max_ber = 1.0;
-    b.check_latency = 1'b0;
+    b.max_ber   = 1.0;
     send(b);
     start += (length + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
   end
@@ -688,6 +708,7 @@ task automatic test_acquisition();
   real freq_sq = 0.0;
   real gain_sq = 0.0;
   int  measured = 0;
+  int  latency_off = 0;
   void'($value$plusargs("bursts=%d", count));
   ch_dgd_max = 0.5;
   random_train(count, 7.0, 7.5, 128, 1);
@@ -695,16 +716,17 @@ task automatic test_acquisition();
     osd_tb_burst b = grants[i];
     bit ok = b.reported && b.report.status == ST_OK && b.report.flags[FLAG_LOCKED]
                && b.slips == 0 && b.report.slips == 0 && b.llr_done;
-    bit model_ok = osd_model_predict_lock(b.h) != 0;
-    if (ok && !b.latency_ok())
-      osd_tb_log::error($sformatf(
-                        "%s locked with latency %0d to %0d", b.name(), b.latency, b.latency_max));
+    bit model_ok = b.predict_lock();
+    if (b.llr_done && b.reported && b.report.status != ST_SYNC_FAIL && !b.latency_ok(
+            2.0 * real'(b.report.clk_phase) / 65536.0, b.report.flags[FLAG_CLK_FBK]
+        ))
+      latency_off++;
     locked += int'(ok);
     predicted += int'(model_ok);
     agree += int'(ok == model_ok);
     if (b.reported && b.report.status == ST_OK) begin
-      real df = (freq_turns(b.report) - osd_model_true(b.h, 0)) * CYCLE_HZ * real'(P);
-      real dg = 20.0 * $log10((real'(b.report.gain) + 0.5) / (osd_model_true(b.h, 1) + 0.5));
+      real df = (freq_turns(b.report) - b.truth(0)) * CYCLE_HZ * real'(P);
+      real dg = 20.0 * $log10((real'(b.report.gain) + 0.5) / (b.truth(1) + 0.5));
       freq_sq += df * df;
       gain_sq += dg * dg;
       measured++;
@@ -716,7 +738,8 @@ task automatic test_acquisition();
          locked,
          real'(locked) / real'(count)
          ));
-  figure($sformatf("model_predicted=%0d agreement=%0d", predicted, agree));
+  figure($sformatf(
+         "model_predicted=%0d agreement=%0d latency_off=%0d", predicted, agree, latency_off));
   if (measured > 0)
     figure($sformatf(
            "freq_rms_mhz=%0.1f gain_rms_db=%0.2f",
@@ -768,7 +791,7 @@ endtask
 // Tracking: polarization rotating at 1 Mrad/s, 1 dB above the acquisition point
 // ---------------------------------------------------------------------------
 task automatic test_tracking();
-  int          count = 6;
+  int          count = 50;
   int          length = LEN_MAX;
   int          held = 0;
   real         rate = TRACK_RATE * real'(P) / 64.0;
@@ -863,27 +886,36 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic run_test(string name);
   case (name)
-    "smoke":             test_smoke();
-    "early":             test_early();
-    "missed":            test_missed();
-    "truncated":         test_truncated();
-    "collision_step":    test_collision_step();
-    "collision_context": test_collision_context();
-    "invalid":           test_invalid();
-    "sync_fail":         test_sync_fail();
-    "low_conf":          test_low_conf();
-    "window_edges":      test_window_edges();
-    "late_chain":        test_late_chain();
-    "min_spacing":       test_min_spacing();
-    "same_onu":          test_same_onu();
-    "gain":              test_gain();
-    "reset_mid":         test_reset_mid();
-    "rpt_backpressure":  test_rpt_backpressure();
-    "registers":         test_registers();
-    "acquisition":       test_acquisition();
-    "penalty":           test_penalty();
-    "tracking":          test_tracking();
-    "reseed":            test_reseed();
-    default:             osd_tb_log::error($sformatf("unknown test %s", name));
+    "smoke":              test_smoke();
+    "early":              test_early();
+    "missed":             test_missed();
+    "truncated":          test_truncated();
+    "collision_step":     test_collision_step();
+    "collision_context":  test_collision_context();
+    "invalid":            test_invalid();
+    "sync_fail":          test_sync_fail();
+    "low_conf":           test_low_conf();
+    "window_edges":       test_window_edges();
+    "late_chain":         test_late_chain();
+    "min_spacing":        test_min_spacing();
+    "same_onu":           test_same_onu();
+    "gain":               test_gain();
+    "reset_mid":          test_reset_mid();
+    "rpt_backpressure":   test_rpt_backpressure();
+    "registers":          test_registers();
+    "acquisition":        test_acquisition();
+    "penalty":            test_penalty();
+    "tracking":           test_tracking();
+    "reseed":             test_reseed();
+    "half_even":          test_half_even();
+    "half_skew":          test_half_skew();
+    "half_spacing":       test_half_spacing();
+    "half_limits":        test_half_limits();
+    "half_reseed":        test_half_reseed();
+    "half_reset":         test_half_reset();
+    "half_solver":        test_half_solver();
+    "payload_degenerate": test_payload_degenerate();
+    "collision_late":     test_collision_late();
+    default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -129,6 +129,7 @@ module osd_tb_top #(
 
   always @(negedge clk) begin
     osd_model_adc(model_cycle, adc_word[0], adc_word[1], adc_word[2], adc_word[3]);
+    osd_knobs_adc(model_cycle, adc_word[0], adc_word[1], adc_word[2], adc_word[3]);
     adc_xi <= adc_word[0][ADC_BITS-1:0];
     adc_xq <= adc_word[1][ADC_BITS-1:0];
     adc_yi <= adc_word[2][ADC_BITS-1:0];
@@ -322,32 +323,72 @@ module osd_tb_top #(
     return b;
   endfunction
 
-  // burst with its first preamble centre at start_sample of this time base
+  // Burst with its first preamble centre at start_sample of this time base,
+  // drawn by the model or by the stimulus knobs. A negative DGD or fraction
+  // is drawn at random.
   function automatic void add_burst(osd_tb_burst b, longint start_sample, real esn0_db,
-                                    real power_db);
-    longint model_start = start_sample + tb_offset * NS;
+                                    real power_db, bit knob = 1'b0, real dgd = -1.0,
+                                    real frac = -1.0);
+    longint      model_start = start_sample + tb_offset * NS;
+    int unsigned burst_seed;
     b.start_sample = start_sample;
-    b.frac = osd_tb_rand::uniform(0.0, 1.0);
-    b.esn0_db = esn0_db;
-    b.power_db = power_db;
-    b.h = osd_model_add_burst(
-        model_start,
-        b.frac,
-        int'(b.grant.length),
-        0,
-        esn0_db,
-        power_db,
-        osd_tb_rand::uniform(
-            -ch_freq_max, ch_freq_max
-        ),
-        ch_linewidth,
-        osd_tb_rand::uniform(
-            0.0, ch_dgd_max
-        ),
-        ch_pdl,
-        ch_cd,
-        osd_tb_rand::next()
-    );
+    b.frac         = osd_tb_rand::uniform(0.0, 1.0);
+    b.esn0_db      = esn0_db;
+    b.power_db     = power_db;
+    b.freq_hz      = osd_tb_rand::uniform(-ch_freq_max, ch_freq_max);
+    b.dgd          = osd_tb_rand::uniform(0.0, ch_dgd_max);
+    burst_seed     = osd_tb_rand::next();
+    if (frac >= 0.0) b.frac = frac;
+    if (dgd >= 0.0) b.dgd = dgd;
+    b.half = b.dgd >= HALF_DGD_MIN;
+    b.knob = knob;
+    if (knob)
+      b.h = osd_knobs_add_burst(
+          model_start,
+          b.frac,
+          int'(b.grant.length),
+          esn0_db,
+          power_db,
+          b.freq_hz,
+          ch_linewidth,
+          b.dgd,
+          ch_cd,
+          burst_seed
+      );
+    else
+      b.h = osd_model_add_burst(
+          model_start,
+          b.frac,
+          int'(b.grant.length),
+          0,
+          esn0_db,
+          power_db,
+          b.freq_hz,
+          ch_linewidth,
+          b.dgd,
+          ch_pdl,
+          ch_cd,
+          burst_seed
+      );
+  endfunction
+
+  // principal states of the DGD in the frame of the transmitted polarizations
+  function automatic void set_psp(osd_tb_burst b, osd_tb_psp_e psp);
+    real s[3];
+    case (psp)
+      PSP_EVEN:   s = '{0.0, 1.0, 0.0};
+      PSP_X_LATE: s = '{1.0, 0.0, 0.0};
+      PSP_Y_LATE: s = '{-1.0, 0.0, 0.0};
+      default:    return;
+    endcase
+    b.psp = psp;
+    if (b.knob) osd_knobs_set_psp(b.h, s[0], s[1], s[2]);
+    else osd_model_set_psp(b.h, s[0], s[1], s[2]);
+  endfunction
+
+  function automatic void set_jones(osd_tb_burst b, real a_re, real a_im, real b_re, real b_im);
+    if (b.knob) osd_knobs_set_jones(b.h, a_re, a_im, b_re, b_im);
+    else osd_model_set_jones(b.h, a_re, a_im, b_re, b_im);
   endfunction
 
   // grant with a burst at a symbol offset from its window start
@@ -445,6 +486,7 @@ module osd_tb_top #(
   endtask
 
   `include "osd_tb_tests.svh"
+  `include "osd_tb_half.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -453,7 +495,8 @@ module osd_tb_top #(
     int unsigned seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
-    if (test_name == "acquisition" || test_name == "tracking") max_cycles = 300000;
+    if (test_name == "acquisition") max_cycles = 300000;
+    if (test_name == "tracking") max_cycles = 600000;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     // offsets and linewidth scale with the symbol rate, so P = 8 keeps the
     // per-symbol figures of the product build
@@ -463,6 +506,7 @@ module osd_tb_top #(
     osd_tb_log::clear();
     osd_model_init(P, seed);
     osd_model_set_floor(ch_floor);
+    osd_knobs_init(P, seed, ch_floor);
     figure($sformatf("P=%0d seed=%0d", P, seed));
     apply_reset(16);
     run_test(test_name);

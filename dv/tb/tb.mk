@@ -20,7 +20,10 @@ TB_SVA        ?= $(sort $(wildcard dv/sva/*.sv))
 
 # reference model over DPI-C, the archive of model.mk when it is included
 TB_MODEL_INC  ?= dv/model
-TB_MODEL_SRCS ?= $(filter-out %_stats.c %_selftest.c,$(sort $(wildcard dv/model/*.c)))
+TB_MODEL_SRCS ?= $(filter-out %_stats.c %_selftest.c %_knobs.c,$(sort $(wildcard dv/model/*.c)))
+
+# stimulus knobs, compiled on their own and linked with the model
+TB_KNOBS_OBJ  := $(TB_BUILD)/tb_knobs/osd_model_knobs.o
 
 TB_MODEL_LIB  ?= $(or $(MODEL_LIB),$(TB_BUILD)/tb_model/libosd_tb_model.a)
 TB_VL_ROOT    := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
@@ -28,7 +31,8 @@ TB_CFLAGS     ?= -O2 -fPIC -I$(TB_VL_ROOT)/include -I$(TB_VL_ROOT)/include/vltst
 
 TB_SOURCES := $(TB_RTL) $(TB_SVA) $(TB_DIR)/osd_tb_pkg.sv $(TB_DIR)/osd_tb_top.sv
 TB_DEPS    := $(filter-out -f,$(TB_RTL)) $(wildcard rtl/*/*.sv) $(TB_SVA) $(TB_DIR)/osd_tb_pkg.sv \
-              $(TB_DIR)/osd_tb_top.sv $(TB_DIR)/osd_tb_tests.svh
+              $(TB_DIR)/osd_tb_top.sv $(TB_DIR)/osd_tb_tests.svh $(TB_DIR)/osd_tb_half.svh \
+              $(TB_MODEL_INC)/osd_model_knobs.svh
 
 # The generated C++ of the full design is large. Splitting its functions keeps
 # -O1 within minutes, and the run-once code stays at -O0.
@@ -62,10 +66,15 @@ $(TB_BUILD)/tb_model/libosd_tb_model.a: $(TB_MODEL_SRCS) $(wildcard $(TB_MODEL_I
 	done
 	ar rcs $@ $(dir $@)*.o
 
-$(TB_BUILD)/tb_p%/Vosd_tb_top: $(TB_DEPS) $(TB_MODEL_LIB)
+$(TB_KNOBS_OBJ): $(TB_MODEL_INC)/osd_model_knobs.c $(wildcard $(TB_MODEL_INC)/*.h)
+	mkdir -p $(dir $@)
+	$(CC) $(TB_CFLAGS) -std=gnu11 -c $< -o $@
+
+$(TB_BUILD)/tb_p%/Vosd_tb_top: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_KNOBS_OBJ)
 	mkdir -p $(TB_BUILD)/tb_p$*
 	$(TB_VERILATOR) $(TB_VFLAGS) -GP=$* -Mdir $(TB_BUILD)/tb_p$* \
-	  $(TB_SOURCES) $(abspath $(TB_MODEL_LIB)) -LDFLAGS "-lm -lpthread" -o Vosd_tb_top
+	  $(TB_SOURCES) $(abspath $(TB_MODEL_LIB)) $(abspath $(TB_KNOBS_OBJ)) -LDFLAGS "-lm -lpthread" \
+	  -o Vosd_tb_top
 
 TB_RUN := PYTHON=$(abspath $(or $(PYTHON),/usr/bin/python3)) $(TB_DIR)/run_tests.sh
 
@@ -75,7 +84,7 @@ TB_RUN_JOBS ?= $(shell echo $$(( ($(TB_JOBS) + 1) / 2 )))
 
 # The model archive is made here first, so the sub-make and the model's own
 # targets never write it at the same time under make -j.
-test-top: $(TB_MODEL_LIB)
+test-top: $(TB_MODEL_LIB) $(TB_KNOBS_OBJ)
 	$(MAKE) --no-print-directory -j2 tb-p64 tb-p8
 	status=0; \
 	for p in 64 8; do \
