@@ -9,7 +9,9 @@ The architecture was reviewed against the requirements before design work,
 by working concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets of
 the timeline and latency. A second review of the plan added the cases R-1
-to R-3. Each row below gives the failing case, its severity, the fix taken
+to R-3. The acquisition revision (half-symbol trial, periodogram frequency
+search, CMA schedule) was reviewed again before its RTL, which added DR-12
+to DR-15 from the architecture's own review and the cases R-4 to R-10. Each row below gives the failing case, its severity, the fix taken
 (or the reason for none) and the test or run that covers it. Test names are
 those of the test plan in the verification document. A covering test that
 has not passed yet is listed among the known issues of the README.
@@ -33,8 +35,11 @@ The findings are listed in the following table.
        7 dB has about 175 MHz rms error, and Viterbi-Viterbi windows long
        enough for 7 dB then slip.
      - high
-     - Lags 1, 2, 4, 8 and 16 are accumulated together and each is
-       unwrapped against the previous one. Lag 1 keeps the +/-3.2 GHz range.
+     - Lags 1, 2, 4, 8 and 16 were first accumulated together and unwrapped
+       one against another, and one wrong step lost the burst. The estimate
+       is now the peak of the fourth-power periodogram over eight lags
+       (1, 4, 7, 10, 12, 14, 15 and 16), found on a coarse and a fine grid
+       (frequency section).
      - ``make model-stats`` (20,000 model bursts at 7 dB, estimate error
        distribution); top-level test ``acquisition`` (``make test-acq``)
    * - DR-2
@@ -59,8 +64,9 @@ The findings are listed in the following table.
    * - DR-4
      - The frequency estimate cannot reach the NCO by window cycle 20.
      - medium
-     - The NCO step is valid from window cycle 24, and carrier recovery uses
-       cycles 24 to 31 for quadrant and noise.
+     - The NCO step is valid from window cycle 28 since the periodogram
+       search (DR-13), and carrier recovery takes quadrant and noise over
+       window cycles 28 and 29.
      - assertion in the frequency estimator's checker on the cycle at which
        the step becomes valid, in every top-level test
    * - DR-5
@@ -154,3 +160,109 @@ The findings are listed in the following table.
        single spectral-peak search that was also suggested was not taken.
        The model statistics count the lag-unwrap failures that remain.
      - ``make model-stats`` (lag-unwrap failures counted)
+   * - DR-12
+     - The trial as first planned (snapshot read, gain and Farrow,
+       equalizer at both positions, constant-modulus sums, decision) needs
+       about 27 cycles after the seed at t0 + 150, but window cycle 0 enters
+       the equalizer at t0 + 169, so the shift would land at window cycle 8.
+     - high
+     - The snapshot is interpolated at t0 + 137 and held in the timing unit,
+       so only the equalizer pass and the decision follow the seed. The
+       trial's taps advance the seed epoch. Every trial step is at a fixed
+       cycle (microarchitecture 4.1).
+     - tap-update assertion that ``trial.decided`` comes by
+       ``T_TRIAL_DECIDE``; equalizer assertion that the decision is pending
+       when window cycle 0 is in the window stage; top-level tests
+       ``half_solver`` and ``half_spacing``
+   * - DR-13
+     - The periodogram search adds about 21 stages from the last lag sample
+       to the NCO. With the NCO valid at window cycle 24 the lag sums would
+       have to close by cycle 3.
+     - high
+     - The stage count is in the frequency section. The NCO is valid from
+       window cycle 28 with lag sums over window cycles 1 to 7, and carrier
+       recovery takes quadrant and noise over cycles 28 to 31, still on the
+       preamble. The model runs with the same window.
+     - frequency assertion on the NCO-valid cycle in every top-level test;
+       frequency unit testbench; ``make model-stats``
+   * - DR-14
+     - A skewed-half burst rotated to an even split and re-seeded with a
+       centred seed mixes adjacent symbols, and is lost to repeated
+       re-seeds.
+     - medium
+     - A re-seed keeps the burst's shift and skew. The new seed is the last
+       healthy tap set rotated by the change between the old and the new
+       Stokes estimate, with centring on each path's tap energy as the
+       fallback.
+     - top-level test ``half_reseed``
+   * - DR-15
+     - A burst placed 16 symbols late on the skewed half puts the earlier
+       polarization 17 symbols off, outside a +/-16-symbol search.
+     - low
+     - Frame sync searches +/-18 symbols for each polarization, and the
+       window's spill cycle covers the extra symbol.
+     - top-level test ``half_limits`` (both placement limits on the skewed
+       half)
+   * - R-4
+     - With the trial's cycles counted from t0, window cycle 0 (t0 - 2 at
+       P = 8) reaches the equalizer's window stage two cycles before the
+       decision.
+     - high
+     - The timing main path is longer (``LAT_TIMING`` = 13, total latency
+       224, the specification's limit), so window cycle 0 reaches the window
+       stage at t0 + 173 at the earliest, after the decision's sums over
+       every clean lane (the reference model showed that the 16 gradient
+       lanes pick the wrong half too often at 7 dB). Cycles are stated
+       against t0 and against window cycle 0.
+     - equalizer and tap-update deadline assertions; top-level test
+       ``half_solver`` at P = 8 and P = 64
+   * - R-5
+     - A trial seed given as soon as the solver delivers (as early as
+       t0 + 85 when the solver is idle) reloads the taps while the previous
+       burst's window is still in the equalizer.
+     - high
+     - ``trial.seed_valid`` is given at exactly t0 + 151, when the previous
+       window has left the equalizer's product stage.
+     - sequencer assertion on the seed cycle; top-level test
+       ``half_spacing`` (48-cycle bursts at 32-cycle guards)
+   * - R-6
+     - With a free choice of the interpolation cycle, two contexts share
+       one hold register, and a short burst's snapshot overwrites the
+       previous burst's before its replay.
+     - high
+     - The snapshot is always interpolated at t0 + 137 and t0 + 138 and
+       replayed at t0 + 154 to t0 + 157. Legal starts are at least 76 cycles
+       apart, so one trial is in flight at a time.
+     - sequencer and timing assertions that trial cycles never meet a window
+       cycle; top-level test ``half_spacing``
+   * - R-7
+     - The specification's timeline and the frequency section gave two
+       different estimation windows and NCO-valid cycles.
+     - medium
+     - One set: window cycles 1 to 7, NCO valid at 28, quadrant and noise
+       over 28 to 31.
+     - frequency unit testbench; frequency assertion on the NCO-valid cycle
+   * - R-8
+     - A reset in mid-trial could leave window cycles of a cut burst in the
+       delay line, which would then leave with no report.
+     - medium
+     - None needed. The delay line delivers nothing written before the
+       reset (burst sequencer section), and the reset clears the hold
+       register, the pending replay and the pending decision.
+     - top-level tests ``half_reset`` and ``reset_mid``
+   * - R-9
+     - A tap write of the previous burst in the cycle of the trial load
+       could win, so the replay would run on the old taps under the new
+       epoch.
+     - low
+     - The trial load wins and a write with an older epoch is dropped.
+     - tap-update assertion that no tap write carries a stale epoch;
+       tap-update unit testbench trial cases
+   * - R-10
+     - For a burst whose polarizations are placed one symbol apart, nothing
+       at the ports says which polarization was delayed, so the latency
+       cannot be checked.
+     - low
+     - The report carries ``pol_skew``, and the latency refers to the
+       polarization that was not delayed.
+     - top-level test ``half_skew`` (latency check with ``pol_skew``)

@@ -173,7 +173,8 @@ cycle by which its result is ready. The names are the constants of
      - before window cycle 28
    * - Quadrant and noise estimate
      - carrier
-     - window cycles 28 to 31
+     - window cycles 28 and 29 (``EST_FIRST`` to ``EST_LAST`` of the
+       carrier, the last pair whose results reach the first payload beat)
      - before the payload
    * - Decision-directed tracking
      - tap_update, carrier
@@ -311,6 +312,56 @@ the same taps.
 Reset. A reset clears the hold register, the pending replay and the pending
 decision. The delay line delivers nothing that was written before the reset
 (7.2.4), so no window of a burst cut by the reset reaches the main path.
+
+4.2 Acquisition loss budget
+---------------------------
+
+The reference model attributes every lost burst to one cause by the rules
+of the reference model's documentation (section 6.4). The budget below was
+measured by ``make model-stats`` (20,000 DP-QPSK bursts at the acquisition
+conditions, seed 1) with the trial over every clean lane. The target is a
+total loss below 1%. It is missed, and the largest share is left by
+cycle slips at 7 dB and by the normal and frequency estimates at DGD near
+half a symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Lost
+     - Worst DGD decile
+   * - Detection
+     - 0.00%
+     - 0.00%
+   * - Gain
+     - 0.00%
+     - 0.00%
+   * - Clock phase and half symbol
+     - 0.08%
+     - 0.65%
+   * - Normal
+     - 1.78%
+     - 10.20%
+   * - Frequency
+     - 1.11%
+     - 6.60%
+   * - Frame sync
+     - 0.00%
+     - 0.00%
+   * - Convergence
+     - 0.01%
+     - 0.05%
+   * - Cycle slips
+     - 3.34%
+     - 13.00%
+   * - Total
+     - 6.33% (93.68% acquired)
+     - 30.50% (69.50% acquired)
+
+Runs with the true value in place of one estimate (tuning seed 108,
+1,500 bursts, with the trial as first specified over the gradient lanes)
+gained 3.6 points for the frequency, 2.8 for the half symbol and 1.5 for the
+normal, and all three together left 1.5% to slips.
 
 5. Latency
 ==========
