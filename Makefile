@@ -70,6 +70,7 @@ TEST_TARGETS :=
 -include dv/tb/tb.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include syn/syn.mk
+-include dv/mutants/mutants.mk
 
 TEST_TARGETS += model-selftest
 

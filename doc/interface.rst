@@ -653,7 +653,9 @@ an error.
 --------
 
 The register map is given in the following table. Reset values are in
-hexadecimal.
+hexadecimal. The reset value of STK_CFG depends on the build, because the
+Stokes window holds 30 P vectors and the smaller window of the layout build
+needs its own confidence limits. Builds with P below 64 take the P = 8 value.
 
 .. list-table::
    :header-rows: 1
@@ -703,12 +705,12 @@ hexadecimal.
    * - 0x01C
      - DET_ON
      - RW
-     - 00004000
+     - 00002000
      - 23:0 sub-block power that starts a burst
    * - 0x020
      - DET_OFF
      - RW
-     - 00002000
+     - 00001000
      - 23:0 sub-block power below which power is lost
    * - 0x024
      - DET_CFG
@@ -723,7 +725,7 @@ hexadecimal.
    * - 0x02C
      - STK_CFG
      - RW
-     - 6000C800
+     - 6000C800 (P = 64), 6800999A (P = 8)
      - 15:0 conf_min, least middle over largest eigenvalue, U0.16;
        31:16 conf_power_min, least largest eigenvalue over mean s0 squared,
        U0.16

@@ -16,6 +16,17 @@ set abc_args {}
 if {[info exists ::env(OSD_ABC_SCRIPT)] && $::env(OSD_ABC_SCRIPT) ne ""} {
   set abc_args [list -script $::env(OSD_ABC_SCRIPT)]
 }
+if {[info exists ::env(OSD_ABC_FAST)] && $::env(OSD_ABC_FAST) ne ""} {
+  lappend abc_args -fast
+}
+
+# A unit is cut out of the elaborated osd_top, which gives its interface
+# ports flat names, and is then synthesized as its own top.
+set unit ""
+if {[info exists ::env(OSD_UNIT)]} {
+  set unit $::env(OSD_UNIT)
+}
+set read_top [expr {$unit ne "" ? "osd_top" : $top}]
 
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -42,18 +53,28 @@ foreach cell $dont_use {
 # Elaboration
 # -----------------------------------------------------------------------------
 read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
-  -f $flist {*}$bb_args --top $top -G P=$p
+  -f $flist {*}$bb_args --top $read_top -G P=$p
 setattr -unset init
+if {$unit ne ""} {
+  set inst "u_[string range $unit 4 end]"
+  hierarchy -top "$unit\$osd_top.$inst"
+  yosys rename "$unit\$osd_top.$inst" $unit
+}
 hierarchy -check -top $top
 
 # Units directly below the top keep their own module, under the unit name,
-# so that each can be timed and placed on its own.
+# so that each can be timed and placed on its own. A unit synthesized as its
+# own top is flattened.
 set units {}
-foreach mod [split [tee -q -s result.string select -list-mod =*] "\n"] {
+set unit_mods {}
+if {$top eq "osd_top"} {
+  set unit_mods [split [tee -q -s result.string select -list-mod =*] "\n"]
+}
+foreach mod $unit_mods {
   set mod [string trim $mod]
-  if {[regexp "^(osd_\\w+)\\\$${top}\\.u_\\w+\$" $mod -> unit]} {
+  if {[regexp "^(osd_\\w+)\\\$${top}\\.u_\\w+\$" $mod -> kept]} {
     setattr -mod -set keep_hierarchy 1 $mod
-    lappend units $mod $unit
+    lappend units $mod $kept
   }
 }
 
@@ -81,9 +102,9 @@ splitnets
 opt_clean -purge
 
 # unit modules under their own names
-foreach {mod unit} $units {
-  yosys rename $mod $unit
-  chtype -map $mod $unit
+foreach {mod kept} $units {
+  yosys rename $mod $kept
+  chtype -map $mod $kept
 }
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 

@@ -19,7 +19,7 @@ SYN_SEQ     := SEQ_RVT_SS_nldm_220123
 
 PNR_UNITS   ?= $(SYN_UNITS)
 
-.PHONY: synth synth-p8 syn-units pnr syn-libs
+.PHONY: synth synth-p8 syn-units syn-module pnr syn-libs
 
 # -----------------------------------------------------------------------------
 # Slow-corner libraries, unpacked once
@@ -67,13 +67,29 @@ $(SYN_DIR)/p$(LAYOUT_P)/netlist.v: $(SYN_LIB_DIR)/.done $(filter %.sv %.v,$(shel
 
 synth-p8: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
 
-syn-units: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
-	@for u in $(SYN_UNITS); do \
-	  mkdir -p $(SYN_DIR)/p$(LAYOUT_P)/$$u; \
-	  $(SYN_ENV) OSD_TOP=$$u OSD_OUT=$(SYN_DIR)/p$(LAYOUT_P)/$$u OSD_NETLIST=$< \
-	    sta -no_init -exit syn/osd_sta.tcl > $(SYN_DIR)/p$(LAYOUT_P)/$$u/sta.log 2>&1 \
-	    || { tail -5 $(SYN_DIR)/p$(LAYOUT_P)/$$u/sta.log; exit 1; }; \
-	  echo "$$u $$(grep -E '^(wns|hold_wns)' $(SYN_DIR)/p$(LAYOUT_P)/$$u/summary.txt | tr '\n' ' ')"; \
+# Each unit is cut out of osd_top and synthesized on its own, one at a time,
+# under a memory cap and a time limit. A unit that fails or runs out of time
+# is reported and the loop goes on. SYN_FAST=1 maps with abc -fast.
+SYN_UNIT_DIR  := $(SYN_DIR)/units_p$(LAYOUT_P)
+SYN_MEM_KB    ?= 8000000
+SYN_TIMEOUT   ?= 5400
+SYN_FAST      ?=
+SYN_RUN_UNITS ?= $(SYN_UNITS)
+
+syn-units: $(SYN_LIB_DIR)/.done
+	@for u in $(SYN_RUN_UNITS); do \
+	  out=$(SYN_UNIT_DIR)/$$u; mkdir -p $$out; start=$$(date +%s); \
+	  if ( ulimit -v $(SYN_MEM_KB); $(SYN_ENV) OSD_TOP=$$u OSD_UNIT=$$u OSD_P=$(LAYOUT_P) \
+	       OSD_OUT=$$out OSD_ABC_FAST=$(SYN_FAST) \
+	       timeout $(SYN_TIMEOUT) yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ) \
+	     && $(SYN_ENV) OSD_TOP=$$u OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
+	       sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
+	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
+	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
+	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "$$u no result after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
+	  fi; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -87,3 +103,16 @@ pnr: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
 	    OSD_PNR_NETLIST=$(abspath $<) finish > $(SYN_DIR)/pnr_$$u.log 2>&1 \
 	    || { tail -20 $(SYN_DIR)/pnr_$$u.log; exit 1; }; \
 	done
+
+# One module with flat ports as its own top, for example a unit's estimator
+# (SYN_MODULE=osd_timing_clock). Results go to build/syn/module_p8/<module>.
+SYN_MODULE ?= osd_timing_clock
+
+syn-module: $(SYN_LIB_DIR)/.done
+	@out=$(SYN_DIR)/module_p$(LAYOUT_P)/$(SYN_MODULE); mkdir -p $$out; \
+	( ulimit -v $(SYN_MEM_KB); $(SYN_ENV) OSD_TOP=$(SYN_MODULE) OSD_P=$(LAYOUT_P) OSD_OUT=$$out \
+	  OSD_ABC_FAST=$(SYN_FAST) yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ) \
+	  || { tail -5 $$out/yosys.log; exit 1; }; \
+	$(SYN_ENV) OSD_TOP=$(SYN_MODULE) OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
+	  sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1 || { tail -5 $$out/sta.log; exit 1; }; \
+	grep -E 'cells$$|Chip area' $$out/stat.txt | tail -2; cat $$out/summary.txt

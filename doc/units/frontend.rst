@@ -115,6 +115,29 @@ two corrections change the power only by the residual IQ imbalance.
 ``det.sub_power`` and ``det.pwr_valid`` belong to the cycle on the live bus in
 the same clock cycle.
 
+The reset values of ``DET_ON`` (0x2000) and ``DET_OFF`` (0x1000) follow from
+the levels in the following table, for an ADC with a noise floor of 1 LSB RMS
+per lane and a burst level of 16 LSB RMS per lane at 0 dB. The weakest burst
+of a 20 dB step (-12 dB) keeps its mean 3.3 dB above ``DET_ON``, and the idle
+floor stays 5.7 dB below ``DET_OFF``. With the earlier ``DET_ON`` of 0x4000 at
+0.93 of the -12 dB mean, the reference model placed 99 of 1,000 such bursts
+more than 16 symbols late, and frame sync then failed on them. At 0x2000
+every start fell within 6 symbols of the true one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Mean sub-block power
+   * - idle (floor and quantization)
+     - 1,100
+   * - burst at -12 dB
+     - 17,700
+   * - burst at 0 dB
+     - 263,000
+   * - burst at +8 dB
+     - 1,660,000
+
 Burst gain
 ~~~~~~~~~~
 

@@ -370,9 +370,67 @@ model (340 ps/nm, DGD uniform up to half a symbol, 15 dB power spread,
 PDL lowers lambda_mid / lambda_max, and less so in noise, which fills the
 cloud towards a ball. Where PDL of 4 dB or more is expected, ``conf_min`` can
 be lowered to 0xA666 (0.65), which accepts 99.7 % of the lenses with 4 dB of
-PDL at 20 dB but also 83 % of the lines at 7 dB. At P = 8 the window holds a
-quarter of the samples, and only 74 % of the lenses at 7 dB pass the reset
-value.
+PDL at 20 dB but also 83 % of the lines at 7 dB.
+
+At P = 8 the window holds 240 vectors instead of 1,920. The spread of both
+ratios then grows, and only 71 % of the lenses at 7 dB would pass 0xC800. The
+layout build therefore resets ``conf_min`` to 0x999A (0.600) and
+``power_min`` to 0x6800 (0.406). The thresholds sit where the lens and line
+distributions of lambda_mid / lambda_max, and the lens and point
+distributions of lambda_max / mean_0^2, cross at 240 vectors. At 7 dB the
+line accepted at 0x999A is as frequent as at P = 64 with 0xC800. The
+distributions were taken from the double-precision window of the reference
+model at P = 8 (4,000 bursts per row, DGD uniform up to half a symbol, 15 dB
+power spread, +/-2 GHz, 340 ps/nm) and are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cloud
+     - Es/N0
+     - lambda_mid / lambda_max, 0.1 % and 1 % points
+     - lambda_max / mean_0^2, extremes
+     - Confident at the P = 8 reset
+   * - lens
+     - 5 dB
+     - 0.558, 0.619
+     - 0.463 lowest
+     - 99.4 %
+   * - lens
+     - 7 dB
+     - 0.572, 0.623
+     - 0.438 lowest
+     - 99.6 %
+   * - lens
+     - 20 dB
+     - 0.618, 0.679
+     - 0.460 lowest
+     - 99.95 %
+   * - line
+     - 7 dB
+     - 99 % point 0.729
+     - 0.534 lowest
+     - 8.7 %
+   * - line
+     - 14 dB
+     - 99 % point 0.538
+     - 0.625 lowest
+     - 0.25 %
+   * - line
+     - 20 dB
+     - 99 % point 0.494
+     - 0.643 lowest
+     - 0.13 %
+   * - point
+     - 5 dB
+     - not used
+     - 0.456 highest
+     - 5.4 %
+   * - point
+     - 7 dB
+     - not used
+     - 0.357 highest
+     - 0 %
 
 The PDL is taken from the offset of the cloud. With
 r = sqrt(mean_1^2 + mean_2^2 + mean_3^2) / mean_0, it is

@@ -77,8 +77,14 @@ angles detect this case (one in the first quadrant, the other in the last),
 and the half-symbol choice is then inverted. The real part of the determinant
 adds three differences in one stage through a carry-save row and one
 carry-propagate adder. The normalization shift is taken from the running
-power one cycle before the window closes, with one bit of headroom. One
-estimate runs at a time, and a new ``acq.start`` restarts it.
+power one cycle before the window closes, with one bit of headroom. It is
+registered as a one-hot select and as the mask of the bits that must equal
+the sign, so the normalization ahead of the determinant products needs no
+barrel shifter and tests the saturation beside the selection. The CORDIC
+takes the determinant divided by 32 in 30 bits. The second iteration of each
+CORDIC stage adds in both directions and lets the sign of the first iteration
+select, so that the two carry chains overlap. One estimate runs at a time,
+and a new ``acq.start`` restarts it.
 
 The figures below were obtained with a floating-point model of this
 estimator (P = 64, RRC roll-off 0.5 pulses, random polarization, 60 bursts per

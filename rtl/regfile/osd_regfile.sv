@@ -2,8 +2,6 @@
 // osd_regfile.sv : APB4 register file and report queue
 // =============================================================================
 
-// Every unit takes the build's P, and the register file does not need it.
-/* verilator lint_off UNUSEDPARAM */
 module osd_regfile
   import osd_pkg::*;
 #(
@@ -18,7 +16,6 @@ module osd_regfile
           osd_rpt_if.queue     rpt,
           osd_axis_if.tx       rpt_out
 );
-  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Register map
@@ -51,16 +48,21 @@ module osd_regfile
   localparam logic [31:0] RST_CTRL = 32'h0000_03DF;
   localparam logic [31:0] RST_FE_CFG = 32'h0000_00CC;
   localparam logic [31:0] RST_AGC_TARGET = 32'h0000_0200;
-  localparam logic [31:0] RST_DET_ON = 32'h0000_4000;
-  localparam logic [31:0] RST_DET_OFF = 32'h0000_2000;
+  localparam logic [31:0] RST_DET_ON = 32'h0000_2000;
+  localparam logic [31:0] RST_DET_OFF = 32'h0000_1000;
   localparam logic [31:0] RST_DET_CFG = 32'h0002_1002;
   localparam logic [31:0] RST_TIM_CFG = 32'h0008_0400;
-  localparam logic [31:0] RST_STK_CFG = 32'h6000_C800;
   localparam logic [31:0] RST_FRQ_CFG = 32'h0000_0005;
   localparam logic [31:0] RST_TAP_CFG = 32'h0000_8697;
   localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
   localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
+
+  // The Stokes window holds 30 P vectors, and the confidence ratios of the
+  // smaller window spread wider, so the layout build resets to its own limits.
+  localparam logic [31:0] RST_STK_CFG_P64 = 32'h6000_C800;
+  localparam logic [31:0] RST_STK_CFG_P8 = 32'h6800_999A;
+  localparam logic [31:0] RST_STK_CFG = (P < 64) ? RST_STK_CFG_P8 : RST_STK_CFG_P64;
 
   localparam int NRW = 17 + NTAPS;  // read-write registers
   localparam int NSTATUS = 8;

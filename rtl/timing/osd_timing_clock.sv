@@ -38,9 +38,10 @@ module osd_timing_clock #(
   localparam int POW_REGS = $clog2(POW_N) / 2;
   localparam int NORM_TOP = 13;
   localparam int DET_W = 34;
-  localparam int CORDIC_W = 32;
+  localparam int CORDIC_W = 30;
   localparam int C0_W = 20;
-  localparam int DET_SCALE = 3;
+  localparam int DET_SCALE = 5;
+  localparam int SHIFTS = ACC_W - NORM_TOP + 1;
 
   // Accumulators of the line matrix, see the unit document for the algebra
   localparam int LXX_RE = 0;
@@ -259,8 +260,14 @@ module osd_timing_clock #(
   // The power is at most doubled by the last cycles of the window, so a shift
   // that puts the running power below 2^13 puts the final power below 2^14.
   // Every line-matrix entry is bounded by the power.
-  logic [5:0] top_bit;
-  logic [5:0] norm_shift;
+  // The shift is also kept as a one-hot select and as the mask of the bits
+  // that must equal the sign, so that the stage ahead of the multipliers has
+  // no barrel shifter and tests the saturation beside the selection.
+  logic [       5:0] top_bit;
+  logic [       5:0] next_shift;
+  logic [       5:0] norm_shift;
+  logic [SHIFTS-1:0] shift_select;
+  logic [ ACC_W-1:0] sign_mask;
 
   always_comb begin
     top_bit = '0;
@@ -271,8 +278,16 @@ module osd_timing_clock #(
     end
   end
 
+  assign next_shift = (top_bit >= 6'(NORM_TOP)) ? top_bit - 6'(NORM_TOP - 1) : '0;
+
   always_ff @(posedge clk) begin
-    norm_shift <= (top_bit >= 6'(NORM_TOP)) ? top_bit - 6'(NORM_TOP - 1) : '0;
+    norm_shift <= next_shift;
+    for (int sh = 0; sh < SHIFTS; sh++) begin
+      shift_select[sh] <= next_shift == 6'(sh);
+    end
+    for (int b = 0; b < ACC_W; b++) begin
+      sign_mask[b] <= b >= 15 + int'(next_shift);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -302,13 +317,20 @@ module osd_timing_clock #(
   typedef logic signed [15:0] norm_t;
   typedef logic signed [31:0] wide_t;
 
-  function automatic norm_t normalize(input logic signed [ACC_W-1:0] value, input logic [5:0] sh);
-    logic signed [ACC_W-1:0] shifted;
-    shifted = value >>> sh;
-    if (&shifted[ACC_W-1:15] || ~|shifted[ACC_W-1:15]) begin
-      return shifted[15:0];
+  function automatic norm_t normalize(input logic signed [ACC_W-1:0] value,
+                                      input logic [SHIFTS-1:0] select,
+                                      input logic [ACC_W-1:0] mask);
+    norm_t picked;
+    logic  over;
+    picked = '0;
+    for (int sh = 0; sh < SHIFTS; sh++) begin
+      picked = picked | (norm_t'(value >>> sh) & {16{select[sh]}});
     end
-    return shifted[ACC_W-1] ? 16'sh8001 : 16'sh7fff;
+    over = |((value ^{ACC_W{value[ACC_W-1]}}) & mask);
+    if (!over) begin
+      return picked;
+    end
+    return value[ACC_W-1] ? 16'sh8001 : 16'sh7fff;
   endfunction
 
   norm_t                  n_entry    [NACC];
@@ -327,7 +349,7 @@ module osd_timing_clock #(
   logic signed [C0_W-1:0] c0_im;
 
   for (genvar a = 0; a < NACC; a++) begin : g_norm
-    assign n_entry[a] = normalize(lam_acc[a], norm_shift);
+    assign n_entry[a] = normalize(lam_acc[a], shift_select, sign_mask);
   end
 
   always_ff @(posedge clk) begin
@@ -378,7 +400,7 @@ module osd_timing_clock #(
   // ---------------------------------------------------------------------------
   // The line is line_strong when sqrt(|det| * 4) / power >= line_min / 2^16. The
   // CORDIC magnitude after four iterations carries the gain 1.6425, here
-  // 1 + 1/2 + 1/8 + 1/64, and the determinant enters it divided by 8.
+  // 1 + 1/2 + 1/8 + 1/64, and the determinant enters it divided by 32.
   logic [15:0] power_norm;
   logic [31:0] limit_product;
   logic [31:0] limit_square;
@@ -474,6 +496,6 @@ module osd_timing_clock #(
 
   assign unused_c0 = ^{c0_mag, c0_angle[0], det_mag[0], det_mag[2], det_angle[0], det_angle[2][0],
                        x_re[2*P-1:P+1], x_im[2*P-1:P+1], y_re[2*P-1:P+1], y_im[2*P-1:P+1],
-                       post_ctx[5], limit_product[15:0], limit_scaled[31], coarse_gap[13:0]};
+                       post_ctx[5], limit_product[15:0], limit_scaled[31:CORDIC_W-1], coarse_gap[13:0]};
 
 endmodule

@@ -51,8 +51,27 @@ module osd_timing_cordic #(
       assign z_src = g_iter[i-1].z_node;
     end
 
-    assign x_next = y_src[W-1] ? x_src - (y_src >>> i) : x_src + (y_src >>> i);
-    assign y_next = y_src[W-1] ? y_src + (x_src >>> i) : y_src - (x_src >>> i);
+    if (i % 2 == 1) begin : g_both
+      // The direction of the second iteration of a stage is the sign of the
+      // first one's sum, the last bit to settle. Both directions are added in
+      // parallel and the sign only selects, so the two carry chains overlap.
+      // The keep attribute stops synthesis from sharing one adder between
+      // them, which would put the sign back ahead of the chain.
+      (* keep *)logic signed [W-1:0] x_up;
+      (* keep *)logic signed [W-1:0] x_down;
+      (* keep *)logic signed [W-1:0] y_up;
+      (* keep *)logic signed [W-1:0] y_down;
+
+      assign x_up   = x_src + (y_src >>> i);
+      assign x_down = x_src - (y_src >>> i);
+      assign y_up   = y_src + (x_src >>> i);
+      assign y_down = y_src - (x_src >>> i);
+      assign x_next = y_src[W-1] ? x_down : x_up;
+      assign y_next = y_src[W-1] ? y_up : y_down;
+    end else begin : g_one
+      assign x_next = y_src[W-1] ? x_src - (y_src >>> i) : x_src + (y_src >>> i);
+      assign y_next = y_src[W-1] ? y_src + (x_src >>> i) : y_src - (x_src >>> i);
+    end
     assign z_next = y_src[W-1] ? z_src - ATAN[i] : z_src + ATAN[i];
 
     if (i % 2 == 1) begin : g_reg

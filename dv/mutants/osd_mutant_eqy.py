@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+# =============================================================================
+# osd_mutant_eqy.py : equivalence proofs of surviving mutants with eqy
+# =============================================================================
+
+import argparse
+import csv
+import os
+import subprocess
+import sys
+import time
+
+TABLE = "dv/mutants/mutants.tsv"
+FILE_LIST = "rtl/osd.f"
+
+# Mutant, module proved, builds. A module with interface ports is taken from
+# the elaborated osd_top, where its ports are flat. The proofs run at P = 8
+# only, because eqy reads both designs at once and the product build of these
+# modules does not fit in memory beside other work.
+PROOFS = {
+    "M14": ("osd_timing_track", False, (8,)),
+    "M18": ("osd_tap_update", True, (8,)),
+    "M24": ("osd_freq_nco", False, (8,)),
+    "M25": ("osd_car_sync", False, (8,)),
+    "M27": ("osd_car_vv", False, (8,)),
+}
+
+# These are proved with Yosys' own equivalence induction over the whole module
+# instead of eqy. M18 changes a reset value, so one register differs until it
+# is first written, and eqy cuts the design at every matched register, which
+# loses the invariant that hides the difference. The probe module names the
+# invariant, and the changed register is left out of the matching. eqy ran
+# out of 6 GB while partitioning osd_car_sync into thousands of parts, so the
+# two carrier modules are proved the same way.
+INDUCTION = {
+    "M18": ("dv/mutants/osd_tap_burst_probe.sv", ["dc_valid_q"]),
+    "M25": (None, []),
+    "M27": (None, []),
+}
+
+
+def mutate(row, work):
+    with open(row["file"]) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            sys.exit("%s: line gone" % row["id"])
+        number = matches[0]
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path = os.path.join(work, os.path.basename(row["file"]))
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return path
+
+
+def file_list(path, original, replacement, extra=None):
+    with open(FILE_LIST) as handle:
+        names = [line.strip() for line in handle if line.strip()]
+    if extra:
+        names.append(extra)
+    with open(path, "w") as handle:
+        for name in names:
+            handle.write(os.path.abspath(replacement if name == original else name) + "\n")
+    return path
+
+
+def read_script(flist, module, from_top, p):
+    top = "osd_top" if from_top else module
+    lines = ["read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy -f %s --top %s -G P=%d"
+             % (flist, top, p)]
+    if from_top:
+        lines.append("hierarchy -top %s$osd_top.u_%s" % (module, module[4:]))
+        lines.append("rename %s$osd_top.u_%s %s" % (module, module[4:], module))
+    lines += ["setattr -unset init", "prep -top %s" % module, "memory_map", "opt_clean"]
+    return "\n".join(lines)
+
+
+def config(module, from_top, p, gold_f, gate_f):
+    text = ["[options]", "splitnets on", "",
+            "[gold]", read_script(gold_f, module, from_top, p), "",
+            "[gate]", read_script(gate_f, module, from_top, p), "",
+            "[strategy sat]", "use sat", "depth 2", ""]
+    return "\n".join(text)
+
+
+def induction_script(module, from_top, p, gold_f, gate_f, blacklist):
+    text = []
+    for name, flist in (("gold", gold_f), ("gate", gate_f)):
+        text += [read_script(flist, module, from_top, p), "flatten", "opt_clean",
+                 "rename %s %s" % (module, name), "design -stash %s" % name]
+    text += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+             "equiv_make -blacklist %s gold gate equiv" % blacklist, "hierarchy -top equiv",
+             "opt_clean", "equiv_struct", "equiv_simple", "equiv_induct",
+             "equiv_status -assert"]
+    return "\n".join(text) + "\n"
+
+
+def prove(mutant, row, module, from_top, p, work):
+    gate_file = mutate(row, work)
+    if mutant in INDUCTION:
+        probe, names = INDUCTION[mutant]
+        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file, probe)
+        gold_f = file_list(os.path.join(work, "gold.f"), "", "", probe)
+        blacklist = os.path.join(work, "blacklist.txt")
+        with open(blacklist, "w") as handle:
+            handle.write("".join(name + "\n" for name in names))
+        script = os.path.join(work, "proof.ys")
+        with open(script, "w") as handle:
+            handle.write(induction_script(module, from_top, p, gold_f, gate_f, blacklist))
+        command = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script]
+        passed = "Equivalence successfully proven"
+    else:
+        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
+        gold_f = file_list(os.path.join(work, "gold.f"), "", "")
+        script = os.path.join(work, "proof.eqy")
+        with open(script, "w") as handle:
+            handle.write(config(module, from_top, p, gold_f, gate_f))
+        command = ["eqy", "-f", "-d", os.path.join(work, "eqy"), script]
+        passed = "DONE (PASS"
+    result = subprocess.run(command, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    if mutant in INDUCTION and os.path.exists(os.path.join(work, "yosys.log")):
+        with open(os.path.join(work, "yosys.log")) as handle:
+            log += handle.read()
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        handle.write(log)
+    return result.returncode == 0 and passed in log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", default=sorted(PROOFS))
+    parser.add_argument("--build", default="build/mutant_eqy")
+    args = parser.parse_args()
+    with open(TABLE) as handle:
+        rows = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
+    failures = 0
+    for mutant in args.ids:
+        row = rows[mutant]
+        module, from_top, sizes = PROOFS[mutant]
+        for p in sizes:
+            work = os.path.abspath(os.path.join(args.build, "%s_p%d" % (mutant, p)))
+            os.makedirs(work, exist_ok=True)
+            start = time.time()
+            proved = prove(mutant, row, module, from_top, p, work)
+            verdict = "EQUIVALENT" if proved else "NOT PROVED"
+            failures += 0 if proved else 1
+            print("MUTANT %s P=%d %s %s (%.0f s)" % (mutant, p, module, verdict,
+                                                  time.time() - start))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
