@@ -319,17 +319,18 @@ decision. The delay line delivers nothing that was written before the reset
 The reference model attributes every lost burst to one cause by the rules
 of the reference model's documentation (section 6.4). The budget below was
 measured by ``make model-stats`` (20,000 DP-QPSK bursts at the acquisition
-conditions, seed 1) with the trial over every clean lane. The target is a
-total loss below 1%. It is missed, and the largest share is left by
-cycle slips at 7 dB and by the normal and frequency estimates at DGD near
-half a symbol.
+conditions, seed 1) at the register reset values, with the trial over every
+clean lane and the loop delays of the tap update (17 and 46 cycles). The
+target is a total loss below 1%. It is missed, and the largest shares are
+left by cycle slips at 7 dB and by the normal and frequency estimates at DGD
+near half a symbol.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
-     - Lost
-     - Worst DGD decile
+     - Lost, all bursts
+     - Lost, worst DGD decile
    * - Detection
      - 0.00%
      - 0.00%
@@ -340,10 +341,10 @@ half a symbol.
      - 0.08%
      - 0.65%
    * - Normal
-     - 1.78%
-     - 10.20%
+     - 1.67%
+     - 9.50%
    * - Frequency
-     - 1.11%
+     - 1.10%
      - 6.60%
    * - Frame sync
      - 0.00%
@@ -352,11 +353,11 @@ half a symbol.
      - 0.01%
      - 0.05%
    * - Cycle slips
-     - 3.34%
-     - 13.00%
+     - 2.86%
+     - 11.45%
    * - Total
-     - 6.33% (93.68% acquired)
-     - 30.50% (69.50% acquired)
+     - 5.72% (94.29% acquired)
+     - 28.25% (71.75% acquired)
 
 Runs with the true value in place of one estimate (tuning seed 108,
 1,500 bursts, with the trial as first specified over the gradient lanes)

@@ -90,9 +90,11 @@ about 0.3% of its samples, while one at -7.5 dB still sits 28 dB above the
 quantization noise. The 24 LSB level first tried clipped about 4% of the
 samples at +7.5 dB, which moved the Stokes normal by tens of degrees because
 the second moments are dominated by the largest samples. At 16 LSB the
-sub-block power of a burst at -7.5 dB is near 65,000, so the testbench must
-program ``DET_ON`` to 0x4000 and ``DET_OFF`` to 0x2000 instead of their reset
-values.
+sub-block power of a burst at -7.5 dB is near 65,000, and that of a burst at
+-12 dB near 17,700 over an idle floor near 1,100. The register reset values
+``DET_ON`` = 0x2000 and ``DET_OFF`` = 0x1000 place every start of a -12 dB
+burst within about 6 symbols, which the 20 dB power step between bursts
+needs.
 
 3. DPI-C interface
 ==================
@@ -267,17 +269,17 @@ specification, except for the settings in the following table.
      - Value
      - Reason
    * - ``DET_ON``
-     - 0x4000
-     - model level (2.2)
+     - 0x2000
+     - register reset value (2.2)
    * - Context clock phase
      - true tau
      - stands for a previous burst of the same ONU
    * - CMA and DD loop delays
-     - 20 and 50 cycles
-     - equalizer (9), NCO (5), carrier error (25) and tap update (11)
+     - 17 and 46 cycles
+     - equalizer (9), NCO (5), carrier error (24) and tap update (8)
    * - ``conf_min``, ``power_min``
-     - 0xC800, 0x6000
-     - reset values of the Stokes unit section
+     - 0xC800, 0x6000 at P = 64, 0x999A, 0x6800 at P = 8
+     - reset values of ``STK_CFG`` in each build
    * - ``cma_fast_shift``, ``cma_fast_cycles``, ``cma_shift``, ``dd_shift``
      - 6, 8, 7 and 9
      - chosen in 7.3, ``cma_fast_shift`` differs from the reset value 5
@@ -548,20 +550,25 @@ given in the following table.
      - Frequency error above 40 MHz
      - Normal error rms, 99%
    * - ``model-stats``, all bursts
-     - 18,087 of 20,000 (90.4%)
-     - 314, 1,835, 3,564 MHz
-     - 933 (4.7%)
+     - 18,857 of 20,000 (94.3%)
+     - 190, 481, 3,185 MHz
+     - 462 (2.3%)
      - 11.2, 30.3 degrees
    * - ``model-stats``, worst DGD decile
-     - 1,267 of 2,000 (63.4%)
-     - 617, 3,149, 3,729 MHz
-     - 382 (19.1%)
+     - 1,435 of 2,000 (71.8%)
+     - 475, 2,719, 3,635 MHz
+     - 276 (13.8%)
      - 18.0, 55.7 degrees
    * - ``model-dgd``
-     - 529 of 1,000 (52.9%)
-     - 862, 3,285, 3,756 MHz
-     - 349 (34.9%)
+     - 588 of 1,000 (58.8%)
+     - 787, 3,263, 3,699 MHz
+     - 310 (31.0%)
      - 24.9, 76.3 degrees
+
+These figures are for the settings in force: the trial over every clean
+lane, ``DET_ON`` at 0x2000 and loop delays of 17 and 46 cycles. With the
+trial over the gradient lanes, a ``DET_ON`` of 0x4000 and loop delays of 20
+and 50 cycles the same runs gave 90.4% and 52.9%.
 
 The first integration of the model, with lag-by-lag unwrapping, one frame
 sync placement for both polarizations and no trial, gave 83.1% and 12.8% on

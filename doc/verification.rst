@@ -268,7 +268,8 @@ following table.
      -
    * - ``gain``
      - one ONU at -5, +5 and -5 dB, then -12, +8 and -12 dB
-     - OK, gain within 1 dB, BER at most 1e-4
+     - OK, gain within 1 dB, BER at most 1e-4, or 5e-4 for the -12 dB
+       bursts, whose ADC floor holds them near 12.5 dB Es/N0
      - gain error per burst
    * - ``reset_mid``
      - reset during the second of three bursts, a grant and an ID read in the

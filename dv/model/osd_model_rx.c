@@ -28,17 +28,19 @@ void osd_freq_default(osd_freq_search_t *s) {
 void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   memset(cfg, 0, sizeof(*cfg));
   cfg->p = p;
-  cfg->det_on = 16384.0;
+  cfg->det_on = 8192.0;
   cfg->det_count = 2;
   cfg->clk_line_min = 1024.0 / 65536.0;
   cfg->clk_weight = 1.0;
-  cfg->conf_min = 51200.0 / 65536.0;
-  cfg->power_min = 24576.0 / 65536.0;
+  // the layout build's Stokes window holds a quarter of the vectors, so its
+  // confidence limits are lower (register reset values of STK_CFG)
+  cfg->conf_min = (p < 64 ? 39322.0 : 51200.0) / 65536.0;
+  cfg->power_min = (p < 64 ? 26624.0 : 24576.0) / 65536.0;
   cfg->sync_min = 16384.0 / 65536.0;
   cfg->vv_half = 8;
   cfg->slip_pilots = 4;
-  cfg->cma_delay = 20;
-  cfg->dd_delay = 50;
+  cfg->cma_delay = 17;
+  cfg->dd_delay = 46;
   cfg->cma_shift = 7;
   cfg->cma_fast_shift = 6;
   cfg->cma_fast_cycles = 8;

@@ -419,7 +419,10 @@ task automatic test_gain();
   w = now() + 100;
   foreach (onu[i]) begin
     b = clean_burst(onu[i], w, 64, power[i]);
-    b.max_ber = 1.0e-4;
+    // At -12 dB the ADC floor holds the burst near 12.5 dB Es/N0, where QPSK
+    // 0.6 dB from theory gives about 4e-5, so 8,192 bits see one error in a
+    // third of the runs. The limit allows four errors there.
+    b.max_ber = (power[i] < -10.0) ? 5.0e-4 : 1.0e-4;
     send(b);
     w = next_window(b, 40);
   end
