@@ -547,8 +547,8 @@ table.
      - clock phase used, turns of a symbol period
    * - 2
      - 63:52
-     - reserved
-     - zero
+     - ``freq_acq``
+     - acquisition frequency, turns per symbol, signed, LSB 2^-14 (9.2)
    * - 3
      - 15:0
      - ``evm``
@@ -564,7 +564,7 @@ table.
    * - 3
      - 63:48
      - ``dgd``
-     - DGD from the taps, symbols, U4.12 (zero in this release)
+     - DGD from the equalizer taps, symbols, U4.12 (9.3)
 
 Fields that do not apply to a report without data (EARLY, MISSED, INVALID,
 COLLISION without context) are zero, except ``tag``, ``onu``, ``fmt``,
@@ -636,6 +636,137 @@ The flag bits are listed in the following table.
      - FREQ_PRIOR
      - the context frequency was used as the NCO's starting point
 
+9.1 Measurement points
+----------------------
+
+The monitor fills the report of every received burst (every status except
+EARLY, MISSED, INVALID and COLLISION without context) after the burst's last
+window cycle has passed carrier recovery. Its fields are measured at the
+points listed in the following table. W = L + 1 + ceil(34 / P) is the length
+of the burst's main-path window for a grant of L cycles (the Microarchitecture
+Specification, section 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Measured on
+     - When
+   * - ``evm``, ``snr``
+     - carrier-recovery output, payload positions s = g P / 8 (g = 0 to 7)
+       of both polarizations whose LLRs are not zeroed
+     - every payload cycle of the window
+   * - ``slips``, ``reseeds``
+     - corrected cycle slips and equalizer re-seeds
+     - from the end of the previous window to the end of this one
+   * - ``freq_acq``
+     - NCO frequency when the preamble estimate is applied
+     - once, at window cycle ``T_NCO_VALID`` of the equalizer output
+   * - ``freq``
+     - NCO frequency, including slow tracking
+     - when the NCO works on the window's last cycles
+   * - ``pdl``, ``conf_ratio``
+     - Stokes cloud of the preamble
+     - at acquisition
+   * - ``dgd``
+     - equalizer taps (9.3)
+     - tap set in use when window cycle W - 2 enters the equalizer
+
+EVM is ``sqrt(sum |z - d|^2 / n)`` over the n measured symbols z with their
+DP-QPSK decisions d at +/-1/sqrt(2) per dimension, and
+``snr = -20 log10(evm)``. A burst with no measured symbol has ``evm`` 0xFFFF
+and ``snr`` 0. Note that every zeroed LLR position (after a loss, and the whole
+burst on SYNC_FAIL) is left out.
+
+9.2 Frequency fields
+--------------------
+
+``freq_acq`` is the NCO frequency applied by the burst's acquisition, which
+is the preamble estimate (or the context frequency if no estimate was
+applied), shifted right by 8 bits with sign (rounded towards minus
+infinity). Its LSB is 2^-14 turns per symbol and its range is +/-1/8 turn per
+symbol. ``freq`` is the full 20-bit NCO frequency near the burst end. Both are
+offsets in turns per symbol, so a value v of ``freq`` is v x 2^-22 x
+400 MHz x P in hertz. The 20-bit acquisition value is in the register
+MON_FREQ_ACQ (10.4).
+
+9.3 DGD
+-------
+
+The DGD is taken once per burst from the equalizer taps in use when the
+burst's window cycle W - 2 enters the equalizer. At legal spacing that tap
+set is at least 6 cycles older than the next burst's trial seed (the
+Microarchitecture Specification, section 4.1), so it always belongs to the
+burst. With h_f[k] the tap k (k = 0 to 8) of filter f, the responses at
+-1/4 and +1/4 of the symbol rate are the 2x2 matrices
+
+* A = [[A_xx, A_xy], [A_yx, A_yy]] with A_f = sum over k of
+  h_f[k] exp(+j pi (k - 4) / 4),
+* B = [[B_xx, B_xy], [B_yx, B_yy]] with B_f = sum over k of
+  h_f[k] exp(-j pi (k - 4) / 4).
+
+Both frequencies lie in the flat part of the spectrum, where the equalizer is
+well trained.
+
+With t = trace(adj(A) B) and d = det(A) det(B), the angle
+
+``alpha = atan2(sqrt(max(0, 4 |d| - |t|^2)), |t|)``
+
+lies in [0, pi/2], and ``dgd`` = round(4096 x 2 alpha / pi) symbols in U4.12,
+from 0 to 4096 (one symbol). For a channel of first-order DGD tau the
+eigenvalues of A^-1 B are c exp(+/-j pi tau / 2), so 2 alpha / pi is tau.
+A DGD above one symbol aliases. A tap set with t = 0 and d = 0 gives 0. The
+unit computes the formula in fixed point, and the bounds of 9.4 include its
+rounding.
+
+9.4 Estimate bounds
+-------------------
+
+The monitor's estimates are within the bounds of the following table of the
+channel model's true values (the Reference Model Specification, section 2).
+A bound applies to DP-QPSK bursts reported OK with LOCKED set, in channels
+with uniform random polarization, DGD up to half a symbol, PDL up to 3 dB,
++/-2 GHz offset, 500 kHz combined linewidth, a 15 dB power spread and Es/N0
+from 7 dB to 20 dB. At least 95% of such bursts of a run (rounded down) must
+be within every bound. PDL_t, DGD_t, f_t and Es/N0 are the model's values, and
+r = 10^(-PDL_t / 20).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate
+     - Bound at P = 64
+     - Bound at P = 8
+     - Main error source
+   * - ``dgd``
+     - abs(dgd - DGD_t) <= 0.10 symbol
+     - abs(dgd - DGD_t) <= 0.15 symbol
+     - tap misadjustment and the 9-tap truncation of the fractional delay
+   * - ``pdl``
+     - abs(pdl - PDL_t) <= 0.2 PDL_t + 0.5 dB
+     - abs(pdl - PDL_t) <= 0.2 PDL_t + 1.0 dB
+     - ASE in the mean s0 (offset scaled by 0.83 at 7 dB), cloud size
+   * - ``freq_acq``
+     - abs(f - f_t) <= 1.6e-3 turn per symbol
+     - abs(f - f_t) <= 8.0e-3 turn per symbol
+     - fourth-power estimate over 8 cycles, DGD crosstalk
+   * - ``freq``
+     - abs(f - f_t) <= 1.6e-3 turn per symbol
+     - abs(f - f_t) <= 8.0e-3 turn per symbol
+     - loop noise and phase-noise wander
+   * - ``snr``
+     - Es/N0 - 1.5 dB - 10 log10((1 + r^2)^2 / (4 r^2)) <= snr <= Es/N0 + 0.5 dB
+     - same
+     - implementation penalty, PDL noise enhancement, decision errors
+   * - ``evm``
+     - the ``snr`` bound applied to -20 log10(evm / 65536)
+     - same
+     - as ``snr``
+
+At 25.6 GBaud, 1.6e-3 turn per symbol is 41 MHz. The running values of
+MON_EVM and MON_SNR (10.4) meet the same bounds in a run of constant Es/N0
+and PDL.
+
 10. Registers
 =============
 
@@ -643,11 +774,11 @@ The flag bits are listed in the following table.
 -----------
 
 Registers are 32 bits wide at word-aligned byte addresses. Writes honour
-``pstrb``. Register accesses complete without wait states, and ONU context
-accesses insert wait states until the table is reached. An access to an
-address outside the map completes with ``pslverr`` high, a read returning
-zero and a write changing nothing. Read-only registers ignore writes without
-an error.
+``pstrb``. Register accesses complete without wait states, except CAP_DATA
+reads (10.5), and ONU context accesses insert wait states until the table is
+reached. An access to an address outside the map completes with ``pslverr``
+high, a read returning zero and a write changing nothing. Read-only registers
+ignore writes without an error.
 
 10.2 Map
 --------
@@ -780,6 +911,101 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
      - RO
      - 0
      - starts that matched no grant
+   * - 0x0B0
+     - MON_BURST
+     - RO
+     - 0
+     - last measured burst: 7:0 tag, 15:8 ONU, 19:16 status, 24 LOCKED,
+       31 valid
+   * - 0x0B4
+     - MON_DGD
+     - RO
+     - 0
+     - 15:0 ``dgd`` of the last measured burst, U4.12 symbols
+   * - 0x0B8
+     - MON_PDL
+     - RO
+     - 0
+     - ``pdl`` of the last measured burst, Q8.8 dB, sign-extended
+   * - 0x0BC
+     - MON_FREQ_ACQ
+     - RO
+     - 0
+     - acquisition frequency of the last measured burst, LSB 2^-22 turns per
+       symbol, 20 bits sign-extended
+   * - 0x0C0
+     - MON_FREQ_END
+     - RO
+     - 0
+     - ``freq`` of the last measured burst, sign-extended
+   * - 0x0C4
+     - MON_EVM
+     - RO
+     - 0
+     - 15:0 ``evm`` of the last measured burst, 31:16 running EVM, U0.16
+   * - 0x0C8
+     - MON_SNR
+     - RO
+     - 0
+     - 15:0 ``snr`` of the last measured burst, 31:16 running SNR, Q8.8 dB
+   * - 0x0CC
+     - MON_CNT_LOCK
+     - RO
+     - 0
+     - measured bursts with LOCKED set
+   * - 0x0D0
+     - MON_CNT_UNLOCK
+     - RO
+     - 0
+     - measured bursts with LOCKED clear
+   * - 0x0D4
+     - MON_CNT_SLIP
+     - RO
+     - 0
+     - sum of ``slips`` over measured bursts
+   * - 0x0D8
+     - MON_CNT_RESEED
+     - RO
+     - 0
+     - sum of ``reseeds`` over measured bursts
+   * - 0x0DC
+     - MON_CNT_ERROR
+     - RO
+     - 0
+     - measured bursts with a status other than OK
+   * - 0x0E0
+     - MON_CLEAR
+     - WO
+     - 0
+     - write 1 to clear: 0 MON_CNT_LOCK, 1 MON_CNT_UNLOCK, 2 MON_CNT_SLIP,
+       3 MON_CNT_RESEED, 4 MON_CNT_ERROR, 8 running EVM and SNR; reads 0
+   * - 0x0E4
+     - CAP_CTRL
+     - RW
+     - 0
+     - 1:0 mode, 15:8 match, 19:16 status code, 30 CANCEL and 31 ARM
+       (write 1, read 0)
+   * - 0x0E8
+     - CAP_STATUS
+     - RO
+     - 0
+     - 2:0 state, 26:16 symbols per polarization captured
+   * - 0x0EC
+     - CAP_BURST
+     - RO
+     - 0
+     - captured burst when FILLED, else 0: 7:0 tag, 15:8 ONU, 19:16 status
+   * - 0x0F0
+     - CAP_INDEX
+     - RW
+     - 0
+     - 10:0 word index of the next CAP_DATA read
+   * - 0x0F4
+     - CAP_DATA
+     - RO
+     - 0
+     - captured word at CAP_INDEX: 15:0 real, 31:16 imaginary, each
+       sign-extended from 12 bits
    * - 0x800 + 8 n
      - CTX n word 0
      - RW
@@ -806,6 +1032,128 @@ programs it with the transmit pulse's matched filter convolved with the
 compensation of the link's nominal dispersion, scaled for unit symbol power
 at the equalizer output when the gained input has the AGC target power.
 The reset value is the identity.
+
+10.4 Monitor registers
+----------------------
+
+A measured burst is a burst whose report is filled by the monitor (9.1).
+MON_BURST to MON_SNR and the MON_CNT counters are updated together in the
+cycle in which the monitor fills the burst's report slot. The report's first
+beat is valid on ``rpt_t*`` at least two cycles later, so a read issued after
+a report has been seen returns the values of that burst or of a later one.
+Reports that the sequencer fills (EARLY, MISSED, INVALID and COLLISION
+without context) change no monitor register. MON_BURST bit 31 is set by the
+first measured burst after reset.
+
+The running EVM and SNR are exponential averages over the measured bursts
+whose ``evm`` is not 0xFFFF. A clear of bit 8 of MON_CLEAR sets both to
+zero. The first such burst after reset or after that clear loads its own
+value x. Every later one updates
+the running value v to v + floor((x - v) / 8), with x - v formed in 17 bits
+signed (unsigned EVM, signed SNR). Bursts without measured symbols leave
+both running values unchanged.
+
+The MON_CNT counters wrap at 2^32. MON_CNT_SLIP and MON_CNT_RESEED add the
+report's saturated ``slips`` and ``reseeds`` fields. A write to MON_CLEAR
+honours ``pstrb`` (byte 0 for bits 0 to 4, byte 1 for bit 8) and takes
+effect in the cycle in which its access completes. When a measured burst
+updates a counter in that same cycle, the counter is cleared and then counts
+that burst, so it reads the burst's increment (1, or the report's ``slips``
+or ``reseeds``), and a cleared running value loads that burst's value. No
+burst is therefore lost or counted twice by a clear. Bits of MON_CLEAR that
+are written 0 leave their counter alone, and the existing counters of 10.2
+(CNT_GRANT to CNT_UNMATCHED) are not cleared by any write.
+
+10.5 Capture buffer
+-------------------
+
+The capture buffer holds the carrier-recovery output of one selected burst,
+up to 1,024 symbol positions per polarization with 12-bit real and
+imaginary parts in the symbol format (1.0 = 512, DP-QPSK decisions at
++/-362). Row r of the buffer is the main-path cycle that leaves as LLR beat r
+of the burst (r = 0 is the beat with ``first`` set), and it holds every
+position s = 0 to P - 1 of both polarizations, payload or not. Capture stops
+after the burst's last LLR beat or after 1,024 / P rows (16 at P = 64, 128 at
+P = 8), whichever comes first. Word i of the buffer is symbol position
+n = floor(i / 2) = r P + s of polarization i mod 2 (0 for X, 1 for Y). Note
+that the positions are those of the LLR beats, so a polarization delayed by
+frame sync (8.4) is captured after the delay.
+
+The states in CAP_STATUS are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - IDLE
+     - nothing armed, no contents
+   * - 1
+     - ARMED
+     - waiting for a burst that meets the mode
+   * - 2
+     - CAPTURING
+     - rows of the selected burst are being written
+   * - 3
+     - PENDING
+     - capture done, waiting for the burst's report
+   * - 4
+     - FILLED
+     - contents readable, CAP_BURST holds the burst
+
+A write with ARM set arms the buffer with the mode, match and status code of
+that same write (after strobes). The modes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Name
+     - Burst captured
+   * - 0
+     - NEXT
+     - the next burst with LLR beats
+   * - 1
+     - ONU
+     - the next burst with LLR beats whose ONU ID equals ``match``
+   * - 2
+     - TAG
+     - the next burst with LLR beats whose tag equals ``match``
+   * - 3
+     - STATUS
+     - the next burst with LLR beats whose report status equals the status
+       code
+
+A burst is eligible when its first LLR beat is on ``llr_t*`` at least 8
+cycles after the ARM write completes, and never when that beat came before
+the write. In modes NEXT, ONU and TAG the buffer goes from ARMED to
+CAPTURING with the burst's first beat, to PENDING after its last captured
+row, and to FILLED in the cycle in which the monitor fills the burst's report
+(10.4). In mode STATUS every eligible burst is captured, and at its report
+the buffer goes to FILLED if the status matches and back to ARMED (symbol
+count zero) if it does not. A burst whose first beat comes while the buffer
+is PENDING is not captured. Bursts that end without LLR beats (EARLY, MISSED,
+INVALID, COLLISION without context) are never captured, so mode STATUS never
+fills on those codes.
+
+CAP_STATUS gives the symbols per polarization captured so far (P times the
+rows written). A CAP_DATA read in state FILLED of a word i below twice that
+count returns the word with two wait states. Every other CAP_DATA read,
+including any read while ARMED, CAPTURING or PENDING, completes without wait
+states and returns zero. CAP_INDEX advances by one (modulo 2,048) after every
+completed CAP_DATA read, and a write to CAP_INDEX sets it.
+
+An ARM write in any state, including CAPTURING and PENDING, abandons the
+current capture and its contents, sets the symbol count to zero and arms
+with the new settings. The burst that was being captured cannot be selected
+again, because its first beat has passed. A write with CANCEL set returns the
+buffer to IDLE with a count of zero, and CANCEL wins when both bits are
+written 1. Reset returns the buffer to IDLE with a count of zero and clears
+CAP_CTRL, CAP_INDEX and CAP_BURST. The RAM contents are not cleared by reset,
+but because a word is only read in state FILLED, below the count of the
+capture that filled it, no word written before the reset is ever returned.
 
 11. ONU context table
 =====================

@@ -23,6 +23,7 @@ rtl/common/osd_trial_if.sv
 rtl/common/osd_sym_if.sv
 rtl/common/osd_tap_if.sv
 rtl/common/osd_wb_if.sv
+rtl/monitor/osd_monitor_if.sv
 rtl/common/osd_ram_1p.sv
 rtl/common/osd_ram_1r1w.sv
 rtl/frontend/osd_fe_agc.sv
@@ -83,6 +84,8 @@ rtl/carrier/osd_car_tree.sv
 rtl/carrier/osd_car_vv.sv
 rtl/carrier/osd_carrier.sv
 rtl/demapper/osd_demapper.sv
+rtl/monitor/osd_monitor_dgd.sv
+rtl/monitor/osd_monitor_capture.sv
 rtl/monitor/osd_monitor.sv
 rtl/regfile/osd_regfile.sv
 rtl/top/osd_top.sv

@@ -28,6 +28,24 @@
 #define OSD_CNT_STATUS(c)    (0x084u + 4u * (c))
 #define OSD_CNT_DETECT       0x0A4u
 #define OSD_CNT_UNMATCHED    0x0A8u
+#define OSD_MON_BURST        0x0B0u
+#define OSD_MON_DGD          0x0B4u
+#define OSD_MON_PDL          0x0B8u
+#define OSD_MON_FREQ_ACQ     0x0BCu
+#define OSD_MON_FREQ_END     0x0C0u
+#define OSD_MON_EVM          0x0C4u
+#define OSD_MON_SNR          0x0C8u
+#define OSD_MON_CNT_LOCK     0x0CCu
+#define OSD_MON_CNT_UNLOCK   0x0D0u
+#define OSD_MON_CNT_SLIP     0x0D4u
+#define OSD_MON_CNT_RESEED   0x0D8u
+#define OSD_MON_CNT_ERROR    0x0DCu
+#define OSD_MON_CLEAR        0x0E0u
+#define OSD_CAP_CTRL         0x0E4u
+#define OSD_CAP_STATUS       0x0E8u
+#define OSD_CAP_BURST        0x0ECu
+#define OSD_CAP_INDEX        0x0F0u
+#define OSD_CAP_DATA         0x0F4u
 #define OSD_CTX_WORD0(n)     (0x800u + 8u * (n))
 #define OSD_CTX_WORD1(n)     (0x804u + 8u * (n))
 
@@ -108,6 +126,64 @@
 #define OSD_CTX_FREQ_SHIFT              0u
 #define OSD_CTX_FREQ_MASK               0xFFFFFu
 #define OSD_CTX_VALID                   (1u << 31)
+
+/* MON_BURST, last measured burst */
+#define OSD_MON_BURST_TAG_SHIFT         0u
+#define OSD_MON_BURST_ONU_SHIFT         8u
+#define OSD_MON_BURST_STATUS_SHIFT      16u
+#define OSD_MON_BURST_STATUS_MASK       0xFu
+#define OSD_MON_BURST_LOCKED            (1u << 24)
+#define OSD_MON_BURST_VALID             (1u << 31)
+
+/* MON_EVM and MON_SNR: last burst low, running value high */
+#define OSD_MON_LAST_SHIFT              0u
+#define OSD_MON_RUNNING_SHIFT           16u
+#define OSD_MON_HALF_MASK               0xFFFFu
+
+/* MON_CLEAR */
+#define OSD_MON_CLEAR_LOCK              (1u << 0)
+#define OSD_MON_CLEAR_UNLOCK            (1u << 1)
+#define OSD_MON_CLEAR_SLIP              (1u << 2)
+#define OSD_MON_CLEAR_RESEED            (1u << 3)
+#define OSD_MON_CLEAR_ERROR             (1u << 4)
+#define OSD_MON_CLEAR_RUNNING           (1u << 8)
+
+/* CAP_CTRL */
+#define OSD_CAP_CTRL_MODE_SHIFT         0u
+#define OSD_CAP_CTRL_MODE_MASK          0x3u
+#define OSD_CAP_MODE_NEXT               0u
+#define OSD_CAP_MODE_ONU                1u
+#define OSD_CAP_MODE_TAG                2u
+#define OSD_CAP_MODE_STATUS             3u
+#define OSD_CAP_CTRL_MATCH_SHIFT        8u
+#define OSD_CAP_CTRL_MATCH_MASK         0xFFu
+#define OSD_CAP_CTRL_CODE_SHIFT         16u
+#define OSD_CAP_CTRL_CODE_MASK          0xFu
+#define OSD_CAP_CTRL_CANCEL             (1u << 30)
+#define OSD_CAP_CTRL_ARM                (1u << 31)
+
+/* CAP_STATUS */
+#define OSD_CAP_STATE_MASK              0x7u
+#define OSD_CAP_STATE_IDLE              0u
+#define OSD_CAP_STATE_ARMED             1u
+#define OSD_CAP_STATE_CAPTURING         2u
+#define OSD_CAP_STATE_PENDING           3u
+#define OSD_CAP_STATE_FILLED            4u
+#define OSD_CAP_STATUS_COUNT_SHIFT      16u
+#define OSD_CAP_STATUS_COUNT_MASK       0x7FFu
+
+/* capture buffer, word i is position i / 2 of polarization i % 2 */
+#define OSD_CAP_SYMBOLS                 1024u
+#define OSD_CAP_WORDS                   2048u
+#define OSD_CAP_RE_SHIFT                0u
+#define OSD_CAP_IM_SHIFT                16u
+
+/* report beat 2 and 3 monitor fields */
+#define OSD_RPT_FREQ_ACQ_SHIFT          52u
+#define OSD_RPT_FREQ_ACQ_MASK           0xFFFu
+#define OSD_RPT_DGD_SHIFT               48u
+#define OSD_RPT_DGD_MASK                0xFFFFu
+#define OSD_DGD_ONE_SYMBOL              4096u
 
 /* report status codes */
 #define OSD_ST_OK                       0u

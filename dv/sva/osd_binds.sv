@@ -53,7 +53,8 @@ bind osd_top osd_regfile_sva u_regfile_sva (
     .tvalid   (rpt_tvalid),
     .tready   (rpt_tready),
     .tdata    (rpt_tdata),
-    .tlast    (rpt_tlast)
+    .tlast    (rpt_tlast),
+    .cap_read (mreg.cap_read)
 );
 
 bind osd_top osd_monitor_sva u_monitor_sva (
@@ -66,7 +67,12 @@ bind osd_top osd_monitor_sva u_monitor_sva (
     .dem_last  (dem.sb.last),
     .mon_valid (rpt.mon_valid),
     .mon_ready (rpt.mon_ready),
-    .wb_valid  (wb.valid)
+    .wb_valid  (wb.valid),
+    .dgd_busy  (u_monitor.dgd_busy),
+    .report_dgd(rpt.mon_report.dgd),
+    .cap_state (mreg.cap_state),
+    .cap_count (mreg.cap_count),
+    .cap_read  (mreg.cap_read)
 );
 
 bind osd_top osd_frontend_sva #(

@@ -14,7 +14,12 @@ module osd_monitor_sva
     input logic dem_last,
     input logic mon_valid,
     input logic mon_ready,
-    input logic wb_valid
+    input logic wb_valid,
+    input logic dgd_busy,
+    input logic [15:0] report_dgd,
+    input logic [2:0] cap_state,
+    input logic [10:0] cap_count,
+    input logic cap_read
 );
 
   // bursts between window end and report fill
@@ -43,5 +48,21 @@ module osd_monitor_sva
   // write-back follows its fill
   a_wb_after_fill :
   assert property (@(posedge clk) disable iff (rst) wb_valid |-> $past(mon_valid && mon_ready));
+
+  // DGD ready before the fill, and within one symbol
+  a_fill_after_dgd :
+  assert property (@(posedge clk) disable iff (rst) mon_valid |-> !dgd_busy);
+  a_dgd_range :
+  assert property (@(posedge clk) disable iff (rst) mon_valid |-> report_dgd <= 16'd4096);
+
+  // capture state and count
+  a_cap_state_legal :
+  assert property (@(posedge clk) disable iff (rst) cap_state <= 3'd4);
+  a_cap_count_range :
+  assert property (@(posedge clk) disable iff (rst) cap_count <= 11'd1024);
+  a_cap_idle_empty :
+  assert property (@(posedge clk) disable iff (rst) cap_state <= 3'd1 |-> cap_count == '0);
+  a_cap_read_filled :
+  assert property (@(posedge clk) disable iff (rst) cap_read |-> cap_state == 3'd4);
 
 endmodule

@@ -20,7 +20,8 @@ module osd_regfile_sva
     input logic                  tvalid,
     input logic                  tready,
     input logic [          63:0] tdata,
-    input logic                  tlast
+    input logic                  tlast,
+    input logic                  cap_read
 );
 
   // shadow of reserved and filled slots
@@ -77,5 +78,9 @@ module osd_regfile_sva
   assert property (@(posedge clk) rst |-> !pready && !tvalid && !rsv_ready);
   a_apb_ready_in_access :
   assert property (@(posedge clk) disable iff (rst) pready |-> psel && penable);
+
+  // capture reads complete after two wait states
+  a_cap_read_wait :
+  assert property (@(posedge clk) disable iff (rst) cap_read |-> !pready ##1 !pready ##1 pready);
 
 endmodule

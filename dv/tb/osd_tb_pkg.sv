@@ -557,10 +557,10 @@ package osd_tb_pkg;
         osd_tb_log::error($sformatf(
                           "%s invalid code %0d with status %0d", b.name(), r.invalid, r.status));
       end
-      if (r.reserved0 != 0 || r.reserved2 != 0)
+      if (r.reserved0 != 0)
         osd_tb_log::error($sformatf("%s reserved report bits set", b.name()));
-      if (r.dgd != 0)
-        osd_tb_log::error($sformatf("%s dgd %0d, zero in this release", b.name(), r.dgd));
+      if (r.dgd > 16'd4096)
+        osd_tb_log::error($sformatf("%s dgd %0d above one symbol", b.name(), r.dgd));
       if (has_data(r)) check_received(b, r);
       else check_empty(b, r);
     endfunction

@@ -884,6 +884,8 @@ task automatic test_reseed();
   summarize_llr();
 endtask
 
+`include "osd_tb_monitor.svh"
+
 // ---------------------------------------------------------------------------
 // Dispatch
 // ---------------------------------------------------------------------------
@@ -919,6 +921,16 @@ task automatic run_test(string name);
     "half_solver":        test_half_solver();
     "payload_degenerate": test_payload_degenerate();
     "collision_late":     test_collision_late();
+    "monitor_short":      test_monitor_short();
+    "monitor_long":       test_monitor_long();
+    "cap_onu":            test_cap_onu();
+    "cap_tag":            test_cap_tag();
+    "cap_status":         test_cap_status();
+    "cap_next":           test_cap_next();
+    "cap_read_busy":      test_cap_read_busy();
+    "cap_rearm":          test_cap_rearm();
+    "cap_reset":          test_cap_reset();
+    "mon_clear_race":     test_mon_clear_race();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

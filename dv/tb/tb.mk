@@ -110,3 +110,9 @@ test-penalty: tb-p64 $(if $(PYTHON),$(PYTHON))
 
 test-tracking: tb-p64
 	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 tracking
+
+# monitor estimates over 200 bursts at both sizes
+.PHONY: test-monitor
+test-monitor: tb-p64 tb-p8
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 monitor_long
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p8 monitor_long

@@ -210,7 +210,7 @@ package osd_pkg;
     logic signed [15:0]       snr;
     logic [15:0]              evm;
     // beat 2
-    logic [11:0]              reserved2;
+    logic signed [11:0]       freq_acq;
     logic [15:0]              clk_phase;
     logic [15:0]              gain;
     logic signed [FREQ_W-1:0] freq;

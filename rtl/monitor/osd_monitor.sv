@@ -16,7 +16,8 @@ module osd_monitor
           osd_tap_if.snk      taps,
           osd_trial_if.mon    trial,
           osd_rpt_if.mon      rpt,
-          osd_wb_if.src       wb
+          osd_wb_if.src       wb,
+          osd_monitor_if.mon  mreg
 );
 
   localparam int NE = (P < 8) ? P : 8;  // EVM lanes per polarization
@@ -33,6 +34,8 @@ module osd_monitor
   localparam int DB_PER_LOG2 = 771;  // 10 log10(2) in Q8.8, times 256
   localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
   localparam int NCO_LEAD = LAT_NCO + LAT_CARRIER;
+  localparam int TAP_LEAD = LAT_MIMO + NCO_LEAD + 2;
+  localparam int FREQ_ACQ_SHIFT = 8;
 
   typedef enum logic [2:0] {
     FIN_IDLE,
@@ -201,7 +204,7 @@ module osd_monitor
   logic                sync_ok;
   logic                sync_seen;
   logic                swap;
-  logic        [1:0]   skew;
+  logic [         1:0] skew;
   logic                tree_end;
   logic                tree_first;
 
@@ -296,12 +299,65 @@ module osd_monitor
     end
   end
 
+  // The estimate of a window is applied near its cycle 0 on this bus and the
+  // next window's estimate only after this window's end, so the last pulse
+  // before the end belongs to the window. The value is taken one cycle after
+  // the pulse, because frq_value follows the NCO register one cycle late.
+  logic signed [FREQ_W-1:0] acq_freq;
+  logic                     acq_seen;
+  logic                     acq_take;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      acq_take <= 1'b0;
+      acq_seen <= 1'b0;
+    end else begin
+      acq_take <= evt.frq_valid;
+      if (acq_take) begin
+        acq_seen <= 1'b1;
+      end else if (win_end) begin
+        acq_seen <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq_take) begin
+      acq_freq <= evt.frq_value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DGD from the taps
+  // ---------------------------------------------------------------------------
+  // The taps are taken while window cycle W - 2 is at the equalizer input,
+  // which this bus sees TAP_LEAD - 2 cycles later, before the next burst's
+  // trial seed can overwrite them.
+  logic             dgd_start;
+  logic             dgd_busy;
+  logic [     15:0] dgd_value;
+  logic [CYC_W-1:0] snap_cycle;
+
+  assign snap_cycle = CYC_W'(dem.sb.length) + CYC_W'(WIN_EXTRA) - CYC_W'(TAP_LEAD);
+  assign dgd_start  = dem.valid && dem.sb.active && dem.sb.cycle == snap_cycle;
+
+  osd_monitor_dgd u_dgd (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (dgd_start),
+      .taps_re(taps.re),
+      .taps_im(taps.im),
+      .busy   (dgd_busy),
+      .dgd    (dgd_value)
+  );
+
   // ---------------------------------------------------------------------------
   // Window end capture
   // ---------------------------------------------------------------------------
   osd_report_t                  report;
   osd_acq_t                     fin_acq;
   logic signed [    FREQ_W-1:0] fin_freq;
+  logic signed [    FREQ_W-1:0] fin_freq_acq;
   logic                         fin_locked;
   logic        [     ONU_W-1:0] fin_onu;
   logic        [RPT_SLOT_W-1:0] fin_slot;
@@ -323,6 +379,7 @@ module osd_monitor
     if (win_end) begin
       fin_acq       <= end_acq;
       fin_freq      <= freq_pick;
+      fin_freq_acq  <= acq_seen ? acq_freq : '0;
       fin_locked    <= evt.car_locked;
       fin_onu       <= dem.sb.onu;
       fin_tag       <= dem.sb.tag;
@@ -443,7 +500,7 @@ module osd_monitor
           end
         end
         FIN_FILL: begin
-          if (rpt.mon_ready) begin
+          if (rpt.mon_ready && !dgd_busy) begin
             fin_state <= fin_locked ? FIN_WRITE_BACK : FIN_IDLE;
           end
         end
@@ -526,13 +583,14 @@ module osd_monitor
     report.llr_beats             = fin_beats;
     report.conf_ratio            = fin_acq.conf_ratio;
     report.freq                  = fin_freq;
+    report.freq_acq              = 12'(fin_freq_acq >>> FREQ_ACQ_SHIFT);
     report.gain                  = fin_acq.gain;
     report.clk_phase             = fin_phase;
     report.pol_skew              = fin_skew;
     report.evm                   = fin_cnt == '0 ? 16'hFFFF : evm;
     report.snr                   = fin_cnt == '0 ? 16'sd0 : snr;
     report.pdl                   = fin_acq.pdl;
-    report.dgd                   = '0;
+    report.dgd                   = dgd_value;
     report.flags[FLAG_LOCKED]    = fin_locked;
     report.flags[FLAG_LOW_CONF]  = !fin_acq.confident;
     report.flags[FLAG_CLK_FBK]   = fin_acq.clk_fallback;
@@ -554,9 +612,35 @@ module osd_monitor
     end
   end
 
-  assign rpt.mon_valid    = fin_state == FIN_FILL;
-  assign rpt.mon_slot     = fin_slot;
-  assign rpt.mon_report   = report;
+  assign rpt.mon_valid  = fin_state == FIN_FILL && !dgd_busy;
+  assign rpt.mon_slot   = fin_slot;
+  assign rpt.mon_report = report;
+
+  assign mreg.freq_acq  = fin_freq_acq;
+
+  // ---------------------------------------------------------------------------
+  // Capture buffer
+  // ---------------------------------------------------------------------------
+  osd_monitor_capture #(
+      .P(P)
+  ) u_capture (
+      .clk        (clk),
+      .rst        (rst),
+      .beat_valid (dem.valid),
+      .beat_first (dem.beat_first),
+      .beat_end   (dem.beat_last || (dem.sb.active && dem.sb.last)),
+      .beat_onu   (dem.sb.onu),
+      .beat_tag   (dem.sb.tag),
+      .beat_slot  (dem.sb.slot),
+      .x_re       (dem.x_re),
+      .x_im       (dem.x_im),
+      .y_re       (dem.y_re),
+      .y_im       (dem.y_im),
+      .fill       (rpt.mon_valid && rpt.mon_ready),
+      .fill_slot  (fin_slot),
+      .fill_status(report.status),
+      .mreg       (mreg)
+  );
 
   // ---------------------------------------------------------------------------
   // Context write-back, only after a locked burst
@@ -572,14 +656,11 @@ module osd_monitor
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
-  // DGD from the taps and the capture buffer are not built yet, so the taps,
-  // the noise estimate and the control fields are read only to keep lint
-  // quiet about them.
   logic unused;
-  assign unused = ^{taps.load, taps.re, taps.im, taps.epoch, evt.car_noise_valid,
+  assign unused = ^{taps.load, taps.epoch, evt.car_noise_valid,
                     evt.car_noise, evt.tap_dd, evt.frq_valid, cfg.cfg, hov.sb,
                     rec_valid, dem.llr_scale, dem.pilot, dem.beat_first, dem.beat_last,
-                    dem.sb.cycle, dem.sb.length, dem.sb.det_sample, dem.sb.epoch,
+                    dem.sb.det_sample, dem.sb.epoch,
                     fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
                     fin_acq.freq_prior, fin_acq.clk_phase, mant_sq[14:0], snr_wide[7:0], saturate};
 

@@ -7,14 +7,15 @@ module osd_regfile
 #(
     parameter int P = 64
 ) (
-    input logic                clk,
-    input logic                rst,
-          osd_apb_if.completer apb,
-          osd_cfg_if.reg_side  cfg,
-          osd_stat_if.reg_side stat,
-          osd_ctx_if.reg_side  ctx,
-          osd_rpt_if.queue     rpt,
-          osd_axis_if.tx       rpt_out
+    input logic                   clk,
+    input logic                   rst,
+          osd_apb_if.completer    apb,
+          osd_cfg_if.reg_side     cfg,
+          osd_stat_if.reg_side    stat,
+          osd_ctx_if.reg_side     ctx,
+          osd_rpt_if.queue        rpt,
+          osd_axis_if.tx          rpt_out,
+          osd_monitor_if.reg_side mreg
 );
 
   // ---------------------------------------------------------------------------
@@ -42,6 +43,20 @@ module osd_regfile
   localparam logic [APB_AW-1:0] ADDR_CNT_STATUS = 12'h084;
   localparam logic [APB_AW-1:0] ADDR_CNT_DETECT = 12'h0A4;
   localparam logic [APB_AW-1:0] ADDR_CNT_UNMAT = 12'h0A8;
+  localparam logic [APB_AW-1:0] ADDR_MON_BURST = 12'h0B0;
+  localparam logic [APB_AW-1:0] ADDR_MON_DGD = 12'h0B4;
+  localparam logic [APB_AW-1:0] ADDR_MON_PDL = 12'h0B8;
+  localparam logic [APB_AW-1:0] ADDR_MON_FREQ_ACQ = 12'h0BC;
+  localparam logic [APB_AW-1:0] ADDR_MON_FREQ_END = 12'h0C0;
+  localparam logic [APB_AW-1:0] ADDR_MON_EVM = 12'h0C4;
+  localparam logic [APB_AW-1:0] ADDR_MON_SNR = 12'h0C8;
+  localparam logic [APB_AW-1:0] ADDR_MON_CNT = 12'h0CC;
+  localparam logic [APB_AW-1:0] ADDR_MON_CLEAR = 12'h0E0;
+  localparam logic [APB_AW-1:0] ADDR_CAP_CTRL = 12'h0E4;
+  localparam logic [APB_AW-1:0] ADDR_CAP_STATUS = 12'h0E8;
+  localparam logic [APB_AW-1:0] ADDR_CAP_BURST = 12'h0EC;
+  localparam logic [APB_AW-1:0] ADDR_CAP_INDEX = 12'h0F0;
+  localparam logic [APB_AW-1:0] ADDR_CAP_DATA = 12'h0F4;
   localparam logic [APB_AW-1:0] ADDR_CTX_BASE = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h05D0_0001;
@@ -67,6 +82,15 @@ module osd_regfile
   localparam int NRW = 17 + NTAPS;  // read-write registers
   localparam int NSTATUS = 8;
   localparam int CTX_ADDR = 11;  // 0x800 to 0xFFF
+  localparam int NMON_CNT = 5;
+  localparam int CNT_LOCK = 0;
+  localparam int CNT_UNLOCK = 1;
+  localparam int CNT_SLIP = 2;
+  localparam int CNT_RESEED = 3;
+  localparam int CNT_ERROR = 4;
+  localparam int CLEAR_RUNNING = 8;
+  localparam int CAP_INDEX_W = 11;
+  localparam logic [2:0] CAP_FILLED = 3'd4;
 
   // read-write register indices
   localparam int R_CTRL = 0;
@@ -86,30 +110,45 @@ module osd_regfile
   localparam int R_LLR_CFG = 14;
   localparam int R_PRECOMP = 17;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     APB_IDLE,
     APB_CTX_WAIT,
-    APB_DONE
+    APB_DONE,
+    APB_CAP_WAIT,
+    APB_CAP_DONE
   } apb_state_e;
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic [        31:0] rw_reg        [    NRW];
-  logic [        31:0] rw_reset      [    NRW];
-  logic [     NRW-1:0] rw_hit;
-  logic                ctx_hit;
-  logic                ro_hit;
-  logic [        31:0] ro_data;
-  logic                mapped;
-  logic [        31:0] reg_rdata;
-  logic [        31:0] wmask;
+  logic [           31:0] rw_reg        [     NRW];
+  logic [           31:0] rw_reset      [     NRW];
+  logic [        NRW-1:0] rw_hit;
+  logic                   ctx_hit;
+  logic                   ro_hit;
+  logic [           31:0] ro_data;
+  logic                   mapped;
+  logic [           31:0] reg_rdata;
+  logic [           31:0] wmask;
 
-  logic [        31:0] cnt_grant;
-  logic [        31:0] cnt_status    [NSTATUS];
-  logic [        31:0] cnt_detect;
-  logic [        31:0] cnt_unmatched;
-  logic [RPT_SLOT_W:0] rpt_level;
+  logic [           31:0] cnt_grant;
+  logic [           31:0] cnt_status    [ NSTATUS];
+  logic [           31:0] cnt_detect;
+  logic [           31:0] cnt_unmatched;
+  logic [   RPT_SLOT_W:0] rpt_level;
+
+  logic [           31:0] mon_burst;
+  logic [           15:0] mon_dgd;
+  logic [           15:0] mon_pdl;
+  logic [     FREQ_W-1:0] mon_freq_acq;
+  logic [     FREQ_W-1:0] mon_freq_end;
+  logic [           15:0] mon_evm;
+  logic [           15:0] mon_snr;
+  logic [           15:0] run_evm;
+  logic [           15:0] run_snr;
+  logic [           31:0] mon_cnt       [NMON_CNT];
+  logic [           31:0] cap_ctrl;
+  logic [CAP_INDEX_W-1:0] cap_index;
 
   always_comb begin
     for (int r = 0; r < NRW; r++) begin
@@ -158,22 +197,48 @@ module osd_regfile
     ro_hit  = 1'b1;
     ro_data = 32'd0;
     unique case (apb.paddr)
-      ADDR_ID:         ro_data = ID_VALUE;
+      ADDR_ID:           ro_data = ID_VALUE;
       ADDR_STATUS: begin
         ro_data[4:0]   = stat.grant_level;
         ro_data[9:8]   = stat.ctx_busy;
         ro_data[10]    = stat.burst_live;
         ro_data[20:16] = rpt_level;
       end
-      ADDR_CNT_GRANT:  ro_data = cnt_grant;
-      ADDR_CNT_DETECT: ro_data = cnt_detect;
-      ADDR_CNT_UNMAT:  ro_data = cnt_unmatched;
+      ADDR_CNT_GRANT:    ro_data = cnt_grant;
+      ADDR_CNT_DETECT:   ro_data = cnt_detect;
+      ADDR_CNT_UNMAT:    ro_data = cnt_unmatched;
+      ADDR_MON_BURST:    ro_data = mon_burst;
+      ADDR_MON_DGD:      ro_data = 32'(mon_dgd);
+      ADDR_MON_PDL:      ro_data = 32'($signed(mon_pdl));
+      ADDR_MON_FREQ_ACQ: ro_data = 32'($signed(mon_freq_acq));
+      ADDR_MON_FREQ_END: ro_data = 32'($signed(mon_freq_end));
+      ADDR_MON_EVM:      ro_data = {run_evm, mon_evm};
+      ADDR_MON_SNR:      ro_data = {run_snr, mon_snr};
+      ADDR_MON_CLEAR:    ro_data = 32'd0;
+      ADDR_CAP_CTRL:     ro_data = {2'b00, cap_ctrl[29:0]};
+      ADDR_CAP_STATUS: begin
+        ro_data[2:0]   = mreg.cap_state;
+        ro_data[26:16] = mreg.cap_count;
+      end
+      ADDR_CAP_BURST: begin
+        ro_data[7:0]   = mreg.cap_tag;
+        ro_data[15:8]  = mreg.cap_onu;
+        ro_data[19:16] = mreg.cap_status;
+      end
+      ADDR_CAP_INDEX:    ro_data = 32'(cap_index);
+      ADDR_CAP_DATA:     ro_data = 32'd0;
       default: begin
         ro_hit = 1'b0;
         for (int c = 0; c < NSTATUS; c++) begin
           if (apb.paddr == ADDR_CNT_STATUS + APB_AW'(4 * c)) begin
             ro_hit  = 1'b1;
             ro_data = cnt_status[c];
+          end
+        end
+        for (int c = 0; c < NMON_CNT; c++) begin
+          if (apb.paddr == ADDR_MON_CNT + APB_AW'(4 * c)) begin
+            ro_hit  = 1'b1;
+            ro_data = mon_cnt[c];
           end
         end
       end
@@ -203,8 +268,15 @@ module osd_regfile
   apb_state_e        apb_state;
   logic              access;
   logic       [31:0] ctx_rdata_q;
+  logic              cap_data_hit;
+  logic              cap_readable;
+  logic              cap_wait;
+  logic              cap_done;
 
-  assign access = apb.psel && apb.penable && !rst;
+  assign access       = apb.psel && apb.penable && !rst;
+  assign cap_data_hit = apb.paddr == ADDR_CAP_DATA && !apb.pwrite;
+  assign cap_readable = mreg.cap_state == CAP_FILLED && 12'(cap_index) < {mreg.cap_count, 1'b0};
+  assign cap_wait     = access && cap_data_hit && cap_readable && apb_state == APB_IDLE;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -214,8 +286,12 @@ module osd_regfile
         APB_IDLE: begin
           if (access && ctx_hit) begin
             apb_state <= APB_CTX_WAIT;
+          end else if (cap_wait) begin
+            apb_state <= APB_CAP_WAIT;
           end
         end
+        APB_CAP_WAIT: apb_state <= APB_CAP_DONE;
+        APB_CAP_DONE: apb_state <= APB_IDLE;
         APB_CTX_WAIT: begin
           if (ctx.ack) begin
             apb_state <= APB_DONE;
@@ -251,6 +327,11 @@ module osd_regfile
       if (ctx_hit) begin
         apb.pready = apb_state == APB_DONE;
         apb.prdata = (apb_state == APB_DONE && !apb.pwrite) ? ctx_rdata_q : 32'd0;
+      end else if (cap_wait || apb_state == APB_CAP_WAIT) begin
+        apb.pready = 1'b0;
+      end else if (apb_state == APB_CAP_DONE) begin
+        apb.pready = 1'b1;
+        apb.prdata = mreg.cap_rdata;
       end else begin
         apb.pready  = 1'b1;
         apb.pslverr = !mapped;
@@ -258,6 +339,12 @@ module osd_regfile
       end
     end
   end
+
+  // A capture read is sent in the first access cycle, and the word returns
+  // two cycles later.
+  assign mreg.cap_read  = cap_wait;
+  assign mreg.cap_index = cap_index;
+  assign cap_done       = access && cap_data_hit && apb.pready;
 
   // ---------------------------------------------------------------------------
   // Read-write registers
@@ -405,6 +492,137 @@ module osd_regfile
   assign rpt_out.tdata  = out_report[64*beat+:64];
   assign rpt_out.tuser  = 1'b0;
   assign rpt_out.tlast  = beat == 2'(RPT_BEATS - 1);
+
+  // ---------------------------------------------------------------------------
+  // Capture control
+  // ---------------------------------------------------------------------------
+  logic cap_ctrl_write;
+  logic cap_index_write;
+
+  assign cap_ctrl_write  = access && apb.pwrite && apb.paddr == ADDR_CAP_CTRL;
+  assign cap_index_write = access && apb.pwrite && apb.paddr == ADDR_CAP_INDEX;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cap_ctrl        <= '0;
+      cap_index       <= '0;
+      mreg.cap_arm    <= 1'b0;
+      mreg.cap_cancel <= 1'b0;
+    end else begin
+      mreg.cap_arm    <= cap_ctrl_write && apb.pstrb[3] && apb.pwdata[31];
+      mreg.cap_cancel <= cap_ctrl_write && apb.pstrb[3] && apb.pwdata[30];
+      if (cap_ctrl_write) begin
+        cap_ctrl <= (cap_ctrl & ~wmask) | (apb.pwdata & wmask & 32'h000F_FF03);
+      end
+      if (cap_index_write) begin
+        cap_index <= CAP_INDEX_W'((32'(cap_index) & ~wmask) | (apb.pwdata & wmask));
+      end else if (cap_done) begin
+        cap_index <= cap_index + 1'b1;
+      end
+    end
+  end
+
+  assign mreg.cap_mode  = cap_ctrl[1:0];
+  assign mreg.cap_match = cap_ctrl[15:8];
+  assign mreg.cap_code  = cap_ctrl[19:16];
+
+  // ---------------------------------------------------------------------------
+  // Monitor registers
+  // ---------------------------------------------------------------------------
+  // A clear and a measured burst in the same cycle leave the burst's own
+  // increment, so no burst is lost to a clear.
+  logic        measured;
+  logic [31:0] clear_bits;
+  logic [31:0] mon_inc    [NMON_CNT];
+  logic        run_valid;
+  logic        run_update;
+  logic        run_clear;
+  logic [16:0] evm_step;
+  logic [16:0] snr_step;
+
+  assign measured = rpt.mon_valid && rpt.mon_ready;
+  assign clear_bits      = (access && apb.pwrite && apb.paddr == ADDR_MON_CLEAR)
+                         ? apb.pwdata & wmask : 32'd0;
+  assign run_clear = clear_bits[CLEAR_RUNNING];
+  assign run_update = measured && rpt.mon_report.evm != 16'hFFFF;
+  assign evm_step = 17'({1'b0, rpt.mon_report.evm} - {1'b0, run_evm});
+  assign snr_step = 17'($signed(
+      {rpt.mon_report.snr[15], rpt.mon_report.snr}
+  ) - $signed(
+      {run_snr[15], run_snr}
+  ));
+
+  always_comb begin
+    for (int c = 0; c < NMON_CNT; c++) begin
+      mon_inc[c] = 32'd0;
+    end
+    if (measured) begin
+      mon_inc[CNT_LOCK]   = 32'(rpt.mon_report.flags[FLAG_LOCKED]);
+      mon_inc[CNT_UNLOCK] = 32'(!rpt.mon_report.flags[FLAG_LOCKED]);
+      mon_inc[CNT_SLIP]   = 32'(rpt.mon_report.slips);
+      mon_inc[CNT_RESEED] = 32'(rpt.mon_report.reseeds);
+      mon_inc[CNT_ERROR]  = 32'(rpt.mon_report.status != ST_OK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NMON_CNT; c++) begin
+        mon_cnt[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NMON_CNT; c++) begin
+        mon_cnt[c] <= (clear_bits[c] ? 32'd0 : mon_cnt[c]) + mon_inc[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mon_burst    <= '0;
+      mon_dgd      <= '0;
+      mon_pdl      <= '0;
+      mon_freq_acq <= '0;
+      mon_freq_end <= '0;
+      mon_evm      <= '0;
+      mon_snr      <= '0;
+    end else if (measured) begin
+      mon_burst        <= '0;
+      mon_burst[7:0]   <= rpt.mon_report.tag;
+      mon_burst[15:8]  <= rpt.mon_report.onu;
+      mon_burst[19:16] <= rpt.mon_report.status;
+      mon_burst[24]    <= rpt.mon_report.flags[FLAG_LOCKED];
+      mon_burst[31]    <= 1'b1;
+      mon_dgd          <= rpt.mon_report.dgd;
+      mon_pdl          <= rpt.mon_report.pdl;
+      mon_freq_acq     <= mreg.freq_acq;
+      mon_freq_end     <= rpt.mon_report.freq;
+      mon_evm          <= rpt.mon_report.evm;
+      mon_snr          <= rpt.mon_report.snr;
+    end
+  end
+
+  // running EVM and SNR, weight 1/8
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      run_valid <= 1'b0;
+      run_evm   <= '0;
+      run_snr   <= '0;
+    end else if (run_update) begin
+      run_valid <= 1'b1;
+      if (!run_valid || run_clear) begin
+        run_evm <= rpt.mon_report.evm;
+        run_snr <= rpt.mon_report.snr;
+      end else begin
+        run_evm <= 16'($signed({1'b0, run_evm}) + ($signed(evm_step) >>> 3));
+        run_snr <= 16'($signed({run_snr[15], run_snr}) + ($signed(snr_step) >>> 3));
+      end
+    end else if (run_clear) begin
+      run_valid <= 1'b0;
+      run_evm   <= '0;
+      run_snr   <= '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Counters

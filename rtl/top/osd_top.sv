@@ -101,6 +101,7 @@ module osd_top
   osd_evt_if evt ();
   osd_wb_if wb ();
   osd_rpt_if rpt ();
+  osd_monitor_if mreg ();
   osd_ctx_if ctx ();
 
   // ---------------------------------------------------------------------------
@@ -281,7 +282,8 @@ module osd_top
       .taps (taps),
       .trial(trial),
       .rpt  (rpt),
-      .wb   (wb)
+      .wb   (wb),
+      .mreg (mreg)
   );
 
   osd_regfile #(
@@ -294,7 +296,8 @@ module osd_top
       .stat   (stat),
       .ctx    (ctx),
       .rpt    (rpt),
-      .rpt_out(rpt_out)
+      .rpt_out(rpt_out),
+      .mreg   (mreg)
   );
 
 endmodule

@@ -113,10 +113,10 @@ is the one that measured it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | @ACQ@ | `make test-acq` |
+| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | 93.0% (465 of 500) without a slip; the reference model predicts 469 and agrees on 488; frequency error 158 MHz rms, gain error 0.10 dB rms (was 81.0%) | `make test-acq` |
 | Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.3% (18,857 of 20,000); 71.8% in the worst DGD decile; 58.8% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`) | `make model-stats` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | @PEN@ | `make test-penalty` |
-| Tracking, 1 Mrad/s | no loss of lock at 8 dB | @TRACK@ | `make test-tracking` |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | 0.82 dB (theory 9.80 dB from SciPy); the model's budget is 0.78 dB, of which 0.34 dB is not attributed | `make test-penalty` |
+| Tracking, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 9.0e-3 over 52 million bits (measured before the monitor was merged) | `make test-tracking` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | @LIST@ | `make test` |
