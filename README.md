@@ -119,8 +119,8 @@ is the one that measured it.
 | Tracking, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 9.0e-3 over 52 million bits (measured before the monitor was merged) | `make test-tracking` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | @LIST@ | `make test` |
-| Mutants | every mutant killed | @MUT@ | `make mutants` |
+| Default top-level list | every test passes | 27 of 27 at P = 64 and P = 8 before the monitor tests were added; with them 35 of 36 at P = 8 (`monitor_short` fails, listed) | `make test` |
+| Mutants | every mutant killed | 17 killed, 11 survivors and 2 proved equivalent by eqy (M14, M24), all listed with reasons, none waived, on the tree before the monitor rows M31 to M34 were added | `make mutants` |
 | Timing at P = 8 | 2,500 ps at the slow corner | regfile +839 ps, stokes +76 ps, demapper +720 ps, monitor +464 ps (`make syn-units`); clock estimator +106 ps (`make syn-module`); frequency search +474 ps and lag part +330 ps from scratch wrappers; the other units were not timed after this session's changes (`syn/README.rst` section 6) | `make syn-units`, `make syn-module` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: `read_slang` elaborated the design, Yosys's `proc` pass had not finished after 47 minutes at 9.1 GB and was stopped | `make synth` |
 
@@ -129,4 +129,48 @@ is the one that measured it.
 Each line is a test that fails, a target that is missed, or a weakness
 found by a probe or by reasoning, with its reason.
 
-@KNOWN@
+- Acquisition misses the 99% target: 93.0% of 500 RTL bursts (`make
+  test-acq`) and 94.3% of 20,000 model bursts (`make model-stats`), up from
+  81% and 83%. Two honest attempts have been made (the first integration,
+  then the periodogram search, the half-symbol trial, the CMA schedule and
+  the detector threshold). By the model's loss budget (microarchitecture
+  4.2) the losses are cycle slips at 7 dB (2.9%), the normal (1.7%) and the
+  frequency estimate (1.1%), mostly at DGD near half a symbol, where the
+  seed-only equalizer still carries DGD crosstalk into the first preamble
+  cycles. At half-symbol DGD with an even split the model acquires 58.8%
+  (`make model-dgd`).
+- Penalty misses the 0.6 dB target: 0.82 dB (`make test-penalty`). The
+  model's budget is 0.78 dB, and 0.34 dB of it is not attributed (CMA
+  residual and interpolator are suspected).
+- `monitor_short` fails: SNR and EVM are 1.5 to 3 dB below the stated
+  bound at Es/N0 above about 13 dB, because the receiver's own floor
+  dominates there. DGD, PDL and frequency are within their bounds on most
+  bursts. `make test-monitor` (200 bursts) was not run on the final tree.
+- A mid-burst re-seed keeps the half-symbol shift, but the new seed is the
+  matched Stokes seed centred on each path's tap energy, the fallback of the
+  architecture. Rotating the last healthy tap set was tried and not kept,
+  because the stored set is already degraded when a singularity is seen.
+- The carrier takes quadrant and noise over window cycles 28 and 29 only,
+  because the NCO is valid from cycle 28 and later results would miss the
+  first payload beat. The noise estimate averages half as many symbols as
+  before.
+- A degenerate payload Stokes window is kept out of re-seeding but has no
+  report field or flag.
+- The half-symbol trial at P = 8 scores about seven lanes per polarization
+  and snapshot cycle, so it is much noisier than at P = 64.
+- Mutant survivors M03, M04, M09, M13, M18, M20, M22, M23, M25, M27 and M29
+  have no killing test yet, and M18, M25 and M27 are not proved equivalent
+  (the induction runs did not finish). M14 and M24 are proved equivalent at
+  P = 8 only. The monitor's new rows M31 to M34 were first run by CI.
+- Timing at P = 8: osd_frontend, osd_burst_seq, osd_timing (main path with
+  the trial hold), osd_mimo, osd_tap_update and osd_carrier were not timed
+  after this session's changes, the equalizer's shift select and the DGD
+  CORDIC in particular. Whole-unit synthesis of osd_carrier and osd_freq
+  exceeds 6 GB. The three-multiplier complex product saves about 18% of the
+  product stage on a slice and is not adopted yet. No layout was routed.
+- `make synth` at P = 64 did not finish (Yosys's `proc` pass, 47 minutes,
+  9.1 GB).
+- `make elab` runs Yosys on the layout build only. The product build is
+  elaborated by both linters.
+- Not built: DP-16QAM (grants with format 1 are INVALID), radius-directed
+  LMS, blind phase search, formal proofs and coverage targets.
