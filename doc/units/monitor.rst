@@ -26,8 +26,9 @@ At the window end the monitor computes EVM squared in U0.32 as
 ``sum * 2^14 / count`` with a restoring divider (two bits per cycle), takes a
 bitwise square root for the EVM (U0.16) and log2 by repeated squaring (eight
 fractional bits) for the SNR, ``(32 - log2 q) * 3.0103`` dB in Q8.8. It then
-fills the report once the DGD engine is idle and, when the burst ended in
-lock, writes the ONU context back.
+fills the report once the DGD engine has finished the burst's run (at the
+shortest spacing the next burst's run may already have started) or is idle,
+and, when the burst ended in lock, writes the ONU context back.
 
 Frequency
 ~~~~~~~~~

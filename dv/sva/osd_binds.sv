@@ -68,7 +68,7 @@ bind osd_top osd_monitor_sva u_monitor_sva (
     .mon_valid (rpt.mon_valid),
     .mon_ready (rpt.mon_ready),
     .wb_valid  (wb.valid),
-    .dgd_busy  (u_monitor.dgd_busy),
+    .dgd_busy  (u_monitor.dgd_wait),
     .report_dgd(rpt.mon_report.dgd),
     .cap_state (mreg.cap_state),
     .cap_count (mreg.cap_count),

@@ -341,6 +341,30 @@ module osd_monitor
   assign snap_cycle = CYC_W'(dem.sb.length) + CYC_W'(WIN_EXTRA) - CYC_W'(TAP_LEAD);
   assign dgd_start  = dem.valid && dem.sb.active && dem.sb.cycle == snap_cycle;
 
+  // A burst's result is marked fresh when its run ends, because at the
+  // shortest spacing the next burst's run starts before the fill and would
+  // otherwise hold the fill back until that window has ended too.
+  logic dgd_busy_q;
+  logic dgd_fresh;
+  logic dgd_wait;
+  logic fill_done;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dgd_busy_q <= 1'b0;
+      dgd_fresh  <= 1'b0;
+    end else begin
+      dgd_busy_q <= dgd_busy;
+      if (dgd_busy_q && !dgd_busy) begin
+        dgd_fresh <= 1'b1;
+      end else if (fill_done) begin
+        dgd_fresh <= 1'b0;
+      end
+    end
+  end
+
+  assign dgd_wait = dgd_busy && !dgd_fresh;
+
   osd_monitor_dgd u_dgd (
       .clk    (clk),
       .rst    (rst),
@@ -500,7 +524,7 @@ module osd_monitor
           end
         end
         FIN_FILL: begin
-          if (rpt.mon_ready && !dgd_busy) begin
+          if (rpt.mon_ready && !dgd_wait) begin
             fin_state <= fin_locked ? FIN_WRITE_BACK : FIN_IDLE;
           end
         end
@@ -612,7 +636,8 @@ module osd_monitor
     end
   end
 
-  assign rpt.mon_valid  = fin_state == FIN_FILL && !dgd_busy;
+  assign rpt.mon_valid  = fin_state == FIN_FILL && !dgd_wait;
+  assign fill_done      = rpt.mon_valid && rpt.mon_ready;
   assign rpt.mon_slot   = fin_slot;
   assign rpt.mon_report = report;
 
