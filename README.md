@@ -119,7 +119,7 @@ is the one that measured it.
 | Tracking, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 9.0e-3 over 52 million bits (measured before the monitor was merged) | `make test-tracking` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 27 of 27 at P = 64 and P = 8 before the monitor tests were added; with them 35 of 36 at P = 8 (`monitor_short` fails, listed) | `make test` |
+| Default top-level list | every test passes | 35 of 36 at P = 64 and at P = 8 (`monitor_short` fails, listed); every other test of the list passes at both sizes | `make test` |
 | Mutants | every mutant killed | 17 killed, 11 survivors and 2 proved equivalent by eqy (M14, M24), all listed with reasons, none waived, on the tree before the monitor rows M31 to M34 were added | `make mutants` |
 | Timing at P = 8 | 2,500 ps at the slow corner | regfile +839 ps, stokes +76 ps, demapper +720 ps, monitor +464 ps (`make syn-units`); clock estimator +106 ps (`make syn-module`); frequency search +474 ps and lag part +330 ps from scratch wrappers; the other units were not timed after this session's changes (`syn/README.rst` section 6) | `make syn-units`, `make syn-module` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: `read_slang` elaborated the design, Yosys's `proc` pass had not finished after 47 minutes at 9.1 GB and was stopped | `make synth` |
