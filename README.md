@@ -36,7 +36,9 @@ P = 8 from the same sources.
 
 ## Build and test
 
-The test command is
+A run of `.ci/run` from a clean clone with an empty HOME reached the end of
+lint, elab and test in about 22 minutes on a shared 8-core machine. Its
+mutant stage, now 34 rows, was not timed to its end. The test command is
 
 ```
 make lint test elab mutants
