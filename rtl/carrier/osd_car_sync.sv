@@ -367,8 +367,8 @@ module osd_car_sync
     for (int o = 0; o < 2; o++) begin
       for (int f = 0; f < SYNC_CANDS; f++) begin
         for (int k = 0; k < 3; k++) begin
-          int e0;
-          int e1;
+          automatic int e0;
+          automatic int e1;
           e0 = (k == 1) ? f - 1 : f;
           e1 = (k == 2) ? f - 1 : f;
           if (e0 < 0 || e1 < 0) begin
