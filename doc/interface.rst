@@ -9,13 +9,14 @@ Interface and Register Specification
 1. Overview
 ===========
 
-Ostuni-DSP receives DP-QPSK upstream bursts at 25.6 GBaud from up to 256
+Ostuni-DSP receives DP-QPSK and DP-16QAM upstream bursts at 25.6 GBaud from up to 256
 ONUs, with P = 64 symbols per polarization per 400 MHz cycle. It acquires
 gain, clock phase, polarization and carrier frequency from each burst's
 2,048-symbol preamble and delivers 5-bit LLRs to an external FEC decoder,
 together with one report per grant. The layout build has P = 8 and the same
-cycle timeline. DP-16QAM is defined in the formats below but is not accepted
-by this release (see 6.2).
+cycle timeline. Both formats share the preamble and the pilots, so every
+burst is acquired in the same way, and the format of a grant applies to its
+payload data symbols only.
 
 All ports are synchronous to ``clk``. The module is ``osd_top`` with the
 parameter ``P``.
@@ -169,7 +170,16 @@ unknown.
 A burst is L cycles long (L P symbols per polarization). The first 32 cycles
 (32 P symbols) are the preamble, and the rest is payload. QPSK symbol bits
 (b0, b1) map to ``((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2)`` on both
-polarizations. The transmitter uses root-raised-cosine pulses with roll-off
+polarizations. DP-16QAM payload data symbols carry four bits (b0, b1, b2,
+b3) each and map to
+
+``((1 - 2 b0) (1 + 2 b2) + j (1 - 2 b1) (1 + 2 b3)) / sqrt(10)``
+
+so b0 and b1 are the sign bits, as in QPSK, and b2 and b3 select the outer
+level (3 / sqrt(10)) of the in-phase and quadrature parts. Each part is
+therefore Gray coded (levels -3, -1, +1, +3 carry b0 b2 = 11, 10, 00, 01).
+Both formats have unit mean symbol energy, and the preamble and pilots are
+QPSK in every burst. The transmitter uses root-raised-cosine pulses with roll-off
 0.5. The receiver does not assume the pulse or the fibre: the
 pre-compensation taps (10.5) are programmed with the matched filter
 convolved with the link's nominal dispersion compensation.
@@ -279,7 +289,7 @@ check of later grants.
      - ``length`` is below 48
    * - 2
      - FORMAT
-     - ``fmt`` is 1 (DP-16QAM is not accepted by this release)
+     - not used (both values of ``fmt`` are accepted)
    * - 3
      - WINDOW
      - ``win_width`` is zero
@@ -395,12 +405,35 @@ reported COLLISION with no LLRs, and its grant is consumed. At legal spacing
 A beat carries the P symbol positions of one main-path cycle on both
 polarizations. ``llr_tdata`` holds 4 NS LLRs of 5 bits. Slot ``4 s + b``, in
 bits ``[5 (4 s + b) + 4 : 5 (4 s + b)]``, is bit b of symbol position s,
-where s = 0 to P - 1 are the X lanes and s = P to 2P - 1 the Y lanes. For
-DP-QPSK, b = 0 is the in-phase bit and b = 1 the quadrature bit, and slots
-b = 2 and 3 are zero. An LLR is positive when the bit is more likely 0. Its
-LSB is 1 nat, ``LLR = 2 sqrt(2) Re(z) / sigma^2`` for b = 0 with unit symbol
-energy and noise power ``sigma^2`` per complex symbol, rounded and saturated
-to +/-15. Slots of positions that are not payload symbols are zero.
+where s = 0 to P - 1 are the X lanes and s = P to 2P - 1 the Y lanes. Bit b
+is the bit b of the symbol mapping (5.1). For DP-QPSK, b = 0 is the in-phase
+bit and b = 1 the quadrature bit, and slots b = 2 and 3 are zero. A
+DP-16QAM burst uses all four slots on its data symbols, and its pilots carry
+QPSK LLRs in slots 0 and 1 with slots 2 and 3 zero. An LLR is positive when
+the bit is more likely 0, and its LSB is 1 nat. With unit symbol energy,
+noise power ``sigma^2`` per complex symbol and y = Re(z) (Im(z) for b = 1
+and 3) the max-log LLRs are listed in the following table, with
+a = 1 / sqrt(10). Each is rounded and saturated to +/-15, as the Receiver
+Microarchitecture Specification (section 7.9) gives in fixed point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Bit
+     - LLR
+   * - DP-QPSK
+     - b = 0, 1
+     - ``2 sqrt(2) y / sigma^2``
+   * - DP-16QAM
+     - b = 0, 1
+     - ``4 a y / sigma^2`` when abs(y) <= 2 a, else
+       ``8 a (y - a sign(y)) / sigma^2``
+   * - DP-16QAM
+     - b = 2, 3
+     - ``4 a (2 a - abs(y)) / sigma^2``
+
+Slots of positions that are not payload symbols are zero.
 
 8.2 Sideband
 ------------
@@ -673,10 +706,15 @@ Specification, section 3).
      - tap set in use when window cycle W - 2 enters the equalizer
 
 EVM is ``sqrt(sum |z - d|^2 / n)`` over the n measured symbols z with their
-DP-QPSK decisions d at +/-1/sqrt(2) per dimension, and
+decisions d, and
 ``snr = -20 log10(evm)``. A burst with no measured symbol has ``evm`` 0xFFFF
 and ``snr`` 0. Note that every zeroed LLR position (after a loss, and the whole
-burst on SYNC_FAIL) is left out.
+burst on SYNC_FAIL) is left out. The decision d is the nearest DP-QPSK point
+(+/-1/sqrt(2) per dimension) for DP-QPSK bursts and for the pilots of every
+burst, and the nearest DP-16QAM point (+/-1/sqrt(10) or +/-3/sqrt(10) per
+dimension) for the data symbols of DP-16QAM bursts. Both constellations
+have unit mean energy, so the EVM of both formats is relative to the mean
+symbol energy.
 
 9.2 Frequency fields
 --------------------
@@ -724,10 +762,10 @@ rounding.
 
 The monitor's estimates are within the bounds of the following table of the
 channel model's true values (the Reference Model Specification, section 2).
-A bound applies to DP-QPSK bursts reported OK with LOCKED set, in channels
+A bound applies to bursts reported OK with LOCKED set, in channels
 with uniform random polarization, DGD up to half a symbol, PDL up to 3 dB,
 +/-2 GHz offset, 500 kHz combined linewidth, a 15 dB power spread and Es/N0
-from 7 dB to 20 dB. At least 95% of such bursts of a run (rounded down) must
+from 7 dB to 20 dB for DP-QPSK and from 14 dB to 22 dB for DP-16QAM. At least 95% of such bursts of a run (rounded down) must
 be within every bound. PDL_t, DGD_t, f_t and Es/N0 are the model's values, and
 r = 10^(-PDL_t / 20).
 
@@ -891,6 +929,11 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
      - RW
      - 2000 for k = 4, else 0
      - 15:0 real, 31:16 imaginary, signed, 1.0 = 8192
+   * - 0x068
+     - QAM_CFG
+     - RW
+     - 00060898
+     - 3:0 rde_shift, 7:4 dd16_shift, 15:8 rde_cycles, 19:16 bps_half
    * - 0x080
      - CNT_GRANT
      - RO

@@ -24,6 +24,7 @@
 #define OSD_CAR_CFG          0x03Cu
 #define OSD_LLR_CFG          0x040u
 #define OSD_PRECOMP(k)       (0x044u + 4u * (k))
+#define OSD_QAM_CFG          0x068u
 #define OSD_CNT_GRANT        0x080u
 #define OSD_CNT_STATUS(c)    (0x084u + 4u * (c))
 #define OSD_CNT_DETECT       0x0A4u
@@ -112,6 +113,15 @@
 #define OSD_CAR_CFG_FREQ_FB_MASK        0xFu
 #define OSD_CAR_CFG_SLIP_PILOTS_SHIFT   24u
 #define OSD_CAR_CFG_SLIP_PILOTS_MASK    0x7u
+
+/* QAM_CFG */
+#define OSD_QAM_CFG_RDE_SHIFT_SHIFT     0u
+#define OSD_QAM_CFG_DD16_SHIFT_SHIFT    4u
+#define OSD_QAM_CFG_SHIFT_MASK          0xFu
+#define OSD_QAM_CFG_RDE_CYCLES_SHIFT    8u
+#define OSD_QAM_CFG_RDE_CYCLES_MASK     0xFFu
+#define OSD_QAM_CFG_BPS_HALF_SHIFT      16u
+#define OSD_QAM_CFG_BPS_HALF_MASK       0xFu
 
 /* PRECOMP, signed 16-bit halves, 1.0 = 8192 */
 #define OSD_PRECOMP_RE_SHIFT            0u

@@ -288,6 +288,11 @@ package osd_pkg;
     logic [3:0] freq_fb_shift;
     logic [2:0] slip_pilots;  // pilots that must agree on a slip
     logic [15:0] llr_scale_man;  // manual LLR scale, U8.8, when nonzero
+    // DP-16QAM payload
+    logic [3:0] rde_shift;  // radius-directed LMS step
+    logic [3:0] dd16_shift;  // decision-directed LMS step on 16QAM
+    logic [7:0] rde_cycles;  // payload cycles of radius-directed LMS
+    logic [3:0] bps_half;  // blind phase search half-width, sub-blocks
   } osd_cfg_t;
 
 endpackage

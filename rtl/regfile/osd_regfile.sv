@@ -39,6 +39,7 @@ module osd_regfile
   localparam logic [APB_AW-1:0] ADDR_CAR_CFG = 12'h03C;
   localparam logic [APB_AW-1:0] ADDR_LLR_CFG = 12'h040;
   localparam logic [APB_AW-1:0] ADDR_PRECOMP = 12'h044;
+  localparam logic [APB_AW-1:0] ADDR_QAM_CFG = 12'h068;
   localparam logic [APB_AW-1:0] ADDR_CNT_GRANT = 12'h080;
   localparam logic [APB_AW-1:0] ADDR_CNT_STATUS = 12'h084;
   localparam logic [APB_AW-1:0] ADDR_CNT_DETECT = 12'h0A4;
@@ -72,6 +73,7 @@ module osd_regfile
   localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
   localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
+  localparam logic [31:0] RST_QAM_CFG = 32'h0006_0898;
 
   // The Stokes window holds 30 P vectors, and the confidence ratios of the
   // smaller window spread wider, so the layout build resets to its own limits.
@@ -108,6 +110,7 @@ module osd_regfile
   localparam int R_TAP_LIMITS = 12;
   localparam int R_CAR_CFG = 13;
   localparam int R_LLR_CFG = 14;
+  localparam int R_QAM_CFG = 15;
   localparam int R_PRECOMP = 17;
 
   typedef enum logic [2:0] {
@@ -166,6 +169,7 @@ module osd_regfile
     rw_reset[R_TAP_CFG]         = RST_TAP_CFG;
     rw_reset[R_TAP_LIMITS]      = RST_TAP_LIMITS;
     rw_reset[R_CAR_CFG]         = RST_CAR_CFG;
+    rw_reset[R_QAM_CFG]         = RST_QAM_CFG;
     rw_reset[R_PRECOMP+NTAPS/2] = RST_PRECOMP_MID;
   end
 
@@ -186,6 +190,7 @@ module osd_regfile
     rw_hit[R_TAP_LIMITS] = apb.paddr == ADDR_TAP_LIMITS;
     rw_hit[R_CAR_CFG]    = apb.paddr == ADDR_CAR_CFG;
     rw_hit[R_LLR_CFG]    = apb.paddr == ADDR_LLR_CFG;
+    rw_hit[R_QAM_CFG]    = apb.paddr == ADDR_QAM_CFG;
     for (int k = 0; k < NTAPS; k++) begin
       rw_hit[R_PRECOMP+k] = apb.paddr == ADDR_PRECOMP + APB_AW'(4 * k);
     end
@@ -406,6 +411,10 @@ module osd_regfile
     cfg.cfg.freq_fb_shift         = rw_reg[R_CAR_CFG][23:20];
     cfg.cfg.slip_pilots           = rw_reg[R_CAR_CFG][26:24];
     cfg.cfg.llr_scale_man         = rw_reg[R_LLR_CFG][15:0];
+    cfg.cfg.rde_shift             = rw_reg[R_QAM_CFG][3:0];
+    cfg.cfg.dd16_shift            = rw_reg[R_QAM_CFG][7:4];
+    cfg.cfg.rde_cycles            = rw_reg[R_QAM_CFG][15:8];
+    cfg.cfg.bps_half              = rw_reg[R_QAM_CFG][19:16];
     for (int k = 0; k < NTAPS; k++) begin
       cfg.cfg.precomp[k][0] = rw_reg[R_PRECOMP+k][15:0];
       cfg.cfg.precomp[k][1] = rw_reg[R_PRECOMP+k][31:16];
