@@ -6,11 +6,12 @@ recovered symbols of both polarizations, framed for the demapper, exactly
 ``LAT_CARRIER`` = 24 cycles later. On the way it finds the first preamble
 symbol of each equalizer output and the polarization order (frame sync),
 delays the earlier output by one symbol when the two are placed apart, tracks
-the carrier phase of each equalizer output with a Viterbi-Viterbi estimator,
-resolves the quadrant of each polarization on the known preamble, estimates
-the noise power for the LLR scale, corrects cycle slips and the polarization
-order on the pilots and returns decision-directed errors and a residual
-frequency to the tap update and the NCO.
+the carrier phase of each equalizer output with a Viterbi-Viterbi estimator
+(and with a 16-phase blind phase search on DP-16QAM payloads), resolves the
+quadrant of each polarization on the known preamble, estimates the noise power
+for the LLR scale, corrects cycle slips and the polarization order on the
+pilots and returns decision-directed errors and a residual frequency to the
+tap update and the NCO.
 
 The unit is a fixed pipeline without stalls. Every per-burst decision is
 taken while the burst is still in the pipeline, and the results are held in
@@ -36,7 +37,7 @@ of a window is symbol lane ``j mod P`` of window cycle ``j / P``.
    * - ``cfg``
      - ``osd_cfg_if.unit``
      - ``sync_min``, ``vv_half``, ``freq_fb_shift``, ``slip_pilots``,
-       ``llr_scale_man``
+       ``llr_scale_man``, ``bps_half``
    * - ``in``
      - ``osd_sym_if.snk``
      - derotated equalizer outputs X and Y with the sideband
@@ -57,9 +58,10 @@ of a window is symbol lane ``j mod P`` of window cycle ``j / P``.
      - frame sync, swap, slips, noise and lock
 
 ``out.valid`` and ``out.sb`` are ``in.valid`` and ``in.sb`` delayed by 24
-cycles, unchanged. ``rot.step_valid`` is not used, because the unit times the
-NCO estimate by the window cycle ``T_NCO_VALID`` of ``osd_pkg``. Below, T
-stands for ``T_NCO_VALID``.
+cycles, unchanged. The format of a burst (``sb.fmt``, 0 for DP-QPSK and 1 for
+DP-16QAM) is taken from its window cycle 0. ``rot.step_valid`` is not used,
+because the unit times the NCO estimate by the window cycle ``T_NCO_VALID`` of
+``osd_pkg``. Below, T stands for ``T_NCO_VALID``.
 
 7.8.2 Burst control
 ~~~~~~~~~~~~~~~~~~~
@@ -160,7 +162,7 @@ P = 8 at Es/N0 of 7 dB.
 On success ``q0``, the order and the skew are those of the winner. On
 failure the payload is placed at the detected start (q0 = c), the order is
 straight, there is no skew, and the burst is delivered with zero LLRs
-(section 7.8.7). The decision is ready ``SYNC_LAT`` = 15 cycles after window
+(section 7.8.8). The decision is ready ``SYNC_LAT`` = 15 cycles after window
 cycle 19 has entered (14 at P = 8), before the noise tap reaches window
 cycle T.
 
@@ -173,7 +175,7 @@ of the same cycle, and lane 0 from lane P - 1 of the previous cycle. Both
 outputs then hold their symbol n at position q0 + n, so every later rule
 uses q0 alone. Each output keeps its own position for everything that is
 done before the delay (carrier phase gating, quadrant and noise, and the
-errors of 7.8.9). The delay is set with the order when window cycle T leaves
+errors of 7.8.10). The delay is set with the order when window cycle T leaves
 on ``out``, so it applies from window cycle T + 1 and never moves a payload
 symbol. ``evt.car_skew`` reports the delayed polarization in the order
 applied on ``out`` (1 for X, 2 for Y), so it follows a pilot order
@@ -199,6 +201,13 @@ phase is ``theta_b = (angle(W_b) + 1/2) / 4`` turns, in 0 to 1/4, from an
 11-iteration CORDIC. The half turn moves the fourth power of the QPSK points
 (at -1) onto the positive axis.
 
+On a DP-16QAM burst the raw phase of every sub-block of window cycle
+``T_PAYLOAD`` (32) and later comes from the blind phase search of section
+7.8.6 instead. Both sources share one reference, in which the QPSK points
+lie at 45 degrees and the 16QAM grid on the axes, and both give theta in 0
+to 1/4 turn. The unwrapping below does not depend on the source, so the
+phase runs on across the switch without a jump.
+
 The unwrapped phase follows ``phi_b = phi_(b-1) + wrap(theta_b -
 theta_(b-1))``, where the wrap brings the step into -1/8 to +1/8 turn (a
 14-bit signed difference). The first sub-block of window cycle T starts at
@@ -207,14 +216,127 @@ and the last phase of the previous cycle is the carry-in, so the phase is
 one continuous sequence across lanes and cycles. Every two adjacent
 sub-blocks, including the last of one cycle and the first of the next,
 therefore differ by at most 1/8 turn. The checker asserts this on every
-cycle from window cycle T.
+cycle from window cycle T, in both formats. The first sub-block of window
+cycle 32 of a DP-16QAM burst takes its step from the last Viterbi-Viterbi
+phase of window cycle 31.
 
 Each symbol is derotated by the phase of its sub-block,
 ``u = z exp(-j 2 pi phi_b)``. Cosine and sine come from a quarter-wave table
 of 256 steps (1.0 = 4096), with the phase rounded to 10 bits. The product is
 rounded to the symbol format and saturated to +/-2047.
 
-7.8.6 Quadrant and noise estimate
+7.8.6 Blind phase search
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each equalizer output has its own search, which tries 16 test phases of k/64
+turn (k = 0 to 15) and keeps the one whose rotated symbols lie closest to
+their constellation. The search runs on every burst, but its result is used
+only as stated in section 7.8.5.
+
+**Symbol class.** Position j of equalizer output p holds a data symbol when
+the burst is a DP-16QAM burst and the payload index ``n = j - q_p - 32 P``
+satisfies ``0 <= n < (L - 32) P`` and ``n mod 64 != 0``. Here q_p is the own
+position of the output (q0, or q0 - 1 for the delayed output of a skewed
+burst). Every other position, preamble and pilots included, is a QPSK
+position. The class does not depend on the polarization order, because both
+polarizations have their pilots and preamble at the same positions.
+
+**Test rotations.** The constants ``C_k = round(256 cos(2 pi k / 64))`` and
+``S_k = round(256 sin(2 pi k / 64))`` are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - ``C_k``
+     - 256
+     - 255
+     - 251
+     - 245
+     - 237
+     - 226
+     - 213
+     - 198
+     - 181
+     - 162
+     - 142
+     - 121
+     - 98
+     - 74
+     - 50
+     - 25
+   * - ``S_k``
+     - 0
+     - 25
+     - 50
+     - 74
+     - 98
+     - 121
+     - 142
+     - 162
+     - 181
+     - 198
+     - 213
+     - 226
+     - 237
+     - 245
+     - 251
+     - 255
+
+Every symbol z (symbol format, 1.0 = 512) is rotated by -k/64 turn:
+
+``r_re = floor((z_re C_k + z_im S_k + 128) / 256)``
+
+``r_im = floor((z_im C_k - z_re S_k + 128) / 256)``
+
+The rotated components stay within +/-2896 and are not saturated. Note that
+``C_(16-k) = S_k`` exactly, so the rotations of k and 16 - k share their
+four products.
+
+**Distance.** For each component, with ``a = |r_re|`` or ``|r_im|``, the
+level is 162 when ``a < 324`` and 486 otherwise at a data position, and 362
+at a QPSK position. The distance is ``d = min(|a - level|, 255)``, and the
+metric of the symbol is ``m = d_re^2 + d_im^2``.
+
+**Sub-block sums.** The metric of sub-block b at test phase k is
+
+``M_b(k) = floor((m_0 + m_1 + m_2 + m_3) / 16)``
+
+over its four symbols, in 0 to 32512. It is zero for every sub-block that
+the Viterbi-Viterbi sums leave out (section 7.8.5): cycles before window
+cycle T, truncated or idle cycles, and sub-blocks whose last position is at
+or past ``q_p + L P``.
+
+**Window and decision.** The window sum is ``W_b(k) = M_(b-h)(k) + ... +
+M_(b+h)(k)`` with ``h = min(bps_half, 15, P/4)``, taken across lane and
+cycle boundaries in the same way as the Viterbi-Viterbi window. The winner
+k_b is the smallest k whose ``W_b(k)`` is the smallest of the 16, and the
+raw phase is ``theta_b = k_b / 64`` turn (``k_b * 1024`` in units of 2^-16
+turn). A window whose sub-blocks are all left out therefore gives theta = 0.
+
+**Burst end.** A window near the end of a burst keeps the sub-blocks that
+are still inside it and adds zero for the others. The last sub-block of an
+output holds payload symbols but is left out when ``q_p + L P`` is not a
+multiple of four, so ``bps_half`` must be at least 1 for those symbols to get
+a searched phase. The same holds for ``vv_half`` on DP-QPSK bursts.
+
+7.8.7 Quadrant and noise estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both estimates use the preamble positions of the window cycles T to
@@ -278,7 +400,7 @@ normalized mantissa m in 1 to 2, refined by linear interpolation, so the
 scale is within about 2^-12 of the exact value. When ``llr_scale_man`` is
 nonzero it replaces the scale on ``out``.
 
-7.8.7 Output framing
+7.8.8 Output framing
 ~~~~~~~~~~~~~~~~~~~~
 
 Position j holds payload symbol ``n = j - q0 - 32 P`` of both polarizations
@@ -304,7 +426,7 @@ when ``0 <= n < (L - 32) P``, with q0 the position of the later output. The outp
      - the burst is truncated from this cycle on, or frame sync failed and
        the beat is window cycle T or later
    * - ``llr_scale``
-     - the burst's scale (7.8.6), or ``llr_scale_man`` when nonzero
+     - the burst's scale (7.8.7), or ``llr_scale_man`` when nonzero
 
 The scale and quadrant are final from window cycle 31 on ``out``. Earlier
 beats carry no payload symbols. The quadrant decision is applied in the
@@ -312,7 +434,7 @@ cycle in which it is made, one cycle ahead of the pilot logic. The checker
 asserts that the quadrant of a burst is decided no later than its first
 payload beat.
 
-7.8.8 Pilots, slips and lock
+7.8.9 Pilots, slips and lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each pilot of an output polarization is compared with the known pilot (PIL_X
@@ -348,33 +470,38 @@ again after ``slip_pilots`` consecutive pilot beats in which both
 polarizations agree. It is cleared when the next burst's window cycle 0
 leaves on ``out``.
 
-7.8.9 Decision-directed errors and frequency feedback
+7.8.10 Decision-directed errors and frequency feedback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The gradient lanes are ``l = g P / NG`` for g = 0 to NG - 1, NG = min(P, 16).
 Lane g of ``err`` belongs to equalizer output lane g P / NG of window cycle
 ``err.cycle``, for both polarizations. This holds for a delayed output too,
-because its errors are formed before the skew delay. For each, the error ``d - u`` against the nearest QPSK point (+/-362 in each
-component) is rotated back by the carrier phase of its sub-block and the NCO
-phase ``rot.phase + l rot.freq`` (``rot.freq`` scaled from 2^-22 to 2^-16
-turns and rounded). The result is in the domain of the equalizer output
-before the swap, rounded and saturated to +/-2047. ``err`` carries the
-errors of window cycle n 25 cycles after ``in`` carried it, with
-``sb.epoch`` of that cycle and ``cycle`` = n. ``err.valid`` is set when frame
-sync succeeded, the burst is not truncated, n is at least 32 and the last
-gradient lane of the cycle holds a symbol of the burst on both outputs
-(``n P + (NG - 1) P / NG < q_e + L P``, with q_e the position of the earlier
-output, q0 - 1 for a skewed burst and q0 otherwise). The preamble symbols in these
-cycles are QPSK too and need no special case.
+because its errors are formed before the skew delay. For each, the error ``d -
+u`` is formed against the decision d of each component of u. At a data
+position (section 7.8.6, taken at the lane's own equalizer position) d is 486
+for ``u >= 324``, 162 for ``0 <= u < 324``, -162 for ``-324 < u < 0`` and -486
+for ``u <= -324``. At every other position, and on every DP-QPSK burst, d is
+362 for ``u >= 0`` and -362 otherwise. The error is then rotated back by the
+carrier phase of its sub-block and the NCO phase ``rot.phase + l rot.freq``
+(``rot.freq`` scaled from 2^-22 to 2^-16 turns and rounded). The result is in
+the domain of the equalizer output before the swap, rounded and saturated to
++/-2047. ``err`` carries the errors of window cycle n 25 cycles after ``in``
+carried it, with ``sb.epoch`` of that cycle and ``cycle`` = n. ``err.valid``
+is set when frame sync succeeded, the burst is not truncated, n is at least 32
+and the last gradient lane of the cycle holds a symbol of the burst on both
+outputs (``n P + (NG - 1) P / NG < q_e + L P``, with q_e the position of the
+earlier output, q0 - 1 for a skewed burst and q0 otherwise).
 
-The residual frequency is the phase advance of each output over a cycle
-(the sum of the unwrapped steps of its sub-blocks), averaged over X and Y,
+The residual frequency is the phase advance of each output over a cycle (the
+sum of the unwrapped steps of its sub-blocks), averaged over X and Y,
 converted to 2^-22 turns per symbol (times 64 / P) and shifted right by
 ``freq_fb_shift``. It is sent on ``ffb`` 20 cycles after the input cycle, with
 that cycle's ``sb.epoch``, for window cycles n from T + 1 with ``(n + 1) P <=
-q_e + L P``, when the burst is not truncated and frame sync succeeded.
+q_e + L P``, when the burst is not truncated and frame sync succeeded. On a
+DP-16QAM payload the steps, and so the residual frequency, come from the blind
+phase search.
 
-7.8.10 Events
+7.8.11 Events
 ~~~~~~~~~~~~~
 
 The events are aligned with ``out`` and listed in the following table.
@@ -388,20 +515,20 @@ The events are aligned with ``out`` and listed in the following table.
      - one-cycle pulse with the beat of window cycle T
    * - ``car_sync_ok``, ``car_swap``
      - frame-sync result and order, updated with ``car_sync_done`` and held,
-       and ``car_swap`` toggled by a pilot order correction (7.8.8)
+       and ``car_swap`` toggled by a pilot order correction (7.8.9)
    * - ``car_noise_valid``
      - one-cycle pulse with the beat of window cycle 31
    * - ``car_noise``
      - sigma^2 in U4.12, updated with ``car_noise_valid`` and held
    * - ``car_slip``
-     - one-cycle pulse per corrected slip (7.8.8)
+     - one-cycle pulse per corrected slip (7.8.9)
    * - ``car_locked``
-     - lock as defined in 7.8.8
+     - lock as defined in 7.8.9
    * - ``car_skew``
      - 0 no skew, 1 X delayed, 2 Y delayed by one symbol (7.8.4), updated
        with ``car_sync_done``, held, and exchanged with ``car_swap``
 
-7.8.11 Pipeline
+7.8.12 Pipeline
 ~~~~~~~~~~~~~~~
 
 The stages are listed in the following table, counted in cycles after a
@@ -414,33 +541,45 @@ symbol enters on ``in``.
      - Cycle
    * - Differential products for frame sync
      - 2
+   * - Rotated test symbols of the blind phase search
+     - 2
+   * - Symbol classes of the search taken from frame sync (``S_CLASS``)
+     - 3
+   * - Squared search distances
+     - 6
+   * - Search sub-block sums
+     - 8
    * - Noise estimator and known preamble tap (``S_NOISE``)
      - 10 (8 with T = 28)
+   * - Search window sums
+     - 13
+   * - Raw phase of either source, search winner (``S_ANGLE``)
+     - 16
    * - Quadrant correlation tap
      - 18
    * - Unwrapped phase per sub-block
      - 19
    * - Cosine and sine, residual frequency on ``ffb``
      - 20
-   * - Quadrant decision of the last window cycle
-     - 25
    * - Derotated symbols
      - 22
    * - Skew delay, order and quadrant
      - 23
    * - ``out``
      - 24
+   * - Quadrant decision of the last window cycle
+     - 25
    * - ``err``
      - 25
 
-7.8.12 Limits
+7.8.13 Limits
 ~~~~~~~~~~~~~
 
-P must be a power of two from 8 to 64, so that a cycle holds at most one
-pilot per polarization, and P = 8 and P = 64 are the builds that were
-simulated. At P = 8 the window half-width is limited to two sub-blocks by the
-one cycle of look-ahead. ``in.valid`` must be high in every cycle of a burst,
-because the window cycles are counted in clock cycles. The frame-sync
-correlator is the largest block of the unit (37 offsets, four correlations,
-a P-input adder tree each for the real and the imaginary part, and 218
-candidates).
+P must be a power of two from 8 to 64, so that a cycle holds at most one pilot
+per polarization, and P = 8 and P = 64 are the builds that were simulated. At
+P = 8 the window half-width of both the Viterbi-Viterbi estimator and the
+blind phase search is limited to two sub-blocks by the one cycle of
+look-ahead. ``in.valid`` must be high in every cycle of a burst, because the
+window cycles are counted in clock cycles. The frame-sync correlator is the
+largest block of the unit (37 offsets, four correlations, a P-input adder tree
+each for the real and the imaginary part, and 218 candidates).

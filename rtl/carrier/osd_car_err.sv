@@ -19,13 +19,15 @@ module osd_car_err
     input logic          [         P-1:0][  SYM_W-1:0] u_x_im,
     input logic          [         P-1:0][  SYM_W-1:0] u_y_re,
     input logic          [         P-1:0][  SYM_W-1:0] u_y_im,
+    input logic          [        NG-1:0]              dense_x,
+    input logic          [        NG-1:0]              dense_y,
     input logic                                        valid,
     input logic          [   EPOCH_W-1:0]              epoch,
     input logic          [     CYC_W-1:0]              cycle,
           osd_err_if.src                               err
 );
 
-  // phases arrive at t0, symbols at t3 and the qualifiers at t5
+  // phases arrive at t0, symbols and classes at t3 and the qualifiers at t5
   localparam int NB = P / SUB_SYMS;
   localparam int STRIDE = P / NG;
   localparam int STEP_W = FREQ_W + $clog2(P) + 2;
@@ -98,15 +100,34 @@ module osd_car_err
     end
   end
 
+  // nearest level of one component, QPSK or 16QAM
+  function automatic logic signed [ERR_W-1:0] deviation(logic signed [SYM_W-1:0] value, logic qam);
+    logic signed [ERR_W-1:0] level;
+    if (!qam) begin
+      level = ERR_W'(QPSK_AMP);
+    end else if (value >= SYM_W'(QAM_EDGE) || value <= -SYM_W'(QAM_EDGE)) begin
+      level = ERR_W'(QAM_OUTER);
+    end else begin
+      level = ERR_W'(QAM_INNER);
+    end
+    if (value < 0) begin
+      level = -level;
+    end
+    return level - ERR_W'(value);
+  endfunction
+
+  logic [NG-1:0] dense[2];
+
+  assign dense[0] = dense_x;
+  assign dense[1] = dense_y;
+
   always_ff @(posedge clk) begin
     cos_d <= cosine;
     sin_d <= sine;
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < NG; g++) begin
-        dev_re[p][g] <= (sym_re[p][g] < 0) ? ERR_W'(-QPSK_AMP) - ERR_W'(sym_re[p][g])
-                                           : ERR_W'(QPSK_AMP) - ERR_W'(sym_re[p][g]);
-        dev_im[p][g] <= (sym_im[p][g] < 0) ? ERR_W'(-QPSK_AMP) - ERR_W'(sym_im[p][g])
-                                           : ERR_W'(QPSK_AMP) - ERR_W'(sym_im[p][g]);
+        dev_re[p][g]  <= deviation(sym_re[p][g], dense[p][g]);
+        dev_im[p][g]  <= deviation(sym_im[p][g], dense[p][g]);
         prod_rc[p][g] <= dev_re[p][g] * cos_d[p][g];
         prod_is[p][g] <= dev_im[p][g] * sin_d[p][g];
         prod_rs[p][g] <= dev_re[p][g] * sin_d[p][g];

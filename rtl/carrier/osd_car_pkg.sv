@@ -20,12 +20,27 @@ package osd_car_pkg;
   localparam int COS_W = 14;  // sine and cosine, 1.0 = 4096
   localparam int COS_FRAC = 12;
   localparam int QPSK_AMP = 362;  // 1 / sqrt(2) in the symbol format
+  localparam int QAM_INNER = 162;  // 1 / sqrt(10)
+  localparam int QAM_OUTER = 486;  // 3 / sqrt(10)
+  localparam int QAM_EDGE = 324;  // decision threshold between the two
   localparam int LOCK_NOISE = 4096;  // noise power for lock, U4.12
+
+  // ---------------------------------------------------------------------------
+  // Blind phase search
+  // ---------------------------------------------------------------------------
+  localparam int TEST_PHASES = 16;  // steps of 1/64 turn over a quarter turn
+  localparam int TEST_W = 4;
+  localparam int TEST_FRAC = 8;  // test rotation constants, 1.0 = 256
+  localparam int DIST_W = 8;  // distance per component, saturated
+  localparam int METRIC_SHIFT = 4;  // sub-block metric sums
+  localparam int SEARCH_W = 20;  // running sum of sub-block metrics
 
   // ---------------------------------------------------------------------------
   // Pipeline stages, cycles after the input
   // ---------------------------------------------------------------------------
   localparam int S_SYNC_DR = 2;
+  localparam int S_CLASS = 3;  // symbol classes enter the search
+  localparam int S_ANGLE = 16;  // raw phase of either source
   localparam int S_QUAD = 18;
   localparam int S_PHASE = 19;
   localparam int S_DEROT = 20;
@@ -54,6 +69,7 @@ package osd_car_pkg;
     logic               live;        // window cycle, extended to the payload end
     logic               first;       // window cycle 0
     logic               trunc;       // sticky from the first truncated cycle
+    logic               fmt;         // 16QAM payload
     logic [CYC_W-1:0]   cycle;
     logic [LEN_W-1:0]   length;
     logic [DSAMP_W-1:0] det_sample;

@@ -17,6 +17,8 @@ RECIP_STEPS = 256    # mantissa 1.0 to 2.0
 RECIP_ONE = 32768
 ATAN_STEPS = 12
 TURN = 65536
+TEST_PHASES = 16     # quarter turn in steps of 1/64
+TEST_ONE = 256
 
 
 def table(name, width, values, per_line=1):
@@ -33,9 +35,11 @@ def main():
             for i in range(SIN_STEPS + 1)]
     recip = [round(RECIP_ONE / (1 + i / RECIP_STEPS)) for i in range(RECIP_STEPS + 1)]
     atan = [round(TURN * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(ATAN_STEPS)]
+    test = [round(TEST_ONE * math.cos(math.pi / 2 * k / TEST_PHASES))
+            for k in range(TEST_PHASES + 1)]
 
     text = f"""// =============================================================================
-// osd_car_tables_pkg.sv : generated sine, reciprocal and arctangent tables
+// osd_car_tables_pkg.sv : generated carrier constant tables
 // =============================================================================
 
 // Written by osd_car_tables.py, do not edit.
@@ -49,6 +53,9 @@ package osd_car_tables_pkg;
 
   // atan(2^-i) in turns, 65536 = one turn
 {table("ATAN", 14, atan)}
+
+  // cos(k / {4 * TEST_PHASES} turn), 1.0 = {TEST_ONE}; entry {TEST_PHASES} - k is the sine
+{table("TEST_COS", 9, test)}
 
 endpackage
 """

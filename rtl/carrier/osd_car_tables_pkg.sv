@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_car_tables_pkg.sv : generated sine, reciprocal and arctangent tables
+// osd_car_tables_pkg.sv : generated carrier constant tables
 // =============================================================================
 
 // Written by osd_car_tables.py, do not edit.
@@ -541,6 +541,27 @@ package osd_car_tables_pkg;
     14'd2555,
     14'd4836,
     14'd8192
+  };
+
+  // cos(k / 64 turn), 1.0 = 256; entry 16 - k is the sine
+  localparam logic [16:0][8:0] TEST_COS = {
+    9'd0,
+    9'd25,
+    9'd50,
+    9'd74,
+    9'd98,
+    9'd121,
+    9'd142,
+    9'd162,
+    9'd181,
+    9'd198,
+    9'd213,
+    9'd226,
+    9'd237,
+    9'd245,
+    9'd251,
+    9'd255,
+    9'd256
   };
 
 endpackage

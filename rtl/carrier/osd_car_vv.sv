@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_car_vv.sv : Viterbi-Viterbi phase with continuous unwrapping
+// osd_car_vv.sv : carrier phase, Viterbi-Viterbi or search, unwrapped
 // =============================================================================
 
 module osd_car_vv
@@ -14,7 +14,10 @@ module osd_car_vv
     input  logic [         P-1:0][  SYM_W-1:0] z_im,
     input  logic [P/SUB_SYMS-1:0]              gate,
     input  logic                               start,
+    input  logic                               search,
+    input  logic [         P-1:0]              dense,
     input  logic [           3:0]              half,
+    input  logic [           3:0]              search_half,
     output logic [P/SUB_SYMS-1:0][PHASE_W-1:0] phase,
     output logic [   PHASE_W-1:0]              advance
 );
@@ -23,7 +26,6 @@ module osd_car_vv
   localparam int HALF_MAX = (NB < 15) ? NB : 15;
   localparam int POW_W = 12;  // squares and fourth powers
   localparam int S_POW = 4;  // fourth powers
-  localparam int S_ANGLE = 16;
   localparam int THETA_W = PHASE_W - 2;
 
   // ---------------------------------------------------------------------------
@@ -31,19 +33,22 @@ module osd_car_vv
   // ---------------------------------------------------------------------------
   logic [P/SUB_SYMS-1:0] gate_d[S_POW:1];
   logic [S_PHASE-1:1] start_d;
+  logic [S_ANGLE:1] search_d;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int s = 1; s <= S_POW; s++) begin
         gate_d[s] <= '0;
       end
-      start_d <= '0;
+      start_d  <= '0;
+      search_d <= '0;
     end else begin
       gate_d[1] <= gate;
       for (int s = 2; s <= S_POW; s++) begin
         gate_d[s] <= gate_d[s-1];
       end
-      start_d <= {start_d[S_PHASE-2:1], start};
+      start_d  <= {start_d[S_PHASE-2:1], start};
+      search_d <= {search_d[S_ANGLE-1:1], search};
     end
   end
 
@@ -238,6 +243,26 @@ module osd_car_vv
   end
 
   // ---------------------------------------------------------------------------
+  // Blind phase search
+  // ---------------------------------------------------------------------------
+  // Its classes arrive at S_CLASS and its index at S_ANGLE, in step with the
+  // arctangent.
+  logic [NB-1:0][TEST_W-1:0] test_index;
+
+  osd_car_bps #(
+      .P(P)
+  ) u_bps (
+      .clk  (clk),
+      .rst  (rst),
+      .z_re (z_re),
+      .z_im (z_im),
+      .gate (gate),
+      .dense(dense),
+      .half (search_half),
+      .index(test_index)
+  );
+
+  // ---------------------------------------------------------------------------
   // Unwrapping, prefix of the steps with the previous cycle as carry-in
   // ---------------------------------------------------------------------------
   logic        [THETA_W-1:0] theta      [                 NB];
@@ -257,7 +282,7 @@ module osd_car_vv
     for (int b = 0; b < NB; b++) begin
       logic [THETA_W-1:0] previous;
       logic [THETA_W-1:0] delta;
-      theta[b] = angle[b][PHASE_W-1:2];
+      theta[b] = search_d[S_ANGLE] ? {test_index[b], (THETA_W - TEST_W)'(0)} : angle[b][PHASE_W-1:2];
       if (b == 0) begin
         previous = start_d[S_ANGLE] ? theta[0] : theta_last;
       end else begin

@@ -27,6 +27,7 @@ module osd_carrier
   localparam int SYMS_W = 4 * P * SYM_W;
   localparam int KNOWN_W = 4 * P;
   localparam int FB_SHIFT = 6 - LOG_P;
+  localparam int S_GRAD = S_DEROT + 2;  // derotated symbols reach the errors
 
   typedef logic [P-1:0][SYM_W-1:0] lanes_t;
 
@@ -59,6 +60,7 @@ module osd_carrier
       ctl_now.live       = 1'b1;
       ctl_now.first      = 1'b1;
       ctl_now.trunc      = in.sb.trunc;
+      ctl_now.fmt        = in.sb.fmt;
       ctl_now.cycle      = '0;
       ctl_now.length     = in.sb.length;
       ctl_now.det_sample = in.sb.det_sample;
@@ -266,6 +268,8 @@ module osd_carrier
   // ===========================================================================
   logic [     NB-1:0]              vv_gate        [2];
   logic                            vv_start;
+  logic                            vv_search;
+  logic [      P-1:0]              vv_dense       [2];
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_x;
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_y;
   logic [PHASE_W-1:0]              vv_advance_x;
@@ -286,35 +290,62 @@ module osd_carrier
       end
     end
   end
-  assign vv_start = ctl_now.live && (ctl_now.cycle == CYC_W'(T_NCO_VALID));
+  assign vv_start  = ctl_now.live && (ctl_now.cycle == CYC_W'(T_NCO_VALID));
+
+  // The search takes over the 16QAM payload, and its symbol classes need the
+  // frame-sync placement, which is final before window cycle T_PAYLOAD - 1
+  // reaches S_CLASS.
+  assign vv_search = ctl_now.live && ctl_now.fmt && (ctl_now.cycle >= CYC_W'(T_PAYLOAD));
+
+  for (genvar p = 0; p < 2; p++) begin : g_class
+    osd_car_class #(
+        .P     (P),
+        .LANES (P),
+        .STRIDE(1)
+    ) u_class (
+        .live  (ctl_d[S_CLASS].live),
+        .fmt   (ctl_d[S_CLASS].fmt),
+        .cycle (ctl_d[S_CLASS].cycle),
+        .length(ctl_d[S_CLASS].length),
+        .offset(own_offset[p]),
+        .dense (vv_dense[p])
+    );
+  end
+
   assign vv_phase_valid = ctl_d[S_PHASE].live && (ctl_d[S_PHASE].cycle >= CYC_W'(T_NCO_VALID));
 
   osd_car_vv #(
       .P(P)
   ) u_vv_x (
-      .clk    (clk),
-      .rst    (rst),
-      .z_re   (in.x_re),
-      .z_im   (in.x_im),
-      .gate   (vv_gate[0]),
-      .start  (vv_start),
-      .half   (cfg.cfg.vv_half),
-      .phase  (vv_phase_x),
-      .advance(vv_advance_x)
+      .clk        (clk),
+      .rst        (rst),
+      .z_re       (in.x_re),
+      .z_im       (in.x_im),
+      .gate       (vv_gate[0]),
+      .start      (vv_start),
+      .search     (vv_search),
+      .dense      (vv_dense[0]),
+      .half       (cfg.cfg.vv_half),
+      .search_half(cfg.cfg.bps_half),
+      .phase      (vv_phase_x),
+      .advance    (vv_advance_x)
   );
 
   osd_car_vv #(
       .P(P)
   ) u_vv_y (
-      .clk    (clk),
-      .rst    (rst),
-      .z_re   (in.y_re),
-      .z_im   (in.y_im),
-      .gate   (vv_gate[1]),
-      .start  (vv_start),
-      .half   (cfg.cfg.vv_half),
-      .phase  (vv_phase_y),
-      .advance(vv_advance_y)
+      .clk        (clk),
+      .rst        (rst),
+      .z_re       (in.y_re),
+      .z_im       (in.y_im),
+      .gate       (vv_gate[1]),
+      .start      (vv_start),
+      .search     (vv_search),
+      .dense      (vv_dense[1]),
+      .half       (cfg.cfg.vv_half),
+      .search_half(cfg.cfg.bps_half),
+      .phase      (vv_phase_y),
+      .advance    (vv_advance_y)
   );
 
   // ===========================================================================
@@ -676,6 +707,23 @@ module osd_carrier
   logic signed [ FREQ_W-1:0] nco_freq;
   logic                      err_valid;
   logic signed [  POS_W-1:0] grad_last;
+  logic        [     NG-1:0] grad_dense[2];
+
+  // classes of the gradient lanes, with the derotated symbols
+  for (genvar p = 0; p < 2; p++) begin : g_grad_class
+    osd_car_class #(
+        .P     (P),
+        .LANES (NG),
+        .STRIDE(STRIDE)
+    ) u_class (
+        .live  (ctl_d[S_GRAD].live),
+        .fmt   (ctl_d[S_GRAD].fmt),
+        .cycle (ctl_d[S_GRAD].cycle),
+        .length(ctl_d[S_GRAD].length),
+        .offset(own_offset[p]),
+        .dense (grad_dense[p])
+    );
+  end
 
   osd_car_delay #(
       .WIDTH(PHASE_W + FREQ_W),
@@ -707,6 +755,8 @@ module osd_carrier
       .u_x_im   (u_im[0]),
       .u_y_re   (u_re[1]),
       .u_y_im   (u_im[1]),
+      .dense_x  (grad_dense[0]),
+      .dense_y  (grad_dense[1]),
       .valid    (err_valid),
       .epoch    (sb_d[S_ERR-1].epoch),
       .cycle    (ctl_d[S_ERR-1].cycle),
@@ -715,6 +765,10 @@ module osd_carrier
 
   if (P < 8 || P > 64 || (P & (P - 1)) != 0) begin : g_check
     $error("osd_carrier: P must be a power of two from 8 to 64");
+  end
+
+  if (SYNC_LAST + SYNC_LAT > T_PAYLOAD - 1 + S_CLASS) begin : g_check_class
+    $error("osd_carrier: frame sync decides after the search needs its symbol classes");
   end
 
   if (EST_LAST < EST_FIRST || SYNC_LAST + SYNC_LAT > EST_FIRST + S_NOISE) begin : g_check_window

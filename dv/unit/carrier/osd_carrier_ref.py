@@ -16,10 +16,15 @@ LAT_CARRIER = 24
 LAT_ERR = 25
 LAT_FFB = 20
 QPSK_LEVEL = 362
+QAM_INNER = 162
+QAM_OUTER = 486
+QAM_THRESHOLD = 324
 FAIL_KINDS = ("sync_fail", "no_preamble", "corrupt")
 DEGENERATE_KINDS = ("line", "point")
+SLIP_KINDS = ("slip", "qam_slip")
 SEEDS = dict(PRE_X=0x7B3D, PRE_Y=0x1C6A, PIL_X=0x5E21, PIL_Y=0x33F4)
-DEFAULT_CFG = dict(sync_min=0x4000, vv_half=4, freq_fb_shift=2, slip_pilots=2, llr_scale_man=0)
+DEFAULT_CFG = dict(sync_min=0x4000, vv_half=4, freq_fb_shift=2, slip_pilots=2, llr_scale_man=0,
+                   bps_half=6)
 
 
 # -----------------------------------------------------------------------------
@@ -42,6 +47,27 @@ def qpsk(bits0, bits1):
     return ((1 - 2 * bits0) + 1j * (1 - 2 * bits1)) / np.sqrt(2)
 
 
+def qam16(bits):
+    return ((1 - 2 * bits[0]) * (1 + 2 * bits[2]) +
+            1j * (1 - 2 * bits[1]) * (1 + 2 * bits[3])) / np.sqrt(10)
+
+
+def slice_level(v, data16):
+    sign = -1 if v < 0 else 1
+    if not data16:
+        return sign * QPSK_LEVEL
+    return sign * (QAM_OUTER if abs(v) >= QAM_THRESHOLD else QAM_INNER)
+
+
+def decide(u, data16):
+    return complex(slice_level(u.real, data16), slice_level(u.imag, data16))
+
+
+def near_boundary(u, margin=2):
+    return any(abs(v) <= margin or abs(abs(v) - QAM_THRESHOLD) <= margin
+               for v in (u.real, u.imag))
+
+
 # -----------------------------------------------------------------------------
 # Stimulus
 # -----------------------------------------------------------------------------
@@ -55,7 +81,8 @@ def burst_plan(p, profile, rng):
     def base(gen=rng, **kw):
         b = dict(L=48, det=int(gen.choice(det_choices)), e=0, swap=0, kx=0, ky=0,
                  f=gen.uniform(-1e-3, 1e-3), lw=500e3, snr=20.0, kind="sync",
-                 cfg=dict(DEFAULT_CFG), trunc=None, slip=None, reorder=None, early=None)
+                 cfg=dict(DEFAULT_CFG), trunc=None, slip=None, reorder=None, early=None,
+                 fmt=0, chirp=0.0)
         b.update(kw)
         return b
 
@@ -106,6 +133,33 @@ def burst_plan(p, profile, rng):
     cfg["sync_min"] = 0x6000
     plans.append(base(extra, kind="corrupt", e=6, cfg=cfg))
     plans.append(base(extra, kind="sync", e=1, swap=0, kx=3, ky=1))
+
+    # 16QAM payloads, each ending inside a sub-block
+    qam = np.random.default_rng(5000 + p)
+    qam_len = 64 if p == 64 else 120
+    for e, swap, kx, ky in ((3, 0, 0, 1), (-6, 1, 2, 3), (13, 0, 3, 0)):
+        plans.append(base(qam, kind="qam", fmt=1, L=qam_len, snr=22.0, e=e, swap=swap, kx=kx,
+                          ky=ky))
+    # frequency ramp and phase noise across lanes, cycles and the switch to the search
+    for k in range(2):
+        plans.append(base(qam, kind="qam_phase", fmt=1, L=qam_len, snr=24.0, e=(5, -11)[k],
+                          f=(-1) ** k * 1e-3, chirp=(-1) ** (k + 1) * 2e-3 / (qam_len * p),
+                          lw=500e3, kx=k, ky=2 + k))
+    # half-width 2 and 15 sub-blocks, the latter limited to P / 4 at P = 8
+    for half, e in ((2, 7), (15, -2)):
+        cfg = dict(DEFAULT_CFG)
+        cfg["bps_half"] = half
+        plans.append(base(qam, kind="qam_window", fmt=1, L=qam_len, snr=22.0, e=e, cfg=cfg,
+                          kx=1, ky=1))
+    # quarter-turn step on output X, corrected by the pilots
+    plans.append(base(qam, kind="qam_slip", fmt=1, L=48 if p == 64 else 130, slip=300, e=9,
+                      snr=24.0, lw=0.0, f=0.0, kx=2, ky=0))
+    # back to QPSK after the 16QAM bursts
+    plans.append(base(qam, kind="sync", e=-4, swap=1, kx=0, ky=3))
+    # one output a symbol early, so the two outputs class their positions apart
+    for early, e, swap in ((1, 4, 0), (0, -9, 1)):
+        plans.append(base(qam, kind="qam_skew", fmt=1, L=qam_len, snr=22.0, early=early, e=e,
+                          swap=swap, kx=early, ky=3))
     return plans
 
 
@@ -138,8 +192,11 @@ def generate(p, profile, outdir):
         pil = [lfsr_symbols(SEEDS["PIL_X"], npay // 64 + 1),
                lfsr_symbols(SEEDS["PIL_Y"], npay // 64 + 1)]
         for pol in range(2):
-            bits = rng.integers(0, 2, size=(2, npay))
-            pay = qpsk(bits[0], bits[1])
+            if b["fmt"]:
+                pay = qam16(rng.integers(0, 2, size=(4, npay)))
+            else:
+                bits = rng.integers(0, 2, size=(2, npay))
+                pay = qpsk(bits[0], bits[1])
             pay[::64] = pil[pol][: len(pay[::64])]
             if b["kind"] == "no_preamble":
                 tb = rng.integers(0, 2, size=(2, pre_len))
@@ -170,6 +227,8 @@ def generate(p, profile, outdir):
         for out in range(2):
             src = out if not b["swap"] else 1 - out
             theta = kq[out] / 4 + rng.uniform(-1 / 16, 1 / 16) + b["f"] * j + walk
+            if b["chirp"]:
+                theta = theta + 0.5 * b["chirp"] * j.astype(float) ** 2
             if b["slip"] is not None and out == 0:
                 theta = theta + 0.25 * (j >= q0 + pre_len + b["slip"])
             thetas[out] = theta
@@ -193,7 +252,7 @@ def generate(p, profile, outdir):
             if n < win:
                 sb = dict(active=1, first=int(n == 0), last=int(n == win - 1),
                           trunc=int(b["trunc"] is not None and n >= b["trunc"]), cycle=n,
-                          onu=index & 0xFF, tag=(index * 3) & 0xFF, length=L, fmt=0,
+                          onu=index & 0xFF, tag=(index * 3) & 0xFF, length=L, fmt=b["fmt"],
                           slot=index % 16, det_sample=b["det"], epoch=epoch)
             phase_code = int(round(rot_phase_acc)) % 65536
             rot_phase.append(phase_code)
@@ -204,7 +263,8 @@ def generate(p, profile, outdir):
         truth.append(dict(start=t + 1, L=L, det=b["det"], c=c, e=b["e"], q0=q0, swap=b["swap"],
                           kx=b["kx"], ky=b["ky"], f=b["f"], snr=b["snr"], kind=b["kind"],
                           cfg=b["cfg"], trunc=b["trunc"], slip=b["slip"], win=win,
-                          reorder=b["reorder"], early=b["early"],
+                          reorder=b["reorder"], early=b["early"], fmt=b["fmt"],
+                          chirp=b["chirp"],
                           total=total, epoch=epoch, tx=tx, z=zq, ideal=ideal, theta=thetas,
                           rot_phase=np.array(rot_phase), rot_freq=rot_freq))
         t += total
@@ -216,8 +276,9 @@ def generate(p, profile, outdir):
 def cycle_line(p, valid, sb, phase, freq, z, cfg=None):
     head = ""
     if cfg is not None:
-        head = "cfg %d %d %d %d %d\n" % (cfg["sync_min"], cfg["vv_half"], cfg["freq_fb_shift"],
-                                        cfg["slip_pilots"], cfg["llr_scale_man"])
+        head = "cfg %d %d %d %d %d %d\n" % (cfg["sync_min"], cfg["vv_half"],
+                                           cfg["freq_fb_shift"], cfg["slip_pilots"],
+                                           cfg["llr_scale_man"], cfg["bps_half"])
     if sb is None:
         sbf = [0] * 12
     else:
@@ -311,6 +372,95 @@ def estimate_cycles(t_nco):
         if t_nco + count - 1 <= 29:
             return count
     return 0
+
+
+# -----------------------------------------------------------------------------
+# Blind phase search
+# -----------------------------------------------------------------------------
+SEARCH_PHASES = 16
+SEARCH_COS = (256, 255, 251, 245, 237, 226, 213, 198, 181, 162, 142, 121, 98, 74, 50, 25)
+SEARCH_SIN = (0, 25, 50, 74, 98, 121, 142, 162, 181, 198, 213, 226, 237, 245, 251, 255)
+
+
+def search_metrics(z, data16):
+    """Metric m of every position at every test phase, shape (positions, 16)."""
+    zr = z.real.astype(np.int64)
+    zi = z.imag.astype(np.int64)
+    out = np.zeros((len(zr), SEARCH_PHASES), dtype=np.int64)
+    for k in range(SEARCH_PHASES):
+        c, s = SEARCH_COS[k], SEARCH_SIN[k]
+        m = 0
+        for part in ((zr * c + zi * s + 128) >> 8, (zi * c - zr * s + 128) >> 8):
+            a = np.abs(part)
+            level = np.where(data16, np.where(a < QAM_THRESHOLD, QAM_INNER, QAM_OUTER),
+                             QPSK_LEVEL)
+            m = m + np.minimum(np.abs(a - level), 255) ** 2
+        out[:, k] = m
+    return out
+
+
+def search_phases(p, b, src, q_src, half, t_nco):
+    """Winning test phase and window sums of every sub-block of one output."""
+    z = b["z"][src]
+    j = np.arange(len(z))
+    n = j - q_src - PRE_CYCLES * p
+    data16 = bool(b["fmt"]) & (n >= 0) & (n < (b["L"] - PRE_CYCLES) * p) & (n % 64 != 0)
+    sums = search_metrics(z, data16).reshape(-1, 4, SEARCH_PHASES).sum(axis=1) >> 4
+    blk = np.arange(len(sums))
+    live = (blk * 4 >= t_nco * p) & (blk * 4 + 3 < q_src + b["L"] * p)
+    if b["trunc"] is not None:
+        live &= blk * 4 < b["trunc"] * p
+    sums[~live] = 0
+    h = min(half, 15, p // 4)
+    padded = np.concatenate([np.zeros((h, SEARCH_PHASES), dtype=np.int64), sums,
+                             np.zeros((h, SEARCH_PHASES), dtype=np.int64)])
+    window = sum(padded[d:d + len(sums)] for d in range(2 * h + 1))
+    return np.argmin(window, axis=1), window, h
+
+
+def check_search(tally, group, stim, p, b, residual, q0, order, early, t_nco):
+    """Applied phase of every sub-block from window cycle 32 against the search."""
+    applied = defaultdict(list)
+    for pos, pol, u, z, theta in residual:
+        if abs(z) < 200 or abs(u) < 200:
+            continue
+        src = pol if order == 0 else 1 - pol
+        applied[(src, pos // 4)].append((np.angle(u / z) / (2 * np.pi), theta))
+    first = PRE_CYCLES * p // 4
+    wrong = []
+    tail = []
+    checked = 0
+    tail_checked = 0
+    for src in range(2):
+        q_src = q0 - int(early == src)
+        best, window, h = search_phases(p, b, src, q_src, b["cfg"]["bps_half"], t_nco)
+        last_blk = (q_src + b["L"] * p) // 4 - 1
+        for blk in range(first, last_blk + 1):
+            seen = applied.get((src, blk))
+            if not seen:
+                continue
+            k = best[blk]
+            miss = abs(((-seen[0][0] - k / 64) + 0.125) % 0.25 - 0.125)
+            checked += 1
+            tail_checked += int(blk + h > last_blk)
+            if miss > 0.002:
+                wrong.append((src, blk * 4 // p, blk * 4 % p, k, round(miss, 4)))
+                if blk + h > last_blk:
+                    tail.append(blk)
+        # switch from Viterbi-Viterbi to the search
+        before = applied.get((src, first - 1))
+        after = applied.get((src, first))
+        if before and after:
+            step = abs(((after[0][0] - before[0][0]) + (after[0][1] - before[0][1]) + 0.5) % 1.0
+                       - 0.5)
+            tally(group, step <= 1 / 32, "no phase jump at window cycle 32", stim +
+                  " output %d" % src, "<= 1/32 turn", "%.4f turn" % step)
+    tally(group, checked > 0 and not wrong, "search phase of every sub-block", stim,
+          "k / 64 turn of the reference within 0.002 turn (%d sub-blocks)" % checked,
+          "%d differ, first (output, cycle, lane, k, miss) %s" % (len(wrong), wrong[:3]))
+    tally(group, tail_checked > 0 and not tail, "search phase where the window reaches past "
+          "the burst end", stim, "as the reference (%d sub-blocks)" % tail_checked,
+          "%d differ" % len(tail))
 
 
 # -----------------------------------------------------------------------------
@@ -478,7 +628,12 @@ def check(p, outdir):
                     for pol in range(2):
                         u = beat["sym"][pol][k]
                         s = b["tx"][pol, i]
-                        if np.sign(u.real) != np.sign(s.real) or np.sign(u.imag) != np.sign(s.imag):
+                        data16 = b["fmt"] and i >= pre_len and (i - pre_len) % 64 != 0
+                        if data16:
+                            if decide(u, True) != decide(s * SYM_ONE, True):
+                                symbol_errors.append((n, k, pol, i))
+                        elif np.sign(u.real) != np.sign(s.real) or \
+                                np.sign(u.imag) != np.sign(s.imag):
                             symbol_errors.append((n, k, pol, i))
                         src = pol if order == 0 else 1 - pol
                         # a delayed output holds the symbol one position earlier
@@ -495,7 +650,7 @@ def check(p, outdir):
               "bad beats %s" % zero_bad[:6])
 
         # phase continuity, and hard decisions
-        if b["kind"] == "slip":
+        if b["kind"] in SLIP_KINDS:
             jump = pre_len + b["slip"]
             settle = jump + (max(cfg["slip_pilots"], 1) + 1) * 64 + 3 * p
             late = [e for e in symbol_errors if e[3] >= settle]
@@ -523,6 +678,10 @@ def check(p, outdir):
             # QPSK symbol error rate of the channel, twice the bit error rate
             ser = erfc(sqrt(10 ** (b["snr"] / 10) / 2))
             allowed = int(2 * ser * len(residual) + 5) if b["snr"] < 20 else 0
+            if b["fmt"]:
+                # square 16QAM, both dimensions
+                ser = 1.5 * erfc(sqrt(10 ** (b["snr"] / 10) / 10))
+                allowed = int(2 * ser * len(residual) + 3)
             tally(group, len(symbol_errors) <= allowed, "hard decisions",
                   stim + " snr %.0f" % b["snr"], "<= %d" % allowed,
                   "%d errors, first %s" % (len(symbol_errors), symbol_errors[:2]))
@@ -530,10 +689,13 @@ def check(p, outdir):
                                                  b["start"] + b["total"] + LAT_CARRIER)
                         if t in evt)
             tally(group, slips == 0, "no slip pulse", stim, 0, slips)
-        if ok_hw and residual and b["kind"] not in ("slip", "reorder") and b["snr"] >= 20:
+        if ok_hw and residual and b["kind"] not in SLIP_KINDS + ("reorder",) and \
+                b["snr"] >= 20:
             check_continuity(tally, group, stim, p, residual)
-        if ok_hw and residual and b["kind"] == "slip":
+        if ok_hw and residual and b["kind"] in SLIP_KINDS:
             check_continuity(tally, group, stim, p, residual, steps_only=True)
+        if ok_hw and residual and b["fmt"]:
+            check_search(tally, group, stim, p, b, residual, q0, order, ref["early"], t_nco)
 
         # quadrant, noise and scale
         ev31 = evt.get(b["start"] + 31 + LAT_CARRIER)
@@ -567,7 +729,9 @@ def check(p, outdir):
         if lock_start is not None:
             tally(group, lock_start[6] == 0, "lock cleared after window cycle 0", stim, 0,
                   lock_start[6])
-        if lock_end is not None and b["kind"] in ("sync", "phase", "man_scale", "noise", "skew"):
+        if lock_end is not None and b["kind"] in ("sync", "phase", "man_scale", "noise", "skew",
+                                                  "qam", "qam_phase", "qam_window",
+                                                  "qam_skew"):
             tally(group, lock_end[6] == 1, "car_locked at burst end", stim, 1, lock_end[6])
         if lock_end is not None and b["kind"] in FAIL_KINDS:
             tally(group, lock_end[6] == 0, "not locked after sync failure", stim, 0, lock_end[6])
@@ -585,7 +749,8 @@ def check(p, outdir):
             check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order,
                       ref["early"] if ok_hw else None)
         q_early = q0 - int(ok_hw and ref["early"] is not None)
-        check_ffb(tally, group, stim, p, b, ffb, ok_hw, q_early, t_nco)
+        own = [q0 - int(ok_hw and ref["early"] == src) for src in range(2)]
+        check_ffb(tally, group, stim, p, b, ffb, ok_hw, q_early, t_nco, own)
 
     for g in sorted(tally.groups):
         print("GROUP %-14s %5d passed %3d failed" % (g, *tally.groups[g]))
@@ -683,6 +848,7 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order, early):
     worst = 0.0
     where = None
     checked = 0
+    classes = defaultdict(int)
     nco_step = int(round(b["rot_freq"] / 64))
     for n in range(b["total"]):
         t = b["start"] + n + LAT_ERR
@@ -720,7 +886,14 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order, early):
                 z = b["z"][pol, j]
                 if abs(u) < 64 or abs(z) < 64:
                     continue
-                d = complex(np.sign(u.real) * QPSK_LEVEL, np.sign(u.imag) * QPSK_LEVEL)
+                nsym = k_out - q0 - PRE_CYCLES * p
+                data16 = b["fmt"] and 0 <= nsym < (L - PRE_CYCLES) * p and nsym % 64 != 0
+                if data16 and near_boundary(u):
+                    continue
+                d = decide(u, data16)
+                if b["fmt"]:
+                    classes["data" if data16 else "pilot" if nsym >= 0 and nsym % 64 == 0
+                            else "preamble"] += 1
                 back = (z / u) / abs(z / u)
                 psi = (b["rot_phase"][n] + lane * nco_step) / 65536
                 expect_e = (d - u) * back * np.exp(2j * np.pi * psi)
@@ -735,9 +908,15 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order, early):
     if checked:
         tally(group, worst <= 4, "err values in the equalizer domain", stim,
               "within 4 LSB + 2%", "worst excess %.1f at %s" % (worst, where))
+    if b["fmt"] and ok_hw:
+        # pilots meet the gradient lanes only when q0 is a multiple of P / NG
+        want = {"data", "preamble"} | ({"pilot"} if (q0 - int(early is not None)) %
+                                       (p // ng) == 0 else set())
+        tally(group, want <= set(classes), "16QAM errors on data, QPSK on pilots and preamble",
+              stim, sorted(want), dict(classes))
 
 
-def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0, t_nco):
+def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0, t_nco, own):
     L = b["L"]
     bad = []
     vals = []
@@ -756,7 +935,7 @@ def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0, t_nco):
             vals.append(v[2])
     tally(group, not bad, "ffb valid and epoch", stim, "n > T up to the burst end",
           "bad cycles %s" % bad[:6])
-    if vals and b["kind"] == "phase":
+    if vals and b["kind"] in ("phase", "qam_phase"):
         cyc = [n for n in range(b["total"]) if ffb.get(b["start"] + n + LAT_FFB) is not None]
         adv = []
         for n in cyc:
@@ -765,8 +944,36 @@ def check_ffb(tally, group, stim, p, b, ffb, ok_hw, q0, t_nco):
                                 for o in range(2)]))
         exp = np.mean(adv) / p * 2 ** 22 / 2 ** b["cfg"]["freq_fb_shift"]
         mean = float(np.mean(vals))
-        tally(group, abs(mean - exp) <= 0.1 * abs(exp) + 3, "ffb mean residual frequency",
-              stim, "%.1f" % exp, "%.1f" % mean)
+        tol = 0.1 * abs(exp) + 3
+        if b["fmt"]:
+            # the ramp leaves a small mean, so the phase error of up to 1/32 turn at
+            # each end of the run is added
+            tol += 2 ** 22 / 16 / 2 ** b["cfg"]["freq_fb_shift"] / (len(cyc) * p)
+        tally(group, abs(mean - exp) <= tol, "ffb mean residual frequency",
+              stim, "%.1f +/- %.1f" % (exp, tol), "%.1f" % mean)
+
+    # every step of a cycle from window cycle 33 on comes from the search, so the
+    # advance is a whole number of 1/64 turns and needs no rounding
+    if vals and b["fmt"]:
+        theta = [search_phases(p, b, src, own[src], b["cfg"]["bps_half"], t_nco)[0] * 1024
+                 for src in range(2)]
+        wrong = []
+        checked = 0
+        for n in range(PRE_CYCLES + 1, b["total"]):
+            v = ffb.get(b["start"] + n + LAT_FFB)
+            if v is None:
+                continue
+            adv = 0
+            for src in range(2):
+                for blk in range(n * p // 4, (n + 1) * p // 4):
+                    adv += (int(theta[src][blk] - theta[src][blk - 1]) + 8192) % 16384 - 8192
+            want = (adv // 2 * 64 // p) >> b["cfg"]["freq_fb_shift"]
+            checked += 1
+            if v[2] != want:
+                wrong.append((n, want, v[2]))
+        tally(group, checked > 0 and not wrong, "ffb from the search steps", stim,
+              "exact from window cycle 33 (%d cycles)" % checked,
+              "%d differ, first (cycle, expected, seen) %s" % (len(wrong), wrong[:3]))
 
 
 if __name__ == "__main__":

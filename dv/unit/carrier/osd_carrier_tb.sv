@@ -97,7 +97,7 @@ module osd_carrier_tb #(
     int    freq;
     int    field[12];
     int    value;
-    int    setting[5];
+    int    setting[6];
 
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     if (!$value$plusargs("log=%s", log_path)) log_path = "carrier.log";
@@ -114,6 +114,7 @@ module osd_carrier_tb #(
     cfg.cfg.vv_half       = 4'd4;
     cfg.cfg.freq_fb_shift = 4'd2;
     cfg.cfg.slip_pilots   = 3'd2;
+    cfg.cfg.bps_half      = 4'd6;
     in_sym.valid          = 1'b0;
     in_sym.sb             = '0;
     in_sym.x_re           = '0;
@@ -131,12 +132,13 @@ module osd_carrier_tb #(
         stim_file, "%s", word
     ) == 1) begin
       if (word == "cfg") begin
-        for (int k = 0; k < 5; k++) count = $fscanf(stim_file, "%d", setting[k]);
+        for (int k = 0; k < 6; k++) count = $fscanf(stim_file, "%d", setting[k]);
         cfg.cfg.sync_min      = setting[0][15:0];
         cfg.cfg.vv_half       = setting[1][3:0];
         cfg.cfg.freq_fb_shift = setting[2][3:0];
         cfg.cfg.slip_pilots   = setting[3][2:0];
         cfg.cfg.llr_scale_man = setting[4][15:0];
+        cfg.cfg.bps_half      = setting[5][3:0];
       end else begin
         count = $fscanf(stim_file, "%d", valid);
         for (int k = 0; k < 12; k++) count = $fscanf(stim_file, "%d", field[k]);

@@ -1,0 +1,335 @@
+// =============================================================================
+// osd_car_bps.sv : 16-phase blind phase search for 16QAM
+// =============================================================================
+
+module osd_car_bps
+  import osd_pkg::*;
+  import osd_car_pkg::*;
+  import osd_car_tables_pkg::*;
+#(
+    parameter int P = 64
+) (
+    input  logic                              clk,
+    input  logic                              rst,
+    input  logic [         P-1:0][ SYM_W-1:0] z_re,
+    input  logic [         P-1:0][ SYM_W-1:0] z_im,
+    input  logic [P/SUB_SYMS-1:0]             gate,
+    input  logic [         P-1:0]             dense,
+    input  logic [           3:0]             half,
+    output logic [P/SUB_SYMS-1:0][TEST_W-1:0] index
+);
+
+  localparam int NB = P / SUB_SYMS;
+  localparam int HALF_MAX = (NB < 15) ? NB : 15;
+  localparam int K = TEST_PHASES;
+  localparam int ROT_W = SYM_W + 1;
+  localparam int MAG_W = SYM_W;
+  localparam int PROD_W = SYM_W + TEST_FRAC + 2;
+  localparam int SQ_W = 2 * DIST_W;
+  localparam int PAIR_W = SQ_W + 2;
+  localparam int SUB_W = PAIR_W + 1 - METRIC_SHIFT;
+  localparam int S_SUB = 8;
+  localparam int DIST_MAX = 2 ** DIST_W - 1;
+
+  // gate applies to the sub-block sums
+  logic [NB-1:0] gate_d[S_SUB-1:1];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 1; s < S_SUB; s++) begin
+        gate_d[s] <= '0;
+      end
+    end else begin
+      gate_d[1] <= gate;
+      for (int s = 2; s < S_SUB; s++) begin
+        gate_d[s] <= gate_d[s-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Test rotations
+  // ===========================================================================
+  // Test phases k and K - k share their four products, because the cosine of
+  // one is the sine of the other.
+  function automatic logic signed [PROD_W-1:0] times(logic [SYM_W-1:0] value, int k);
+    return PROD_W'($signed(value)) * PROD_W'($signed({1'b0, TEST_COS[k]}));
+  endfunction
+
+  function automatic logic signed [ROT_W-1:0] round_rot(logic signed [PROD_W-1:0] value);
+    return ROT_W'((value + PROD_W'(2 ** (TEST_FRAC - 1))) >>> TEST_FRAC);
+  endfunction
+
+  logic signed [PROD_W-1:0] prod_rc [1:K/2] [P];
+  logic signed [PROD_W-1:0] prod_is [1:K/2] [P];
+  logic signed [PROD_W-1:0] prod_ic [1:K/2] [P];
+  logic signed [PROD_W-1:0] prod_rs [1:K/2] [P];
+  logic signed [ SYM_W-1:0] plain_re[    P];
+  logic signed [ SYM_W-1:0] plain_im[    P];
+  logic signed [ ROT_W-1:0] rot_re  [    K] [P];
+  logic signed [ ROT_W-1:0] rot_im  [    K] [P];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < P; i++) begin
+      plain_re[i] <= z_re[i];
+      plain_im[i] <= z_im[i];
+      for (int k = 1; k <= K / 2; k++) begin
+        prod_rc[k][i] <= times(z_re[i], k);
+        prod_is[k][i] <= times(z_im[i], K - k);
+        prod_ic[k][i] <= times(z_im[i], k);
+        prod_rs[k][i] <= times(z_re[i], K - k);
+      end
+    end
+  end
+
+  // r = z (C_k - j S_k), and for K - k the same products with C and S exchanged
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < P; i++) begin
+      rot_re[0][i] <= ROT_W'(plain_re[i]);
+      rot_im[0][i] <= ROT_W'(plain_im[i]);
+      for (int k = 1; k <= K / 2; k++) begin
+        rot_re[k][i] <= round_rot(prod_rc[k][i] + prod_is[k][i]);
+        rot_im[k][i] <= round_rot(prod_ic[k][i] - prod_rs[k][i]);
+      end
+      for (int k = 1; k < K / 2; k++) begin
+        rot_re[K-k][i] <= round_rot(prod_rs[k][i] + prod_ic[k][i]);
+        rot_im[K-k][i] <= round_rot(prod_is[k][i] - prod_rc[k][i]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Distances to the nearest point
+  // ===========================================================================
+  logic [MAG_W-1:0] mag_re[K][P];
+  logic [MAG_W-1:0] mag_im[K][P];
+
+  function automatic logic [MAG_W-1:0] magnitude(logic signed [ROT_W-1:0] value);
+    return (value < 0) ? MAG_W'(-value) : MAG_W'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < K; k++) begin
+      for (int i = 0; i < P; i++) begin
+        mag_re[k][i] <= magnitude(rot_re[k][i]);
+        mag_im[k][i] <= magnitude(rot_im[k][i]);
+      end
+    end
+  end
+
+  // offset from the nearest level, the two 16QAM levels and QPSK in parallel
+  function automatic logic signed [MAG_W:0] offset(logic [MAG_W-1:0] value, logic qam);
+    logic signed [MAG_W:0] inner;
+    logic signed [MAG_W:0] outer;
+    logic signed [MAG_W:0] qpsk;
+    inner = (MAG_W + 1)'(value) - (MAG_W + 1)'(QAM_INNER);
+    outer = (MAG_W + 1)'(value) - (MAG_W + 1)'(QAM_OUTER);
+    qpsk  = (MAG_W + 1)'(value) - (MAG_W + 1)'(QPSK_AMP);
+    if (!qam) begin
+      return qpsk;
+    end
+    return (value < MAG_W'(QAM_EDGE)) ? inner : outer;
+  endfunction
+
+  function automatic logic [DIST_W-1:0] distance(logic signed [MAG_W:0] value);
+    logic [MAG_W:0] size;
+    size = (value < 0) ? (MAG_W + 1)'(-value) : (MAG_W + 1)'(value);
+    return (size > (MAG_W + 1)'(DIST_MAX)) ? DIST_W'(DIST_MAX) : size[DIST_W-1:0];
+  endfunction
+
+  logic signed [   MAG_W:0] off_re [K][P];
+  logic signed [   MAG_W:0] off_im [K][P];
+  logic        [DIST_W-1:0] dist_re[K][P];
+  logic        [DIST_W-1:0] dist_im[K][P];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < K; k++) begin
+      for (int i = 0; i < P; i++) begin
+        off_re[k][i]  <= offset(mag_re[k][i], dense[i]);
+        off_im[k][i]  <= offset(mag_im[k][i], dense[i]);
+        dist_re[k][i] <= distance(off_re[k][i]);
+        dist_im[k][i] <= distance(off_im[k][i]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Squared distances and sub-block sums
+  // ===========================================================================
+  logic [  SQ_W-1:0] sq_re[K][  P];
+  logic [  SQ_W-1:0] sq_im[K][  P];
+  logic [PAIR_W-1:0] pair [K][P/2];
+  logic [ SUB_W-1:0] sub  [K][ NB];
+
+  function automatic logic [SUB_W-1:0] sub_metric(logic [PAIR_W-1:0] low, logic [PAIR_W-1:0] high);
+    logic [PAIR_W:0] sum;
+    sum = (PAIR_W + 1)'(low) + (PAIR_W + 1)'(high);
+    return SUB_W'(sum >> METRIC_SHIFT);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < K; k++) begin
+      for (int i = 0; i < P; i++) begin
+        sq_re[k][i] <= dist_re[k][i] * dist_re[k][i];
+        sq_im[k][i] <= dist_im[k][i] * dist_im[k][i];
+      end
+      for (int i = 0; i < P / 2; i++) begin
+        pair[k][i] <= PAIR_W'(sq_re[k][2*i]) + PAIR_W'(sq_im[k][2*i])
+            + PAIR_W'(sq_re[k][2*i+1]) + PAIR_W'(sq_im[k][2*i+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < K; k++) begin
+      for (int b = 0; b < NB; b++) begin
+        sub[k][b] <= gate_d[S_SUB-1][b] ? sub_metric(pair[k][2*b], pair[k][2*b+1]) : '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window sums from running prefix sums
+  // ===========================================================================
+  // The prefix wraps at SEARCH_W bits, which is harmless because a window of
+  // at most 31 sub-blocks stays below 2^20 and is a difference of two prefixes.
+  logic [SEARCH_W-1:0] ks1      [K] [  NB];
+  logic [SEARCH_W-1:0] ks2      [K] [  NB];
+  logic [SEARCH_W-1:0] ks3      [K] [  NB];
+  logic [SEARCH_W-1:0] ks4      [K] [  NB];
+  logic [SEARCH_W-1:0] lvl2     [K] [  NB];
+  logic [SEARCH_W-1:0] lvl4     [K] [  NB];
+  logic [SEARCH_W-1:0] run      [K];
+  logic [SEARCH_W-1:0] pre      [4] [   K] [NB];
+  logic [SEARCH_W-1:0] flat     [K] [4*NB];
+  logic [SEARCH_W-1:0] window   [K] [  NB];
+  logic [         3:0] half_eff;
+
+  // Kogge-Stone prefix, distances 1 and 2 then 4 and 8
+  always_comb begin
+    for (int k = 0; k < K; k++) begin
+      for (int b = 0; b < NB; b++) begin
+        ks1[k][b] = SEARCH_W'(sub[k][b]) + ((b >= 1) ? SEARCH_W'(sub[k][(b>=1)?b-1 : 0]) : '0);
+      end
+      for (int b = 0; b < NB; b++) begin
+        ks2[k][b] = ks1[k][b] + ((b >= 2) ? ks1[k][(b>=2)?b-2 : 0] : '0);
+      end
+      for (int b = 0; b < NB; b++) begin
+        ks3[k][b] = lvl2[k][b] + ((b >= 4) ? lvl2[k][(b>=4)?b-4 : 0] : '0);
+      end
+      for (int b = 0; b < NB; b++) begin
+        ks4[k][b] = ks3[k][b] + ((b >= 8) ? ks3[k][(b>=8)?b-8 : 0] : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lvl2 <= ks2;
+    lvl4 <= ks4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int k = 0; k < K; k++) begin
+        run[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < K; k++) begin
+        run[k] <= run[k] + lvl4[k][NB-1];
+      end
+    end
+  end
+
+  // pre[0] holds the next cycle, pre[1] this one, pre[2] and pre[3] the two
+  // cycles before it
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < K; k++) begin
+      for (int b = 0; b < NB; b++) begin
+        pre[0][k][b] <= run[k] + lvl4[k][b];
+      end
+    end
+    for (int c = 1; c < 4; c++) begin
+      pre[c] <= pre[c-1];
+    end
+  end
+
+  if (HALF_MAX >= 15) begin : g_half_full
+    assign half_eff = half;
+  end else begin : g_half_clamp
+    assign half_eff = (half > 4'(HALF_MAX)) ? 4'(HALF_MAX) : half;
+  end
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < K; k++) begin
+        for (int b = 0; b < NB; b++) begin
+          flat[k][(3-c)*NB+b] = pre[c][k][b];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < K; k++) begin
+      for (int b = 0; b < NB; b++) begin
+        for (int h = 0; h <= HALF_MAX; h++) begin
+          if (half_eff == 4'(h)) begin
+            window[k][b] <= flat[k][2*NB+b+h] - flat[k][2*NB+b-h-1];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Smallest window sum
+  // ===========================================================================
+  // The higher test phase wins only when strictly smaller, so a tie goes to
+  // the smallest k.
+  typedef struct packed {
+    logic [SEARCH_W-1:0] value;
+    logic [TEST_W-1:0]   index;
+  } best_t;
+
+  best_t level1[NB] [K/2];
+  best_t level2[NB] [K/4];
+  best_t level3[NB] [K/8];
+  best_t level4[NB];
+
+  function automatic best_t pick(best_t low, best_t high);
+    return (high.value < low.value) ? high : low;
+  endfunction
+
+  // two comparison levels, then one a stage
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      for (int i = 0; i < K / 2; i++) begin
+        level1[b][i] =
+            pick({window[2*i][b], TEST_W'(2 * i)}, {window[2*i+1][b], TEST_W'(2 * i + 1)});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NB; b++) begin
+      for (int i = 0; i < K / 4; i++) begin
+        level2[b][i] <= pick(level1[b][2*i], level1[b][2*i+1]);
+      end
+      for (int i = 0; i < K / 8; i++) begin
+        level3[b][i] <= pick(level2[b][2*i], level2[b][2*i+1]);
+      end
+      level4[b] <= pick(level3[b][0], level3[b][1]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      index[b] = level4[b].index;
+    end
+  end
+
+  if (NB > 16 || P % SUB_SYMS != 0 || K != 16) begin : g_check
+    $error("osd_car_bps: P must be a multiple of 4 and at most 64, with 16 test phases");
+  end
+
+endmodule
