@@ -218,6 +218,47 @@ of the previous epoch are injected after the handover of each ``seed``
 burst and of ``trial_zero``, and the previous burst's own errors cross
 each trial load.
 
+The 16QAM cases are listed in the following table. The bench sends 16QAM
+symbols (levels +/-162 and +/-486) from window cycle 32 of a burst whose
+handover carries ``sb.fmt`` = 1, and its error path returns the nearest
+16QAM point. The checker picks the accepted source of every cycle from the
+source table of the unit's section, with the format of the last handover
+load, the radius-directed stop and the controls of the cycle. The
+radius-directed error and its ring are computed from the logged lanes, so
+every step of these bursts is also checked bit-exactly. Stale errors carry
+the epoch before the current one and a window cycle past the gate, and they
+fill every free error slot from equalizer window cycle 9 until the burst's
+own errors arrive. From window cycle 40 + ``rde_cycles`` on, the error of
+every window cycle n with n mod 16 = 5 is left out and its slot gets a
+stale error, so those equalizer cycles show whether the radius-directed
+source has stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``qam_handoff``
+     - tilted seed, ``rde_shift`` 8, ``dd16_shift`` 9, ``rde_cycles`` 8,
+       errors of every cycle from 32 returned 29 cycles after ``eq``
+     - CMA below window cycle 32, radius-directed from 32, the errors of
+       cycles 32 to 39 refused, the first error taken from cycle 40 and no
+       radius-directed step after it (no write 8 cycles after a left-out
+       error), ``tap_dd`` with its write, all three rings met, crosstalk at
+       most -20 dB at the burst end
+   * - ``qam_gap``
+     - ``rde_shift`` 7, ``dd16_shift`` 10, ``rde_cycles`` 20, no errors
+       below cycle 52, so stale errors run up to the second hand-off
+     - as ``qam_handoff``, with the first error taken from cycle 52
+   * - ``qam_rde_only``
+     - ``dd_enable`` low, errors returned
+     - radius-directed up to the last window cycle, no error taken,
+       ``tap_dd`` low
+   * - ``qpsk_after_qam``
+     - QPSK burst right behind ``qam_rde_only``
+     - errors taken from window cycle 32, no radius-directed step
+
 4. Carrier recovery
 ===================
 
@@ -249,6 +290,84 @@ acceptance rules.
      - 75% of the preamble symbols replaced, ``sync_min`` 0x6000
      - SYNC_FAIL, zero flag from window cycle ``T_NCO_VALID``, no lock
 
+4.1 16QAM bursts
+----------------
+
+The 16QAM bursts carry the QPSK preamble and pilots and a 16QAM payload
+(interface specification, section 5.1), with ``sb.fmt`` set in every window
+cycle and ``bps_half`` at its reset value 6 unless stated. Each burst ends
+at ``q0 + L P``, so most of them end inside a cycle and several inside a
+sub-block. At P = 64 some bursts place the pilots on gradient lanes. The
+cases are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``qam``
+     - offsets 3, -6 and 13, both orders, Es/N0 22 dB, 500 kHz linewidth
+   * - ``qam_phase``
+     - frequency ramp from +/-1e-3 to -/+1e-3 turn per symbol over the
+       burst, 500 kHz linewidth, Es/N0 24 dB
+   * - ``qam_window``
+     - ``bps_half`` 2 and 15 (the latter limited to P / 4 at P = 8)
+   * - ``qam_slip``
+     - quarter-turn step on equalizer output X at payload symbol 300, no
+       phase noise
+   * - ``sync``
+     - a QPSK burst after the 16QAM bursts
+   * - ``qam_skew``
+     - one equalizer output a symbol early (X at offset 4, Y at offset -9
+       in the swapped order), so the outputs class their positions apart
+
+The reference runs the blind phase search of the unit's section bit-exactly
+on the logged input of each output, with the symbol class taken from the
+output's own position. The applied phase of a sub-block is measured as the
+angle of ``u / z`` on its symbols. The checks that are added for the 16QAM
+bursts are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Expected
+   * - search phase
+     - every sub-block from window cycle 32 applies the reference's
+       ``k_b / 64`` turn, modulo a quarter turn, within 0.002 turn
+   * - burst end
+     - the same for the sub-blocks whose window reaches past the burst end
+   * - switch
+     - the applied step from the last sub-block of window cycle 31 to the
+       first of window cycle 32 is within 1/32 turn of the channel step
+   * - phase continuity
+     - applied phase within 1/32 turn of the channel phase, one phase per
+       sub-block and steps within 1/32 turn of the channel steps, as for
+       QPSK
+   * - hard decisions
+     - nearest 16QAM point on data symbols and quadrant on pilots and
+       preamble, at most 2 SER n + 3 errors, with SER the square 16QAM rate
+       at the burst's Es/N0
+   * - ``err``
+     - 16QAM decision at data positions and QPSK decision at pilot and
+       preamble positions, within 4 LSB + 2% as for QPSK, and each class
+       present where the gradient lanes meet it
+   * - slip
+     - one ``car_slip`` pulse and decision errors only between the step and
+       its correction
+   * - ``ffb``
+     - exact from window cycle 33, as the reference's wrapped search steps
+       of both outputs summed, halved, multiplied by 64 / P and shifted
+       right by ``freq_fb_shift``
+   * - ``ffb`` mean
+     - for ``qam_phase``, within 10% + 3 LSB of the channel's mean residual
+       frequency, widened by 1/16 turn over the run because the ramp leaves
+       a mean that is small against the phase error at the two ends
+
+Symbols within 2 LSB of a 16QAM decision boundary are left out of the
+``err`` check, because the unit's decision on them depends on rounding
+inside the derotation.
+
 5. Running
 ==========
 
@@ -261,10 +380,11 @@ update's cycles from an accepted source to its tap write (8 by default).
 6. Results
 ==========
 
-The results below were measured at seed 1 with each target's build run on
-copies of the unit RTL of the current specification, the frequency
-estimator and carrier recovery with ``T_NCO_VALID`` = 28. They are given in
-the following table.
+The results below were measured at seed 1. Carrier recovery and the tap
+update ran on copies of the unit RTL of the current specification, which
+includes the 16QAM paths of both units. The frequency estimator row is the
+earlier result and was not run again with these additions. The results are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -276,16 +396,32 @@ the following table.
      - 307 passed, 0 failed
      - 307 passed, 0 failed
    * - ``test-unit-carrier``
-     - 2012 passed, 0 failed
-     - 716 passed, 0 failed
+     - 2335 passed, 0 failed
+     - 1039 passed, 0 failed
    * - ``test-unit-tap-update``
-     - 251 passed, 0 failed
-     - 245 passed, 0 failed
+     - 317 passed, 0 failed
+     - 314 passed, 0 failed
 
-On the earlier design of the three units (``T_NCO_VALID`` = 24, update
-latency 11), every check that the earlier benches held still passes. The
-new cases fail there as expected: the estimate of the lag-by-lag
-unwrapping and trial cycles on ``out`` in the frequency estimator, the
-skewed bursts and the line preamble (accepted by frame sync and locked at
-P = 64) in carrier recovery, and the trial, the fast CMA steps and the
-unsaturated CMA error in the tap update.
+On the QPSK-only design of the two units every QPSK group still passes,
+and only the 16QAM groups fail. The counts are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - P = 8
+     - P = 64
+   * - ``test-unit-carrier``
+     - 2262 passed, 73 failed
+     - 973 passed, 66 failed
+   * - ``test-unit-tap-update``
+     - 309 passed, 8 failed
+     - 306 passed, 8 failed
+
+The carrier recovery failures are the search phase, the phase against the
+channel, ``err``, ``ffb``, slip pulses and the hard decisions of the 16QAM
+bursts. The
+tap update failures are the steps of the radius-directed and 16QAM
+decision-directed sources and ``tap_dd``, which rises with the first error
+of window cycle 32.

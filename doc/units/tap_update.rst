@@ -8,7 +8,9 @@ snapshot (4.1). At each handover it loads a seed built from the Stokes
 estimate and the pre-compensation taps. Over the preamble it runs a delayed
 block CMA on the equalizer output with a two-step schedule, and over the
 payload a decision-directed LMS on the errors returned by carrier recovery.
-Both gradients are formed at the shift the equalizer applied to the burst.
+On a DP-16QAM burst a radius-directed LMS carries the taps from the end of
+the preamble until the decision-directed errors take over. Every gradient
+is formed at the shift the equalizer applied to the burst.
 It watches the taps for singularity and divergence and re-seeds from the
 newest confident payload Stokes estimate of the burst, matched in row order
 and phase to the last healthy DC response and centred on each path where
@@ -35,12 +37,13 @@ Signals of an interface that are not listed are ignored.
    * - ``cfg`` (unit)
      - ``precomp``, ``cma_fast_shift``, ``cma_fast_cycles``,
        ``cma_shift``, ``dd_shift``, ``dd_enable``, ``reseed_enable``,
-       ``singular_min``, ``diverge_max``
+       ``singular_min``, ``diverge_max``, ``rde_shift``, ``dd16_shift``,
+       ``rde_cycles``
      - seed filter, steps, modes and limits, read every cycle
    * - ``hov`` (snk)
      - ``valid``, ``acq.a_re``, ``acq.a_im``, ``acq.b_re``, ``acq.b_im``,
-       ``acq.confident``, ``sb.epoch``
-     - seed and live epoch of the burst (7.7.6)
+       ``acq.confident``, ``sb.epoch``, ``sb.fmt``
+     - seed, live epoch (7.7.6) and format of the burst
    * - ``in`` (snk, ``osd_samp_if #(P, SMP_W)``)
      - ``valid``, ``x_re``, ``x_im``, ``y_re``, ``y_im``, ``sb.active``,
        ``sb.first``, ``sb.trial``, ``sb.cycle``
@@ -193,56 +196,161 @@ those past 2P - 1 from the next. Word index j therefore holds sample
 j - 4 + s, and the gradient below reads x[2 l_g + 4 - k + s], the sample
 that the equalizer multiplied with tap k for lane l_g.
 
+Sources
+^^^^^^^
+
 A gradient is built from at most one source per cycle, and no source is
-accepted before the first handover after reset. A decision-directed source
-is accepted when ``err.valid`` and ``dd_enable`` are high and ``err.epoch``
-equals the current epoch. Otherwise a CMA source is accepted when
-``eq.valid`` and ``eq.sb.active`` are high, ``eq.sb.trunc`` is low,
-``eq.sb.epoch`` equals the current epoch, and either ``dd_enable`` is low or
-``eq.sb.cycle`` is below ``T_PAYLOAD`` (32).
+accepted before the first handover after reset. An equalizer source is a
+cycle with ``eq.valid`` and ``eq.sb.active`` high, ``eq.sb.trunc`` low and
+``eq.sb.epoch`` equal to the current epoch. An error source is a cycle with
+``err.valid`` and ``dd_enable`` high and ``err.epoch`` equal to the current
+epoch. In both cases the RAM word of the source's window cycle must have
+been written since reset. Errors must arrive within 55 cycles of their
+equalizer output, or their word has been overwritten.
 
-The RAM word of the source's window cycle must also have been written since
-reset. Errors must arrive within 55 cycles of their equalizer output, or
-their word has been overwritten.
+The burst format F is taken from ``hov.sb.fmt`` (0 QPSK, 1 16QAM) and
+applies from the burst's handover seed load, in the same cycle as its
+epoch, until the next handover seed load. A trial load or a re-seed leaves
+it unchanged, and reset sets it to QPSK. ``eq.sb.fmt`` is not read.
 
-For CMA the error of lane g is computed in integer codes (y in the symbol
-format, 1.0 = 512) as
+In each cycle the first row of the following table whose condition holds is
+accepted. The window cycle n is ``err.cycle`` for an error source and
+``eq.sb.cycle`` for an equalizer source.
 
-``q = 2^18 - (y_re^2 + y_im^2)``, ``r = floor(max(q, -2^19) / 16)``,
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Condition
+     - Error
+     - ``shift``
+     - L
+   * - Decision-directed, QPSK
+     - error source, F = 0
+     - ``err``
+     - ``dd_shift``
+     - 10 - log2(NG)
+   * - Decision-directed, 16QAM
+     - error source, F = 1, n >= 32 + ``rde_cycles``
+     - ``err``
+     - ``dd16_shift``
+     - 10 - log2(NG)
+   * - CMA
+     - equalizer source, n < 32 (``T_PAYLOAD``), or F = 0 with
+       ``dd_enable`` low
+     - CMA
+     - ``cma_fast_shift`` for n < ``cma_fast_cycles``, else ``cma_shift``
+     - 9 - log2(NG)
+   * - Radius-directed
+     - equalizer source, F = 1, n >= 32, and no error source accepted since
+       the burst's handover seed load
+     - radius-directed
+     - ``rde_shift``
+     - 9 - log2(NG)
+
+Only the first and third rows can apply to a QPSK burst. A 16QAM burst runs CMA over its preamble and switches to the radius-directed
+error at window cycle 32. Errors of window cycles below
+32 + ``rde_cycles`` are refused. The first error source accepted stops the
+radius-directed source for the rest of the burst, also after a re-seed,
+and only the next handover seed load clears the stop. At the top level
+``err`` trails ``eq`` by 30 cycles (NCO and carrier recovery), so the
+radius-directed source covers window cycles 32 to 61 + ``rde_cycles``.
+With ``dd_enable`` low no error source is accepted and the radius-directed
+source runs to the end of the burst.
+
+Errors
+^^^^^^
+
+The CMA and radius-directed errors of lane g are computed in integer codes
+(y in the symbol format, 1.0 = 512, and abs(y)^2 = y_re^2 + y_im^2 with
+1.0 = 2^18) as
+
+``q = R2 - abs(y)^2``, ``r = floor(max(q, -2^19) / 16)``,
 ``e = floor(y * r / 2^14)``.
 
-This is y (1 - |y|^2) with unit radius, with 1 - |y|^2 clamped at -2. The
-error has 14 bits, so it needs no saturation (its range is -4096 to 4096).
-For decision-directed mode e is ``err`` as delivered (d - y, symbol format).
-Error lane g of ``err`` belongs to equalizer output lane g P / NG of window
-cycle ``err.cycle`` for both polarizations, also where carrier recovery
-delays one polarization by a symbol (interface specification, 8.4), so it
-meets the same RAM word as a CMA source of that cycle. The block sum of
-filter f = 2 a + b and tap k is
+For CMA the reference is R2 = 2^18, so the error is y (1 - abs(y)^2) with
+1 - abs(y)^2 clamped at -2. For the radius-directed error R2 is the ring of
+16QAM nearest to abs(y)^2, chosen as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - abs(y)^2 (codes)
+     - R2 (codes)
+     - Ring
+   * - below 157286
+     - 52429
+     - inner, 0.2
+   * - 157286 to 367001
+     - 262144
+     - middle, 1.0
+   * - 367002 and above
+     - 471859
+     - outer, 1.8
+
+The thresholds are round(0.6 x 2^18) and round(1.4 x 2^18), and the rings
+round(0.2 x 2^18) and round(1.8 x 2^18). QPSK symbols lie on the middle
+ring, where the radius-directed error equals the CMA error. Preamble
+symbols that the placement of the burst leaves in the first payload cycles,
+and the pilots, therefore need no special case. The clamp can only act on the
+outer ring, above abs(y)^2 = 996147. The radius term r lies between -2^15
+and 2^14 for CMA and between -2^15 and 6553 for the radius-directed error.
+Either error lies between -4096 and 4096, so it has 14 bits and needs no
+saturation.
+
+For decision-directed sources e is ``err`` as delivered (d - y, symbol
+format), with d the nearest QPSK or 16QAM point as carrier recovery
+decides. Error lane g of ``err`` belongs to equalizer output lane g P / NG
+of window cycle ``err.cycle`` for both polarizations, also where carrier
+recovery delays one polarization by a symbol (interface specification,
+8.4), so it meets the same RAM word as an equalizer source of that cycle.
+
+Step
+^^^^
+
+The block sum of filter f = 2 a + b and tap k is
 
 ``S_f[k] = sum over g of e_a[g] * conj(x_b[2 l_g + 4 - k + s])``,
 
 with e in symbol codes and x in 8-bit codes, real and imaginary parts
 separately. The increment is
 
-``D_f[k] = sat25(floor(S_f[k] * 2^(L - shift)))``, with L = 9 - log2(NG)
-for CMA and L = 10 - log2(NG) for decision-directed mode. For a CMA source
-``shift`` is ``cma_fast_shift`` when its ``eq.sb.cycle`` is below
-``cma_fast_cycles`` and ``cma_shift`` otherwise. For a decision-directed
-source it is ``dd_shift``.
+``D_f[k] = sat25(floor(S_f[k] * 2^(L - shift)))``,
 
-Each tap part is held in a 24-bit accumulator A (1.0 = 2^21), updated as
+with L and ``shift`` of the accepted source from the table above. Each tap
+part is held in a 24-bit accumulator A (1.0 = 2^21), updated as
 ``A = sat24(A + D)``, and the tap is ``floor(A / 2^8)``. A seed sets A to
 ``sat24(floor((M * precomp)_part / 2^6))``. In real terms the step is
 
 ``h_f[k] += mu * mean over g of e_a[g] * conj(x_b[2 l_g + 4 - k + s])``,
-``mu = 2^(2 - cma_fast_shift)`` or ``mu = 2^(2 - cma_shift)`` for CMA and
-``mu = 2^(3 - dd_shift)`` for decision-directed mode.
+
+with ``mu = 2^(2 - shift)`` for the CMA and radius-directed sources and
+``mu = 2^(3 - shift)`` for the decision-directed sources.
 
 Averaging over the NG lanes makes the gain per cycle the same at every P.
 A source accepted at the port in cycle t changes the taps in cycle t + 8,
 and a step is written only if its epoch still equals the current epoch
 then. A seed load in the same cycle wins and the step is dropped.
+
+Hand-offs and stale epochs
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each accepted source carries its own kind, step and epoch down the
+pipeline, so a change of source needs no flush. The hand-offs from CMA to
+the radius-directed error and from there to decision-directed errors keep
+the epoch, and every step already in flight is written in its turn. Steps
+are dropped by the epoch rule alone, at the port and again at the write.
+Every seed load (trial, handover or re-seed) advances the epoch. At that
+load every step in flight is therefore dropped whatever its kind, and any
+error or equalizer cycle formed on the older taps is refused at the port.
+This covers the errors of the previous burst after a handover and the
+errors of the same burst that were formed before a re-seed. The format is
+changed and the radius-directed stop is cleared only at the handover seed
+load, together with the epoch, so no source is judged with the format of
+another burst.
+
+Pipeline
+^^^^^^^^
 
 The 8 cycles are the shortest that the stage rule of the design allows, as
 the following table shows. The sample RAM is read in cycle 2, so the word
@@ -254,11 +362,11 @@ arrives with the error.
    * - Cycle after the port
      - Content
    * - 1
-     - squares of the CMA lanes, registered errors
+     - squares of the equalizer lanes, registered errors
    * - 2
-     - 1 - abs(y)^2 clamped, RAM read
+     - R2 - abs(y)^2 clamped, with the ring chosen beside it, RAM read
    * - 3
-     - CMA error y r
+     - CMA or radius-directed error y r
    * - 4
      - products e conj(x), one per filter, tap, lane and part
    * - 5, 6
@@ -269,7 +377,10 @@ arrives with the error.
      - tap accumulator
 
 The saturation limits of stage 7 are looked up from the step in stage 6,
-so stage 7 holds one adder level and one compare.
+so stage 7 holds one adder level and one compare. In stage 2 abs(y)^2 is
+summed from the squares, and the three differences R2 - abs(y)^2 and the
+ring and clamp compares are then formed side by side on that sum, so the
+stage holds two adder levels and a multiplexer.
 
 7.7.4 Loop gain, delay and tracking lag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,10 +456,68 @@ is above the limit for the radius mode. Larger shifts are stable and
 slower. The accumulator LSB is 2^-21, so at the largest shifts small
 gradients are lost to the floor.
 
+16QAM payload
+^^^^^^^^^^^^^
+
+On a 16QAM payload the same loop model holds with the moments of the
+16QAM constellation at unit mean energy (mean abs(s)^2 = 1,
+mean abs(s)^4 = 1.32), taken with correct ring and point decisions. For
+the radius-directed error the mode gain is 1 for a rotation between the
+rows and 2 x 1.32 = 2.64 for the output radius, because the radius error
+of each ring grows with its own abs(s)^2. The low-pass mode stays up to
+about 2. The decision-directed error is linear in the taps, so its gains
+are those of QPSK (1 for a rotation, up to about 2 for the low-pass mode).
+Wrong ring or point decisions at low SNR only lower the effective gain.
+
+The radius-directed loop has the CMA delay D = 17, and the 16QAM
+decision-directed loop the delay of the QPSK one, at most 46. The figures
+at the reset values (``rde_shift`` = 8, ``dd16_shift`` = 9,
+``rde_cycles`` = 8) are given in the following table. The margin is the
+stability limit over the largest mode gain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Step
+     - mu
+     - D (cycles)
+     - Stability limit of g
+     - g (rotation, low-pass, radius)
+     - Margin
+     - Lag at 1 Mrad/s
+   * - Radius-directed, window cycles 32 on
+     - ``rde_shift`` = 8
+     - 2^-6
+     - 17
+     - 0.090
+     - 0.016, 0.031, 0.041
+     - 2.2
+     - 0.08 rad Jones, 0.16 rad sphere
+   * - Decision-directed, 16QAM
+     - ``dd16_shift`` = 9
+     - 2^-6
+     - at most 46
+     - 0.034
+     - 0.016, 0.031
+     - 1.1
+     - 0.08 rad Jones, 0.16 rad sphere
+
+``rde_shift`` must not be set below 7, where the radius mode reaches
+g = 0.083 and the margin falls to 1.09. ``dd16_shift`` must not be set
+below 9, because at 8 the low-pass mode (g = 0.063) is above the limit.
+The time constant of a rotation is 64 cycles (160 ns) under both errors.
+The lag of 0.08 rad leaves a crosstalk of -21.9 dB, which at Es/N0 = 15 dB
+lowers the effective SNR of a 16QAM payload to about 14.2 dB.
+
+Seed and convergence
+^^^^^^^^^^^^^^^^^^^^
+
 From the seed the residual error decays with the 32-cycle time constant.
 From the identity (low confidence) the CMA converges to a separating
 solution in either output order, which takes several hundred cycles and can
 exceed the preamble. With ``dd_enable`` low the CMA runs over the whole
+of a QPSK burst, and the radius-directed error over the payload of a 16QAM
 burst, which is the mode for checking convergence from the identity.
 
 7.7.5 Singularity and divergence
@@ -363,7 +532,7 @@ Singularity is judged from
 
 which is 1 for a scaled unitary response and 0 when both rows see the same
 polarization. Divergence is judged from the tap energy
-E = sum of |h_f[k]|^2 over all 36 taps (2.0 for the identity seed). The
+E = sum of ``|h_f[k]|^2`` over all 36 taps (2.0 for the identity seed). The
 rules are given in the following table.
 
 .. list-table::
@@ -384,8 +553,9 @@ rules are given in the following table.
 
 In codes, d_f = sat16(floor(D_f / 4)) with 1.0 = 2^11,
 det = sat16(floor((d_xx d_yy - d_xy d_yx) / 2^10)) with 1.0 = 2^12,
-F = min(floor(sum |d_f|^2 / 2^10), 65535), q = floor(F * singular_min / 2^16),
-singular when 4 |det|^2 < F q and healthy when |det|^2 >= F q. E is summed
+``F = min(floor(sum |d_f|^2 / 2^10), 65535)``,
+``q = floor(F * singular_min / 2^16)``, singular when ``4 |det|^2 < F q`` and
+healthy when ``|det|^2 >= F q``. E is summed
 from ``floor(h / 16)`` squared, against ``diverge_max * 64``. The checks
 assume DC responses within +/-16, beyond which d saturates.
 
@@ -450,10 +620,11 @@ the nearest tap. Without a stored response every offset is 0.
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``evt.tap_reseed`` pulses once per re-seed. ``evt.tap_dd`` is set by the
-first decision-directed tap write of a burst and cleared by the next
-handover seed load.
+first decision-directed tap write of a burst of either format and cleared
+by the next handover seed load.
 
 Reset clears the epoch to zero, the handover flag, the burst and mode flags,
+the burst format (to QPSK), the radius-directed stop,
 both estimate slots, the healthy response, the hold-off, the re-seed
 sequence, the replay count, the pending decision, the burst shift and the
 valid bits of every pipeline. The tap accumulators and the
@@ -488,9 +659,18 @@ table.
      - ``trial.seed_valid`` is followed ``TRIAL_SEED_LAT`` cycles later by a
        load with the next epoch
    * - ``a_trial_deadline``
-     - ``trial.decided`` comes exactly 20 cycles after ``trial.seed_valid``
+     - ``trial.decided`` comes exactly 22 cycles after ``trial.seed_valid``
    * - ``a_trial_shift_range``
      - ``trial.shift`` is -1, 0 or +1
+   * - ``a_one_source``
+     - at most one source is accepted in a cycle
+   * - ``a_cma_window``
+     - a CMA source has n < 32, or F = 0 with ``dd_enable`` low
+   * - ``a_rde_window``
+     - a radius-directed source has F = 1, n >= 32 and no error source
+       accepted since the handover seed load
+   * - ``a_dd16_start``
+     - an error source accepted with F = 1 has n >= 32 + ``rde_cycles``
 
 7.7.9 Limits
 ~~~~~~~~~~~~
@@ -499,7 +679,8 @@ The estimate-to-burst rule of 7.7.6 needs the burst's live epoch in
 ``hov.sb.epoch``, the value that the Stokes estimator sends on
 ``reseed.epoch``. If the handover carries another value, no payload estimate
 is used and every re-seed falls back to the handover seed. The stability
-and lag figures of 7.7.4 are derived, not measured by the project's tests.
+and lag figures of 7.7.4 are derived, not measured by the project's tests,
+and the 16QAM figures assume correct ring and point decisions.
 
 A re-seed keeps the delay of each path only to the nearest tap and loses
 the shape that the healthy taps had taken against DGD, because it rebuilds

@@ -18,7 +18,11 @@ module osd_tap_update_sva #(
           osd_reseed_if.snk   reseed,
           osd_trial_if.tap    trial,
           osd_tap_if.src      taps,
-          osd_evt_if.tap      evt
+          osd_evt_if.tap      evt,
+    // sources taken by the unit, bound by name
+    input logic               take_dd,
+    input logic               take_cma,
+    input logic               take_rde
 );
 
   import osd_pkg::*;
@@ -75,6 +79,58 @@ module osd_tap_update_sva #(
   assert property (@(posedge clk) disable iff (rst) $rose(evt.tap_dd) |-> step_write);
 
   // ---------------------------------------------------------------------------
+  // Source schedule
+  // ---------------------------------------------------------------------------
+  // The burst format and the radius-directed stop are tracked from the ports,
+  // changing at the handover seed load as in the unit.
+  logic [SEED_LAT-1:0] hov_pipe;
+  logic [SEED_LAT-1:0] fmt_pipe;
+  logic                burst_qam;
+  logic                rde_stopped;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hov_pipe    <= '0;
+      burst_qam   <= 1'b0;
+      rde_stopped <= 1'b0;
+    end else begin
+      hov_pipe <= {hov_pipe[SEED_LAT-2:0], hov.valid};
+      if (take_dd) begin
+        rde_stopped <= 1'b1;
+      end
+      if (hov_pipe[SEED_LAT-2]) begin
+        burst_qam   <= fmt_pipe[SEED_LAT-2];
+        rde_stopped <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fmt_pipe <= {fmt_pipe[SEED_LAT-2:0], hov.sb.fmt};
+  end
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({take_dd, take_cma, take_rde}));
+
+  a_cma_window :
+  assert property (@(posedge clk) disable iff (rst)
+    take_cma |-> eq.sb.cycle < CYC_W'(T_PAYLOAD) || (!burst_qam && !cfg.cfg.dd_enable));
+
+  a_rde_window :
+  assert property (@(posedge clk) disable iff (rst)
+    take_rde |-> burst_qam && eq.sb.cycle >= CYC_W'(T_PAYLOAD) && !rde_stopped);
+
+  a_dd16_start :
+  assert property (@(posedge clk) disable iff (rst)
+    take_dd && burst_qam |-> err.cycle >= CYC_W'(T_PAYLOAD) + CYC_W'(cfg.cfg.rde_cycles));
+
+  c_rde_source :
+  cover property (@(posedge clk) disable iff (rst) take_rde);
+
+  c_rde_to_dd :
+  cover property (@(posedge clk) disable iff (rst) take_dd && burst_qam && !rde_stopped);
+
+  // ---------------------------------------------------------------------------
   // Half-symbol trial
   // ---------------------------------------------------------------------------
   a_trial_load :
@@ -116,7 +172,7 @@ module osd_tap_update_sva #(
   // properties do not look at. The checker drives nothing.
   logic unused;
   assign unused = ^{in.valid, in.x_re, in.x_im, in.y_re, in.y_im, in.sb, eq.x_re, eq.x_im,
-                    eq.y_re, eq.y_im, eq.sb, err.cycle, err.x_re, err.x_im, err.y_re,
+                    eq.y_re, eq.y_im, eq.sb, err.x_re, err.x_im, err.y_re,
                     err.y_im, reseed.valid, reseed.epoch, reseed.cycle, reseed.a_re,
                     reseed.a_im, reseed.b_re, reseed.b_im, reseed.confident, hov.sb, hov.acq,
                     taps.re, taps.im, cfg.cfg, trial.a_re, trial.a_im, trial.b_re, trial.b_im,

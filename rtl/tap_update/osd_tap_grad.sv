@@ -13,6 +13,7 @@ module osd_tap_grad #(
     input logic rst,
     input logic src_valid,
     input logic src_dd,
+    input logic src_rde,
     input logic [osd_pkg::EPOCH_W-1:0] src_epoch,
     input logic [5:0] src_addr,
     input logic [3:0] src_shift,
@@ -35,8 +36,8 @@ module osd_tap_grad #(
   localparam int LSTEP = P / NG;
   localparam int GX_W = 8;
   localparam int SQ_W = 2 * SYM_W;
-  localparam int R_W = 16;  // 1 - |y|^2, 1.0 = 2**14
-  localparam int EF_W = SYM_W + R_W;  // y (1 - |y|^2), 1.0 = 2**23
+  localparam int R_W = 16;  // R2 - |y|^2, 1.0 = 2**14
+  localparam int EF_W = SYM_W + R_W;  // y (R2 - |y|^2), 1.0 = 2**23
   localparam int E_W = SYM_W + 2;  // error, 1.0 = 2**9
   localparam int PR_W = E_W + GX_W;  // e conj(x) term, 1.0 = 2**14
   localparam int T5_W = PR_W + 2;
@@ -74,6 +75,7 @@ module osd_tap_grad #(
   // ---------------------------------------------------------------------------
   logic [NSTG:1]              valid_q;
   logic [NSTG:1]              dd_q;
+  logic                       rde_1;
   logic [NSTG:1][EPOCH_W-1:0] epoch_q;
   logic [   2:1][        5:0] addr_q;
   logic [   5:1][        3:0] shift_q;
@@ -88,6 +90,7 @@ module osd_tap_grad #(
 
   always_ff @(posedge clk) begin
     dd_q    <= {dd_q[NSTG-1:1], src_dd};
+    rde_1   <= src_rde;
     epoch_q <= {epoch_q[NSTG-1:1], src_epoch};
     addr_q  <= {addr_q[1], src_addr};
     shift_q <= {shift_q[4:1], src_shift};
@@ -98,11 +101,21 @@ module osd_tap_grad #(
   assign rd_addr = addr_q[2];
 
   // ---------------------------------------------------------------------------
-  // CMA error y (1 - |y|^2), clamped at 1 - |y|^2 = -2
+  // CMA and radius-directed error y (R2 - |y|^2), clamped at R2 - |y|^2 = -2
   // ---------------------------------------------------------------------------
   localparam int FULL_W = SQ_W + 2;
   localparam logic signed [FULL_W-1:0] ONE_SQ = FULL_W'(1) <<< (2 * SYM_FRAC);
   localparam logic signed [FULL_W-1:0] RAD_MIN = -(FULL_W'(1) <<< (2 * SYM_FRAC + 1));
+
+  // 16QAM rings 0.2, 1.0, 1.8 and the edges 0.6, 1.4 between them
+  localparam logic signed [FULL_W-1:0] RING_INNER = FULL_W'(52429);
+  localparam logic signed [FULL_W-1:0] RING_OUTER = FULL_W'(471859);
+  localparam logic signed [FULL_W-1:0] EDGE_INNER = FULL_W'(157286);
+  localparam logic signed [FULL_W-1:0] EDGE_OUTER = FULL_W'(367002);
+
+  // powers above which R2 - |y|^2 falls below the clamp
+  localparam logic signed [FULL_W-1:0] CLAMP_ONE = ONE_SQ - RAD_MIN;
+  localparam logic signed [FULL_W-1:0] CLAMP_OUTER = RING_OUTER - RAD_MIN;
 
   sym_t [1:0][NG-1:0][1:0] y_in;
   sym_t [1:0][NG-1:0][1:0] err_in;
@@ -117,22 +130,41 @@ module osd_tap_grad #(
   sym_t [1:0][NG-1:0][1:0] err_3;
   err_t [1:0][NG-1:0][1:0] e_sel;
 
+  // The differences and compares all hang off the power sum, so the ring
+  // choice adds a multiplexer and no adder level.
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
-        logic signed [FULL_W-1:0] full;
-        full = ONE_SQ - FULL_W'(sq_1[a][g][0]) - FULL_W'(sq_1[a][g][1]);
-        if (full < RAD_MIN) begin
+        logic signed [FULL_W-1:0] power;
+        logic signed [FULL_W-1:0] diff;
+        logic                     clamp;
+        power = FULL_W'(sq_1[a][g][0]) + FULL_W'(sq_1[a][g][1]);
+
+        if (!rde_1) begin
+          diff  = ONE_SQ - power;
+          clamp = power > CLAMP_ONE;
+        end else if (power < EDGE_INNER) begin
+          diff  = RING_INNER - power;
+          clamp = 1'b0;
+        end else if (power < EDGE_OUTER) begin
+          diff  = ONE_SQ - power;
+          clamp = 1'b0;
+        end else begin
+          diff  = RING_OUTER - power;
+          clamp = power > CLAMP_OUTER;
+        end
+
+        if (clamp) begin
           rad[a][g] = -R_W'(1 << 15);
         end else begin
-          rad[a][g] = R_W'(full >>> (2 * SYM_FRAC - 14));
+          rad[a][g] = R_W'(diff >>> (2 * SYM_FRAC - 14));
         end
       end
     end
   end
 
-  // The CMA error keeps two bits above the symbol format, so it needs no
-  // saturation between its multiplier and the gradient products.
+  // The CMA and radius-directed errors keep two bits above the symbol
+  // format, so they need no saturation ahead of the gradient products.
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin

@@ -82,6 +82,8 @@ module osd_tap_update #(
   logic                                  live_q;
   logic                                  in_burst_q;
   logic                                  dd_mode_q;
+  logic                                  burst_qam_q;
+  logic                                  rde_stop_q;
   logic    [EPOCH_W-1:0]                 epoch_q;
   logic    [ HOLD_W-1:0]                 hold_q;
   logic                                  load_q;
@@ -93,6 +95,8 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   logic                                  hov_valid_q;
   logic    [EPOCH_W-1:0]                 hov_epoch_q;
+  logic                                  hov_fmt_q;
+  logic                                  fmt_next_q;
   matrix_t                               hov_seed_q;
   matrix_t                               hov_raw_q;
   matrix_t                               seed0_q;
@@ -116,10 +120,12 @@ module osd_tap_update #(
       hov_raw_q  <= raw_matrix(ONE, '0, '0, '0);
     end
     hov_epoch_q <= hov.sb.epoch;
+    hov_fmt_q   <= hov.sb.fmt;
     rs_seed_q   <= seed_matrix(reseed.a_re, reseed.a_im, reseed.b_re, reseed.b_im);
     rs_epoch_q  <= reseed.epoch;
     if (hov_valid_q) begin
-      seed0_q <= hov_seed_q;
+      seed0_q    <= hov_seed_q;
+      fmt_next_q <= hov_fmt_q;
     end
   end
 
@@ -172,30 +178,41 @@ module osd_tap_update #(
   end
 
   // decision of u_trial below
-  logic                                       decided;
-  logic signed [ 1:0]                         decided_shift;
+  logic                                            decided;
+  logic signed [      1:0]                         decided_shift;
 
   // ---------------------------------------------------------------------------
   // Gradient sources, decision-directed errors first
   // ---------------------------------------------------------------------------
   // A CMA source takes cma_fast_shift below window cycle cma_fast_cycles and
-  // cma_shift from there on.
-  logic        [63:0]                         written;
-  logic                                       cma_ok;
-  logic                                       dd_ok;
-  logic        [ 3:0]                         src_shift;
-  logic signed [ 1:0][NG-1:0][1:0][SYM_W-1:0] src_y;
-  logic signed [ 1:0][NG-1:0][1:0][SYM_W-1:0] src_err;
+  // cma_shift from there on. On a 16QAM burst the radius-directed error
+  // follows the preamble until the first error source is taken.
+  logic        [     63:0]                         written;
+  logic                                            eq_ok;
+  logic                                            take_dd;
+  logic                                            take_cma;
+  logic                                            take_rde;
+  logic        [CYC_W-1:0]                         dd16_first;
+  logic        [      3:0]                         src_shift;
+  logic signed [      1:0][NG-1:0][1:0][SYM_W-1:0] src_y;
+  logic signed [      1:0][NG-1:0][1:0][SYM_W-1:0] src_err;
 
-  assign cma_ok = live_q && eq.valid && eq.sb.active && !eq.sb.trunc
-                  && eq.sb.epoch == epoch_q && written[eq.sb.cycle[5:0]]
-                  && (!cfg.cfg.dd_enable || eq.sb.cycle < CYC_W'(T_PAYLOAD));
-  assign dd_ok  = live_q && err.valid && cfg.cfg.dd_enable && err.epoch == epoch_q
-                  && written[err.cycle[5:0]];
+  assign dd16_first = CYC_W'(T_PAYLOAD) + CYC_W'(cfg.cfg.rde_cycles);
+
+  assign eq_ok    = live_q && eq.valid && eq.sb.active && !eq.sb.trunc
+                    && eq.sb.epoch == epoch_q && written[eq.sb.cycle[5:0]];
+  assign take_dd  = live_q && err.valid && cfg.cfg.dd_enable && err.epoch == epoch_q
+                    && written[err.cycle[5:0]] && (!burst_qam_q || err.cycle >= dd16_first);
+  assign take_cma = eq_ok && !take_dd
+                    && (eq.sb.cycle < CYC_W'(T_PAYLOAD) || (!burst_qam_q && !cfg.cfg.dd_enable));
+  assign take_rde = eq_ok && !take_dd && burst_qam_q && eq.sb.cycle >= CYC_W'(T_PAYLOAD)
+                    && !rde_stop_q;
 
   always_comb begin
-    if (dd_ok) begin
-      src_shift = cfg.cfg.dd_shift;
+    if (take_dd) begin
+      src_shift = burst_qam_q ? cfg.cfg.dd16_shift : cfg.cfg.dd_shift;
+    end else if (take_rde) begin
+      src_shift = cfg.cfg.rde_shift;
     end else if (eq.sb.cycle < CYC_W'(cfg.cfg.cma_fast_cycles)) begin
       src_shift = cfg.cfg.cma_fast_shift;
     end else begin
@@ -250,10 +267,11 @@ module osd_tap_update #(
   ) u_grad (
       .clk        (clk),
       .rst        (rst),
-      .src_valid  (cma_ok || dd_ok),
-      .src_dd     (dd_ok),
+      .src_valid  (take_dd || take_cma || take_rde),
+      .src_dd     (take_dd),
+      .src_rde    (take_rde),
       .src_epoch  (epoch_q),
-      .src_addr   (dd_ok ? err.cycle[5:0] : eq.sb.cycle[5:0]),
+      .src_addr   (take_dd ? err.cycle[5:0] : eq.sb.cycle[5:0]),
       .src_shift  (src_shift),
       .src_y      (src_y),
       .src_err    (src_err),
@@ -271,9 +289,9 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // The handover of the same burst loads its seed while the replay is still
   // leaving the equalizer, so the replay is matched to the trial's own epoch.
-  logic                                              trial_load;
-  logic        [EPOCH_W-1:0]                         trial_epoch_q;
-  logic signed [        1:0][ P-1:0][1:0][SYM_W-1:0] trial_y;
+  logic                                             trial_load;
+  logic        [EPOCH_W-1:0]                        trial_epoch_q;
+  logic signed [        1:0][P-1:0][1:0][SYM_W-1:0] trial_y;
 
   always_ff @(posedge clk) begin
     if (trial_load) begin
@@ -516,6 +534,8 @@ module osd_tap_update #(
       live_q         <= 1'b0;
       in_burst_q     <= 1'b0;
       dd_mode_q      <= 1'b0;
+      burst_qam_q    <= 1'b0;
+      rde_stop_q     <= 1'b0;
       epoch_q        <= '0;
       hold_q         <= '0;
       load_q         <= 1'b0;
@@ -537,6 +557,10 @@ module osd_tap_update #(
         dd_mode_q <= 1'b1;
       end
 
+      if (take_dd) begin
+        rde_stop_q <= 1'b1;
+      end
+
       if (chk_current && chk_healthy && !match_busy) begin
         dc_valid_q <= 1'b1;
       end
@@ -553,10 +577,12 @@ module osd_tap_update #(
       end
 
       if (handover_load) begin
-        live_q     <= 1'b1;
-        in_burst_q <= 1'b1;
-        dd_mode_q  <= 1'b0;
-        dc_valid_q <= 1'b0;
+        live_q      <= 1'b1;
+        in_burst_q  <= 1'b1;
+        dd_mode_q   <= 1'b0;
+        burst_qam_q <= fmt_next_q;
+        rde_stop_q  <= 1'b0;
+        dc_valid_q  <= 1'b0;
       end
     end
   end

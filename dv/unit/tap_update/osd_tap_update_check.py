@@ -19,6 +19,11 @@ TRIAL_DECIDE_LAT = 7
 RESEED_HOLDOFF = 64
 T_PAYLOAD = 32
 NTAPS = 9
+RING_LOW = 157286
+RING_HIGH = 367002
+RING_R2 = (52429, 262144, 471859)
+DD_KINDS = ("dd", "dd16")
+QAM_GROUPS = ("qam_handoff", "qam_gap", "qam_rde_only")
 
 
 class Tally:
@@ -97,8 +102,8 @@ def parse(path):
         elif f[0] == "x":
             v = [int(x) for x in f[1:]]
             log["x"].append(v)
-        elif f[0] == "fast":
-            log["fast"].append([int(x) for x in f[1:]])
+        elif f[0] in ("fast", "qam"):
+            log[f[0]].append([int(x) for x in f[1:]])
         elif f[0] == "decided":
             log["decided"].append((int(f[1]), int(f[2])))
         elif f[0] == "replay":
@@ -112,7 +117,7 @@ def parse(path):
                                                   for k in range(NTAPS)]))
         elif f[0] == "tapdd":
             log["tapdd"].append((int(f[1]), int(f[2])))
-        elif f[0] in ("hold", "reseed_alone", "reset"):
+        elif f[0] in ("hold", "reseed_alone", "reset", "stale"):
             log[f[0]].append(int(f[1]))
         elif f[0] == "estimate":
             log["estimate"].append([int(x) for x in f[1:]])
@@ -210,6 +215,73 @@ def check_trials(tally, p, log, loads):
 
 
 # -----------------------------------------------------------------------------
+# Accepted sources
+# -----------------------------------------------------------------------------
+def last_before(items, t):
+    cur = None
+    for it in items:
+        if it[0] <= t:
+            cur = it
+    return cur
+
+
+def ring_of(power):
+    return 0 if power < RING_LOW else 1 if power < RING_HIGH else 2
+
+
+def radius_error(yr, yi, r2):
+    q = r2 - (yr * yr + yi * yi)
+    r = max(q, -2 ** 19) // 16
+    return (yr * r) // 2 ** 14, (yi * r) // 2 ** 14
+
+
+def source_model(log, loads):
+    """Kind and epoch of the source accepted in each cycle, by the table of sources."""
+    cfgs = [(c["cycle"], c) for c in log["cfg"]]
+    qams = [(q[0], q) for q in log["qam"]]
+    hov_loads = {h["cycle"] + SEED_LAT for h in log["hov"]}
+    load_at = {ld["cycle"]: ld for ld in loads}
+    eq = {v[0]: v for v in log["eq"]}
+    err = {v[0]: v for v in log["err"]}
+    resets = sorted(log["reset"])
+    times = set(eq) | set(err) | set(load_at)
+    accepted = {}
+    if not times:
+        return accepted
+    epoch, fmt, stop, handed = None, 0, False, False
+    for t in range(min(times), max(times) + 1):
+        while resets and resets[0] <= t:
+            resets.pop(0)
+            epoch, fmt, stop, handed = None, 0, False, False
+        ld = load_at.get(t)
+        if ld is not None and (epoch is None or ld["epoch"] != epoch):
+            epoch = ld["epoch"]
+            if t in hov_loads:
+                handed = True
+                fmt = last_before(qams, t)[1][1]
+                stop = False
+        if not handed:
+            continue
+        c = last_before(cfgs, t)[1]
+        rde_cycles = last_before(qams, t)[1][4]
+        kind = None
+        e = err.get(t)
+        v = eq.get(t)
+        if e is not None and c["dd"] and e[1] == epoch and \
+                (fmt == 0 or e[2] >= T_PAYLOAD + rde_cycles):
+            kind = "dd16" if fmt else "dd"
+            stop = True
+        elif v is not None and v[1] == epoch and not v[3]:
+            if v[2] < T_PAYLOAD or (fmt == 0 and not c["dd"]):
+                kind = "cma"
+            elif fmt == 1 and not stop:
+                kind = "rde"
+        if kind is not None:
+            accepted[t] = (kind, epoch)
+    return accepted
+
+
+# -----------------------------------------------------------------------------
 # Gradient steps, bit-exact from the accepted sources
 # -----------------------------------------------------------------------------
 def seed_accumulators(a, b, conf, precomp):
@@ -227,7 +299,7 @@ def seed_accumulators(a, b, conf, precomp):
     return acc
 
 
-def check_gradients(tally, p, log, loads, grad_lat):
+def check_gradients(tally, p, log, loads, grad_lat, accepted):
     ng = min(p, 16)
     step = p // ng
     log2ng = int(np.log2(ng))
@@ -238,17 +310,11 @@ def check_gradients(tally, p, log, loads, grad_lat):
     hovs = log["hov"]
     cfgs = log["cfg"]
     fasts = log["fast"]
+    qam_list = [(q[0], q) for q in log["qam"]]
     trial_loads = {ts["cycle"] + TRIAL_SEED_LAT: ts for ts in log["trialseed"]}
     hov_loads = {h["cycle"] + SEED_LAT: (h, cfgs[k]) for k, h in enumerate(hovs)}
     resets = sorted(log["reset"])
     load_at = {ld["cycle"]: ld for ld in loads}
-
-    def last_before(items, t):
-        cur = None
-        for it in items:
-            if it[0] <= t:
-                cur = it
-        return cur
 
     cfg_list = [(c["cycle"], c) for c in cfgs]
     fast_list = [(f[0], f) for f in fasts]
@@ -268,7 +334,8 @@ def check_gradients(tally, p, log, loads, grad_lat):
     def increment(t_src, kind):
         c = last_before(cfg_list, t_src)[1]
         fast = last_before(fast_list, t_src)[1]
-        if kind == "dd":
+        qam = last_before(qam_list, t_src)[1]
+        if kind in DD_KINDS:
             v = err_data[t_src]
             epoch, wcycle = v[1], v[2]
             e = np.array(v[3:3 + 4 * ng]).reshape(ng, 4)
@@ -280,7 +347,7 @@ def check_gradients(tally, p, log, loads, grad_lat):
                 if t in eq_data and eq_data[t][1] == epoch and eq_data[t][2] == wcycle:
                     shift = eq_data[t][4]
                     break
-            lsh = 10 - log2ng - c["dds"]
+            lsh = 10 - log2ng - (qam[3] if kind == "dd16" else c["dds"])
             t_in = None
             for t in range(t_src - 1, t_src - 80, -1):
                 if t in xs and xs[t][1] == 1 and xs[t][2] == wcycle:
@@ -295,12 +362,14 @@ def check_gradients(tally, p, log, loads, grad_lat):
                 row = []
                 for g in range(ng):
                     yr, yi = int(lanes[g, col]), int(lanes[g, col + 1])
-                    q = 2 ** 18 - (yr * yr + yi * yi)
-                    r = max(q, -2 ** 19) // 16
-                    row.append(((yr * r) // 2 ** 14, (yi * r) // 2 ** 14))
+                    r2 = RING_R2[ring_of(yr * yr + yi * yi)] if kind == "rde" else 2 ** 18
+                    row.append(radius_error(yr, yi, r2))
                 errs.append(row)
             ex, ey = errs
-            mu = fast[1] if wcycle < fast[2] else c["cma"]
+            if kind == "rde":
+                mu = qam[2]
+            else:
+                mu = fast[1] if wcycle < fast[2] else c["cma"]
             lsh = 9 - log2ng - mu
             t_in = t_src - LAT_MIMO
         if t_in is None or t_in not in xs:
@@ -388,18 +457,9 @@ def check_gradients(tally, p, log, loads, grad_lat):
                 acc, high = new, new_high
 
         # source accepted in this cycle
-        if not handed or epoch is None:
+        if not handed or epoch is None or t not in accepted:
             continue
-        c = last_before(cfg_list, t)[1]
-        kind = None
-        if t in err_data and err_data[t][1] == epoch and c["dd"]:
-            kind = "dd"
-        elif t in eq_data:
-            v = eq_data[t]
-            if v[1] == epoch and not v[3] and (not c["dd"] or v[2] < T_PAYLOAD):
-                kind = "cma"
-        if kind is None:
-            continue
+        kind = accepted[t][0]
         d = increment(t, kind)
         if d is not None:
             pending[t + grad_lat].append((epoch, d, (kind, t)))
@@ -417,6 +477,85 @@ def check_gradients(tally, p, log, loads, grad_lat):
         mine = [x for x in missing if x[-1] == label]
         tally(label, not mine, "every nonzero step is written", "%d steps" % checked[label],
               "write", "missing %s" % mine[:2])
+
+
+def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat):
+    """Source order of one burst, rings and stale errors around the hand-offs."""
+    epoch = ld["epoch"]
+    # the next burst's controls apply from its handover, so stop there
+    span = [t for t in sorted(accepted) if ld["cycle"] <= t < b["until"] and
+            accepted[t][1] == epoch]
+    eq = {v[0]: v for v in log["eq_data"]}
+    err = {v[0]: v for v in log["err"]}
+    kinds = [accepted[t][0] for t in span]
+    qam = last_before([(q[0], q) for q in log["qam"]], b["cycle"])[1]
+    first_dd = T_PAYLOAD + qam[4]
+    rde = [t for t in span if accepted[t][0] == "rde"]
+    dd = [t for t in span if accepted[t][0] in DD_KINDS]
+    writes = {x["cycle"] for x in in_burst}
+
+    if group == "qpsk_after_qam":
+        tally(group, "rde" not in kinds and dd and err[dd[0]][2] == T_PAYLOAD,
+              "QPSK errors taken from window cycle 32 after a 16QAM burst", stim,
+              "first error cycle 32, no radius-directed source",
+              "first %s, kinds %s" % (err[dd[0]][2] if dd else "none", sorted(set(kinds))))
+        return
+
+    # order of the sources and the two switch points
+    runs = [k for i, k in enumerate(kinds) if i == 0 or kinds[i - 1] != k]
+    want = ["cma", "rde"] + (["dd16"] if b["cfg"]["dd"] else [])
+    tally(group, runs == want, "sources in the order of the burst", stim, want, runs)
+    tally(group, bool(rde) and eq[rde[0]][2] == T_PAYLOAD,
+          "radius-directed from window cycle 32", stim, T_PAYLOAD,
+          eq[rde[0]][2] if rde else "none")
+    if b["cfg"]["dd"]:
+        tally(group, bool(dd) and err[dd[0]][2] == first_dd,
+              "first 16QAM error taken at cycle 32 + rde_cycles", stim, first_dd,
+              err[dd[0]][2] if dd else "none")
+        refused = [t for t in err if ld["cycle"] <= t < dd[0] and err[t][1] == epoch] \
+            if dd else []
+        tally(group, refused or group == "qam_gap", "errors of the burst refused before the "
+              "hand-off", stim, "> 0", len(refused))
+        # cycles after the hand-off with an equalizer source and no current error
+        gaps = [t for t, v in eq.items() if dd and dd[0] < t < b["until"] and
+                v[1] == epoch and not v[3] and t not in accepted]
+        tally(group, len(gaps) > 0 and not [t for t in gaps if t + grad_lat in writes],
+              "no radius-directed step after the first error", stim,
+              "no write 8 cycles after an uncovered equalizer cycle",
+              "%d such cycles, written %s" % (len(gaps), [t for t in gaps
+                                                         if t + grad_lat in writes][:3]))
+        tally(group, bool(dd) and dd[0] + grad_lat in writes and
+              (not rde or rde[-1] < dd[0]) and rde[-1] + grad_lat in writes,
+              "last radius-directed and first decision-directed steps written", stim,
+              "writes at %s" % ([rde[-1] + grad_lat, dd[0] + grad_lat] if dd and rde else "-"),
+              "write cycles near %s" % sorted(w for w in writes if dd and
+                                              abs(w - dd[0] - grad_lat) <= 3))
+    else:
+        last_eq = max(t for t, v in eq.items() if ld["cycle"] < t < b["until"] and
+                      v[1] == epoch and not v[3])
+        tally(group, not dd and rde and rde[-1] == last_eq,
+              "radius-directed to the burst end with dd_enable low", stim,
+              "last source %d, no error taken" % last_eq,
+              "last %s, %d errors" % (rde[-1] if rde else "none", len(dd)))
+        rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < b["until"]]
+        tally(group, not rises, "tap_dd stays low", stim, "no rise", rises[:2])
+
+    # every ring met by the radius-directed lanes
+    rings = [0, 0, 0]
+    for t in rde:
+        lanes = eq[t][5:]
+        for g in range(0, len(lanes), 2):
+            rings[ring_of(lanes[g] ** 2 + lanes[g + 1] ** 2)] += 1
+    tally(group, min(rings) > 0, "radius-directed lanes on all three rings", stim,
+          "each > 0", rings)
+
+    # stale errors on both sides of each hand-off
+    stale = [t for t in log["stale"] if ld["cycle"] <= t < b["until"]]
+    around = [rde[0]] + ([dd[0]] if dd else [])
+    if group != "qam_rde_only":
+        near = [min((abs(t - a) for t in stale), default=10 ** 9) for a in around]
+        tally(group, bool(stale) and max(near) <= 40, "stale errors around each hand-off",
+              stim, "within 40 cycles", near)
 
 
 def main():
@@ -447,6 +586,7 @@ def main():
         return cur
 
     # accepted sources by cycle, with their epoch
+    accepted = source_model(log, loads)
     sources = defaultdict(list)
     for t, epoch, wcycle, trunc in log["eq"]:
         sources[t].append(("cma", epoch, wcycle, trunc))
@@ -484,21 +624,13 @@ def main():
             seed_loads.append(ld)
         else:
             # a gradient write traced back to an accepted source of this epoch
-            cfg = cfg_at(t - grad_lat)
-            ok = False
-            for kind, e, wcycle, trunc in sources.get(t - grad_lat, []):
-                if e != ld["epoch"]:
-                    continue
-                if kind == "dd" and cfg["dd"]:
-                    ok = True
-                if kind == "cma" and not trunc and (not cfg["dd"] or wcycle < T_PAYLOAD):
-                    ok = True
-            if not ok:
+            src = accepted.get(t - grad_lat)
+            if src is None or src[1] != ld["epoch"]:
                 grad_bad.append(t)
         prev = ld
     tally("epoch", not grad_bad, "every gradient write has an accepted source %d cycles "
-          "earlier with the current epoch" % grad_lat, "all writes", "none without", "%d writes, first %s"
-          % (len(grad_bad), grad_bad[:5]))
+          "earlier with the current epoch" % grad_lat, "all writes", "none without",
+          "%d writes, first %s" % (len(grad_bad), grad_bad[:5]))
 
     for b in bursts:
         group = b["label"]
@@ -518,16 +650,9 @@ def main():
             tally(group, ld["epoch"] == want, "seed epoch", stim, want, ld["epoch"])
 
         # the seed holds until a source of the new epoch can reach the taps
-        first_src = None
-        for t in sorted(sources):
-            if t < ld["cycle"] or t >= b["until"] + SEED_LAT:
-                continue
-            cfg = cfg_at(t)
-            for kind, e, wcycle, trunc in sources[t]:
-                if e == ld["epoch"] and ((kind == "dd" and cfg["dd"]) or
-                                         (kind == "cma" and not trunc and
-                                          (not cfg["dd"] or wcycle < T_PAYLOAD))):
-                    first_src = t if first_src is None else min(first_src, t)
+        mine = sorted(t for t, (kind, e) in accepted.items()
+                      if ld["cycle"] <= t < b["until"] + SEED_LAT and e == ld["epoch"])
+        first_src = mine[0] if mine else None
         early = [x["cycle"] for x in loads
                  if ld["cycle"] < x["cycle"] < (first_src or 10 ** 9) + grad_lat]
         tally(group, not early, "no write before the first current source + %d (stale "
@@ -541,10 +666,9 @@ def main():
         if b["cfg"]["dd"]:
             dd_writes = [x["cycle"] for x in in_burst
                          if x["epoch"] == ld["epoch"] and x["cycle"] != ld["cycle"] and
-                         any(k == "dd" and e == x["epoch"]
-                             for k, e, _, _ in sources.get(x["cycle"] - grad_lat, []))]
+                         accepted.get(x["cycle"] - grad_lat, ("", -1))[0] in DD_KINDS]
             rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < b["until"]]
-            if group in ("dd_switch", "track"):
+            if group in ("dd_switch", "track", "qam_handoff", "qam_gap", "qpsk_after_qam"):
                 tally(group, bool(dd_writes) and bool(rises) and rises[0] == dd_writes[0],
                       "tap_dd rises with the first decision-directed write", stim,
                       dd_writes[:1], rises[:1])
@@ -564,12 +688,14 @@ def main():
         def xt(x):
             return crosstalk_db(cursor(x) @ jones_at(j, x["cycle"]))
 
-        if group in ("cma_seed", "cma_fast", "dd_switch", "cma_identity", "track"):
+        if group in ("cma_seed", "cma_fast", "dd_switch", "cma_identity", "track") + \
+                QAM_GROUPS:
             first_db = xt(in_burst[0])[0]
             last = in_burst[-1]
             last_db = xt(last)[0]
             limit = {"cma_seed": -25, "cma_fast": -25, "dd_switch": -20, "cma_identity": -15,
-                     "track": -17}[group]
+                     "track": -17, "qam_handoff": -20, "qam_gap": -20,
+                     "qam_rde_only": -20}[group]
             print("FIGURE %s crosstalk seed %.1f dB, end %.1f dB, energy %.2f" % (
                 group, first_db, last_db, energy(last)))
             tally(group, last_db <= limit, "crosstalk at the burst end", stim,
@@ -594,6 +720,9 @@ def main():
                       "<= %d dB, lag 0.08 rad gives -21.9 dB" % limit, "%.1f dB" % worst)
             reseeds = [x for x in in_burst if x["reseed"]]
             tally(group, not reseeds, "no re-seed", stim, 0, len(reseeds))
+
+        if group in QAM_GROUPS + ("qpsk_after_qam",):
+            check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
 
         if group == "reseed_shift":
             reseeds = [x for x in in_burst if x["reseed"]]
@@ -627,7 +756,7 @@ def main():
                       "<= 5 deg", "%.2f deg" % turn)
 
     check_trials(tally, p, log, loads)
-    check_gradients(tally, p, log, loads, grad_lat)
+    check_gradients(tally, p, log, loads, grad_lat, accepted)
 
     for g in sorted(tally.groups):
         print("GROUP %-14s %5d passed %3d failed" % (g, *tally.groups[g]))

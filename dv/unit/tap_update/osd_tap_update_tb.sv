@@ -12,8 +12,10 @@ module osd_tap_update_tb #(
   localparam int NG = (P < 16) ? P : 16;
   localparam int LANE_STEP = P / NG;
   localparam int QPSK = 362;
+  localparam int QAM_INNER = 162;
+  localparam int QAM_OUTER = 486;
   localparam int RING = 128;
-  localparam int NBURST = 24;
+  localparam int NBURST = 28;
   localparam int HIST = 4;
   localparam real PI = 3.14159265358979323846;
 
@@ -66,7 +68,9 @@ module osd_tap_update_tb #(
   // ---------------------------------------------------------------------------
   // seed: 0 exact inverse, 1 inverse tilted by tilt radians, 2 identity (low
   // confidence), 3 random unitary. err_mode: 0 none, 1 decisions, 2 pull
-  // output Y onto X, 3 twice the output, 4 decisions plus stale errors.
+  // output Y onto X, 3 twice the output, 4 decisions plus stale errors, 5
+  // decisions and stale errors until the first error arrives, 6 as 5 with
+  // the errors of the refused cycles left out.
   // trial: 0 none, 1 shift h clearly better, 2 both halves equal, 3 as 1
   // with large symbols on the lanes that the decision must leave out, 4
   // shift 0 clearly better. trial_lead: seed to handover, 7 to 9 cycles as
@@ -93,6 +97,10 @@ module osd_tap_update_tb #(
     int    trial_lead;
     int    fast_shift;
     int    fast_cycles;
+    int    fmt;
+    int    rde_shift;
+    int    dd16_shift;
+    int    rde_cycles;
   } burst_t;
 
   burst_t  plan       [NBURST];
@@ -151,6 +159,15 @@ module osd_tap_update_tb #(
     return v < 0 ? -1 : 1;
   endfunction
 
+  function automatic int qam_level(int v);
+    return sgn(v) * ((v >= 324 || v <= -324) ? QAM_OUTER : QAM_INNER);
+  endfunction
+
+  function automatic int qam_random();
+    return (($urandom_range(0, 1) != 0) ? 1 : -1) *
+        (($urandom_range(0, 1) != 0) ? QAM_OUTER : QAM_INNER);
+  endfunction
+
   function automatic burst_t make_burst(string label, int hov_cycle, int length, int seed,
                                         real tilt, int err_mode, int dd_enable);
     burst_t b;
@@ -175,6 +192,10 @@ module osd_tap_update_tb #(
     b.trial_lead      = 8;
     b.fast_shift      = 8;
     b.fast_cycles     = 0;
+    b.fmt             = 0;
+    b.rde_shift       = 8;
+    b.dd16_shift      = 9;
+    b.rde_cycles      = 8;
     return b;
   endfunction
 
@@ -359,6 +380,30 @@ module osd_tap_update_tb #(
     plan[nburst].fast_cycles = 4;
     t += 400 + win_extra + guard_gap + 40;
     nburst++;
+
+    // 16QAM hand-offs, stale errors across both, then a burst right behind
+    plan[nburst] = make_burst("qam_handoff", t, 300, 1, 0.2, 5, 1);
+    plan[nburst].fmt = 1;
+    t += 300 + win_extra + guard_gap;
+    nburst++;
+    plan[nburst] = make_burst("qam_gap", t, 300, 1, 0.2, 6, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].rde_shift = 7;
+    plan[nburst].dd16_shift = 10;
+    plan[nburst].rde_cycles = 20;
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // radius-directed to the burst end
+    plan[nburst] = make_burst("qam_rde_only", t, 400, 1, 0.25, 5, 0);
+    plan[nburst].fmt = 1;
+    t += 400 + win_extra + guard_gap;
+    nburst++;
+
+    // a QPSK burst right behind a 16QAM one takes errors from window cycle 32
+    plan[nburst] = make_burst("qpsk_after_qam", t, 200, 1, 0.2, 1, 1);
+    t += 200 + win_extra + guard_gap + 40;
+    nburst++;
   end
 
   // ---------------------------------------------------------------------------
@@ -406,6 +451,9 @@ module osd_tap_update_tb #(
     cfg.cfg.singular_min  = 16'h1000;
     cfg.cfg.diverge_max   = 16'hC000;
     cfg.cfg.trial_enable  = 1'b1;
+    cfg.cfg.rde_shift     = 4'd8;
+    cfg.cfg.dd16_shift    = 4'd9;
+    cfg.cfg.rde_cycles    = 8'd8;
     hov.valid             = 1'b0;
     hov.sb                = '0;
     hov.acq               = '0;
@@ -592,6 +640,7 @@ module osd_tap_update_tb #(
           hov.sb.first            = 1'b1;
           hov.sb.length           = LEN_W'(plan[b].length);
           hov.sb.epoch            = EPOCH_W'(epoch_live);
+          hov.sb.fmt              = plan[b].fmt[0];
           hov.acq                 = '0;
           hov.acq.confident       = plan[b].seed != 2;
           hov.acq.a_re            = JONES_W'(int'(s_re[0][0] * 16384.0));
@@ -606,6 +655,11 @@ module osd_tap_update_tb #(
           cfg.cfg.reseed_enable   = plan[b].reseed_enable[0];
           cfg.cfg.cma_fast_shift  = 4'(plan[b].fast_shift);
           cfg.cfg.cma_fast_cycles = 4'(plan[b].fast_cycles);
+          cfg.cfg.rde_shift       = 4'(plan[b].rde_shift);
+          cfg.cfg.dd16_shift      = 4'(plan[b].dd16_shift);
+          cfg.cfg.rde_cycles      = 8'(plan[b].rde_cycles);
+          $fwrite(log_file, "qam %0d %0d %0d %0d %0d\n", cycle, plan[b].fmt, plan[b].rde_shift,
+                  plan[b].dd16_shift, plan[b].rde_cycles);
           $fwrite(log_file, "fast %0d %0d %0d\n", cycle, plan[b].fast_shift, plan[b].fast_cycles);
           for (int k = 0; k < NTAPS; k++) begin
             if (plan[b].precomp_random) begin
@@ -674,8 +728,14 @@ module osd_tap_update_tb #(
         sym_re[pol][0] = sym_re[pol][P];
         sym_im[pol][0] = sym_im[pol][P];
         for (int m = 1; m <= P; m++) begin
-          sym_re[pol][m] = ($urandom_range(0, 1) != 0) ? QPSK : -QPSK;
-          sym_im[pol][m] = ($urandom_range(0, 1) != 0) ? QPSK : -QPSK;
+          if (active_burst >= 0 && plan[active_burst].fmt != 0 && window_cycle >= T_PAYLOAD &&
+              window_cycle < window_length) begin
+            sym_re[pol][m] = qam_random();
+            sym_im[pol][m] = qam_random();
+          end else begin
+            sym_re[pol][m] = ($urandom_range(0, 1) != 0) ? QPSK : -QPSK;
+            sym_im[pol][m] = ($urandom_range(0, 1) != 0) ? QPSK : -QPSK;
+          end
         end
       end
       for (int m = 0; m < P; m++) begin
@@ -828,9 +888,15 @@ module osd_tap_update_tb #(
         $fwrite(log_file, "\n");
       end
 
-      // error path, a behavioural carrier recovery on the payload
+      // error path, a behavioural carrier recovery on the payload. On the 16QAM
+      // cases every sixteenth error after the hand-off is left out, so a cycle
+      // with an equalizer source and no error shows that the radius-directed
+      // source has stopped.
       if (eq.valid && eq.sb.active && int'(eq.sb.cycle) >= T_PAYLOAD && active_burst >= 0 &&
-          plan[active_burst].err_mode != 0) begin
+          plan[active_burst].err_mode != 0 && !(plan[active_burst].err_mode == 6 &&
+          int'(eq.sb.cycle) < T_PAYLOAD + plan[active_burst].rde_cycles) &&
+          !(plan[active_burst].err_mode >= 5 && int'(eq.sb.cycle) % 16 == 5 &&
+          int'(eq.sb.cycle) >= T_PAYLOAD + plan[active_burst].rde_cycles + 8)) begin
         int dst;
         int mode;
         dst = (cycle + plan[active_burst].err_delay) % RING;
@@ -850,6 +916,9 @@ module osd_tap_update_tb #(
             end else if (mode == 2 && r == 1) begin
               err_re_q[dst][r][g] = clip(real'(eq_re_q[slot][0][l] - yr), 2047);
               err_im_q[dst][r][g] = clip(real'(eq_im_q[slot][0][l] - yi), 2047);
+            end else if (plan[active_burst].fmt != 0) begin
+              err_re_q[dst][r][g] = qam_level(yr) - yr;
+              err_im_q[dst][r][g] = qam_level(yi) - yi;
             end else begin
               err_re_q[dst][r][g] = sgn(yr) * QPSK - yr;
               err_im_q[dst][r][g] = sgn(yi) * QPSK - yi;
@@ -870,6 +939,22 @@ module osd_tap_update_tb #(
             err_im_q[slot][r][g] = -2000;
           end
         end
+      end
+
+      // stale errors that would pass the window-cycle gate, until the burst's
+      // own errors arrive
+      if (active_burst >= 0 && plan[active_burst].err_mode >= 5 && window_cycle >= 20 &&
+          !err_valid_q[slot] && eq.valid && eq.sb.active) begin
+        err_valid_q[slot] = 1;
+        err_epoch_q[slot] = (int'(taps.epoch) + 15) % 16;
+        err_cycle_q[slot] = T_PAYLOAD + plan[active_burst].rde_cycles + 4;
+        for (int g = 0; g < NG; g++) begin
+          for (int r = 0; r < 2; r++) begin
+            err_re_q[slot][r][g] = -1500;
+            err_im_q[slot][r][g] = 1500;
+          end
+        end
+        $fwrite(log_file, "stale %0d\n", cycle);
       end
 
       err.valid = err_valid_q[slot] != 0;
