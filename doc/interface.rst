@@ -9,8 +9,8 @@ Interface and Register Specification
 1. Overview
 ===========
 
-Ostuni-DSP receives DP-QPSK and DP-16QAM upstream bursts at 25.6 GBaud from up to 256
-ONUs, with P = 64 symbols per polarization per 400 MHz cycle. It acquires
+Ostuni-DSP receives DP-QPSK and DP-16QAM upstream bursts at 25.6 GBaud from
+up to 256 ONUs, with P = 64 symbols per polarization per 400 MHz cycle. It acquires
 gain, clock phase, polarization and carrier frequency from each burst's
 2,048-symbol preamble and delivers 5-bit LLRs to an external FEC decoder,
 together with one report per grant. The layout build has P = 8 and the same
@@ -762,11 +762,12 @@ rounding.
 
 The monitor's estimates are within the bounds of the following table of the
 channel model's true values (the Reference Model Specification, section 2).
-A bound applies to bursts reported OK with LOCKED set, in channels
-with uniform random polarization, DGD up to half a symbol, PDL up to 3 dB,
+A bound applies to bursts reported OK with LOCKED set, in channels with
+uniform random polarization, DGD up to half a symbol, PDL up to 3 dB,
 +/-2 GHz offset, 500 kHz combined linewidth, a 15 dB power spread and Es/N0
-from 7 dB to 20 dB for DP-QPSK and from 14 dB to 22 dB for DP-16QAM. At least 95% of such bursts of a run (rounded down) must
-be within every bound. PDL_t, DGD_t, f_t and Es/N0 are the model's values, and
+from 7 dB to 20 dB for DP-QPSK and from 14 dB to 22 dB for DP-16QAM. At
+least 95% of such bursts of a run (rounded down) must be within every
+bound. PDL_t, DGD_t, f_t and Es/N0 are the model's values, and
 r = 10^(-PDL_t / 20).
 
 .. list-table::
@@ -932,7 +933,7 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
    * - 0x068
      - QAM_CFG
      - RW
-     - 00060898
+     - 000F08A9
      - 3:0 rde_shift, 7:4 dd16_shift, 15:8 rde_cycles, 19:16 bps_half
    * - 0x080
      - CNT_GRANT
@@ -958,8 +959,8 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
      - MON_BURST
      - RO
      - 0
-     - last measured burst: 7:0 tag, 15:8 ONU, 19:16 status, 24 LOCKED,
-       31 valid
+     - last measured burst: 7:0 tag, 15:8 ONU, 19:16 status, 20 fmt,
+       24 LOCKED, 31 valid
    * - 0x0B4
      - MON_DGD
      - RO

@@ -142,6 +142,7 @@
 #define OSD_MON_BURST_ONU_SHIFT         8u
 #define OSD_MON_BURST_STATUS_SHIFT      16u
 #define OSD_MON_BURST_STATUS_MASK       0xFu
+#define OSD_MON_BURST_FMT               (1u << 20)
 #define OSD_MON_BURST_LOCKED            (1u << 24)
 #define OSD_MON_BURST_VALID             (1u << 31)
 

@@ -23,6 +23,12 @@ sub-block position are comparisons of the offsets with small constants. The
 window closes when the offset against the window end shows that no later
 start can be placed inside it.
 
+Both values of the grant's ``fmt`` are accepted. The format is kept with the
+grant and its event, goes out in ``sb.fmt`` on every cycle of the window and
+is copied into the report, including the reports without data. Detection,
+acquisition, the context table and the write-back are the same for both
+formats, because the preamble and the pilots are DP-QPSK in every burst.
+
 The detector compares each sub-block power with ``DET_ON`` and ``DET_OFF``
 and keeps the length of the current run of each kind across cycles. A run is
 recognised in the cycle of the sub-block that completes it, and the start or

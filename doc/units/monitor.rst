@@ -10,28 +10,71 @@ talks to the register file through ``osd_monitor_if``, which carries the
 full-width acquisition frequency, the capture settings and state, and the
 capture read port.
 
-EVM and SNR
-~~~~~~~~~~~
+7.10.1 EVM and SNR
+~~~~~~~~~~~~~~~~~~
 
-The error power is taken on a fixed subset of eight lanes per polarization
-(every lane at P = 8) for payload symbols outside zeroed stretches. Each
-symbol is compared with its DP-QPSK decision at +/-362 (1/sqrt(2) in the
-symbol format), and the squared errors pass a four-cycle adder tree into a
-48-bit accumulator with a symbol count. Events (slips, re-seeds, frame-sync
-result) are counted from the end of the previous window, because the carrier
-and the tap update act on a burst before its first cycle reaches the monitor
-and never after its last.
+The error power is taken on a fixed subset of eight lanes per polarization,
+positions s = g P / 8 (g = 0 to 7, every lane at P = 8), for payload symbols
+outside zeroed stretches. Each dimension y of a symbol (real and imaginary
+part, symbol format 1.0 = 512) is compared with its decision d, which is
+chosen per dimension as listed in the following table.
 
-At the window end the monitor computes EVM squared in U0.32 as
-``sum * 2^14 / count`` with a restoring divider (two bits per cycle), takes a
-bitwise square root for the EVM (U0.16) and log2 by repeated squaring (eight
-fractional bits) for the SNR, ``(32 - log2 q) * 3.0103`` dB in Q8.8. It then
-fills the report once the DGD engine has finished the burst's run (at the
-shortest spacing the next burst's run may already have started) or is idle,
-and, when the burst ended in lock, writes the ONU context back.
+.. list-table::
+   :header-rows: 1
 
-Frequency
-~~~~~~~~~
+   * - Symbol
+     - Decision d
+   * - DP-QPSK burst, any payload symbol
+     - 362 sign(y)
+   * - DP-16QAM burst, pilot
+     - 362 sign(y)
+   * - DP-16QAM burst, data symbol
+     - 486 sign(y) when abs(y) >= 324, else 162 sign(y)
+
+Here sign(0) is +1, and a burst is DP-16QAM when ``dem.sb.fmt`` is 1. The
+levels 162, 362 and 486 are 1/sqrt(10), 1/sqrt(2) and 3/sqrt(10) in the
+symbol format, rounded. A value exactly on a threshold (y = 0, or
+abs(y) = 324) gives the same squared error for both candidates, so the tie
+rule does not change the result.
+
+The errors e = y - d are exact in 13 bits and their squares in 26 bits. The
+squared errors of the 32 dimensions pass an adder tree of five levels,
+registered every two levels, into a 48-bit accumulator, and a 24-bit counter
+counts the measured symbols. Events (slips, re-seeds, frame-sync result) are
+counted from the end of the previous window, because the carrier and the tap
+update act on a burst before its first cycle reaches the monitor and never
+after its last.
+
+A squared error code is the squared error in units of 2^-18. At the window
+end the monitor therefore forms EVM squared in U0.32 as
+q = floor(sum 2^14 / n) with a restoring divider of two bits per cycle, and
+q saturates to 2^32 - 1 when the EVM is 1.0 or more. The reported values
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Method
+   * - ``evm``
+     - floor(sqrt(q)), U0.16
+     - bitwise square root, two bits per cycle
+   * - ``snr``
+     - floor((8192 - l) 771 / 256), Q8.8 dB, clipped to 0x7FFF
+     - l is log2(q) in Q8.8, by repeated squaring of a 16-bit mantissa
+       (one fractional bit per cycle, each truncated), and 771 is
+       10 log10(2) in Q8.8
+
+A burst with n = 0 reports ``evm`` 0xFFFF and ``snr`` 0, and q = 0 gives
+``snr`` 0x7FFF. The monitor then fills the report once the DGD engine has
+finished the burst's run (at the shortest spacing the next burst's run may
+already have started) or is idle, and, when the burst ended in lock, writes
+the ONU context back. The whole sequence from the window end to the fill
+takes about 34 cycles, which is less than the shortest window.
+
+7.10.2 Frequency
+~~~~~~~~~~~~~~~~
 
 The NCO frequency is latched one cycle after every ``evt.frq_valid``,
 because ``evt.frq_value`` follows the NCO register one cycle late. The
@@ -43,8 +86,8 @@ came). The tracked frequency is taken ``LAT_NCO + LAT_CARRIER`` cycles before
 the window's last cycle reaches the monitor, while the NCO still works on
 this window.
 
-DGD engine
-~~~~~~~~~~
+7.10.3 DGD engine
+~~~~~~~~~~~~~~~~~
 
 The engine copies the tap bus when the demapper bus carries window cycle
 W - 40, which is the cycle in which window cycle W - 2 enters the equalizer
@@ -113,8 +156,8 @@ The three magnitude runs share the CORDIC gain of eight iterations, and
 sqrt(K abs(det A)) sqrt(K abs(det B)) has the same gain K as K abs(t), so no
 gain correction is needed.
 
-Capture buffer
-~~~~~~~~~~~~~~
+7.10.4 Capture buffer
+~~~~~~~~~~~~~~~~~~~~~
 
 The buffer is an ``osd_ram_1r1w`` of 1,024 / P rows of 2P x 24 bits (16 x
 3,072 at P = 64, 128 x 384 at P = 8). A row is written, one cycle after it is

@@ -169,7 +169,8 @@ bind osd_top osd_demapper_sva #(
     .in_beat_last (dem.beat_last),
     .llr_tvalid   (llr_tvalid),
     .llr_tlast    (llr_tlast),
-    .llr_tuser    (llr_tuser)
+    .llr_tuser    (llr_tuser),
+    .llr_tdata    (llr_tdata)
 );
 
 bind osd_tap_update osd_tap_update_sva #(.P(P)) u_tap_update_sva (.*);

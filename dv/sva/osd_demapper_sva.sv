@@ -15,10 +15,27 @@ module osd_demapper_sva
     input logic            in_beat_last,
     input logic            llr_tvalid,
     input logic            llr_tlast,
-    input logic [2*P+17:0] llr_tuser
+    input logic [2*P+17:0] llr_tuser,
+    input logic [40*P-1:0] llr_tdata
 );
 
   localparam int FIRST_BIT = 2 * P + 17;
+  localparam int FMT_BIT = 2 * P + 16;
+  localparam int PILOT_LSB = P;
+
+  // slots 2 and 3 carry only 16QAM data symbols
+  logic upper_clear;
+
+  always_comb begin
+    upper_clear = 1'b1;
+    for (int s = 0; s < 2 * P; s++) begin
+      if (!llr_tuser[FMT_BIT] || llr_tuser[PILOT_LSB+(s%P)]) begin
+        if (llr_tdata[LLR_W*(LLR_BITS*s+2)+:2*LLR_W] != '0) begin
+          upper_clear = 1'b0;
+        end
+      end
+    end
+  end
 
   logic               burst_open;
   logic [LAT_DEMAP:0] settled;
@@ -55,6 +72,9 @@ module osd_demapper_sva
   a_first_once :
   assert property (@(posedge clk) disable iff (rst)
     llr_tvalid && burst_open |-> !llr_tuser[FIRST_BIT]);
+
+  a_upper_slots_zero :
+  assert property (@(posedge clk) disable iff (rst) llr_tvalid |-> upper_clear);
 
   a_idle_user :
   assert property (@(posedge clk) disable iff (rst) !llr_tvalid |-> llr_tuser == '0);

@@ -85,8 +85,6 @@ module osd_burst_seq_grant
   always_comb begin
     if (grant_data.length < LEN_W'(LEN_MIN)) begin
       code = INV_LENGTH;
-    end else if (grant_data.fmt == FMT_16QAM) begin
-      code = INV_FORMAT;
     end else if (grant_data.win_width == '0) begin
       code = INV_WINDOW;
     end else if (lead < GRANT_LEAD) begin

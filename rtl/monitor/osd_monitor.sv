@@ -27,9 +27,12 @@ module osd_monitor
   localparam int SQ_W = 2 * ERR_W;
   localparam int SUM_W = 48;
   localparam int CNT_W = 24;
-  localparam int TREE_LAT = 4;
+  localparam int TREE_LAT = 5;
   localparam int Q_W = 32;
   localparam int QPSK_A = 362;  // 1/sqrt(2) in SYM format
+  localparam int QAM_INNER = 162;  // 1/sqrt(10)
+  localparam int QAM_OUTER = 486;  // 3/sqrt(10)
+  localparam int QAM_EDGE = 324;  // 2/sqrt(10)
   localparam int SNR_MAX = 32'h7FFF;
   localparam int DB_PER_LOG2 = 771;  // 10 log10(2) in Q8.8, times 256
   localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
@@ -97,26 +100,41 @@ module osd_monitor
 
   logic signed [NSYM-1:0][SYM_W-1:0] pick_re;
   logic signed [NSYM-1:0][SYM_W-1:0] pick_im;
+  logic        [NSYM-1:0]            pick_qam;
 
   always_comb begin
     for (int g = 0; g < NE; g++) begin
-      pick_re[g]    = dem.x_re[g*STRIDE];
-      pick_im[g]    = dem.x_im[g*STRIDE];
-      pick_re[NE+g] = dem.y_re[g*STRIDE];
-      pick_im[NE+g] = dem.y_im[g*STRIDE];
+      pick_re[g]     = dem.x_re[g*STRIDE];
+      pick_im[g]     = dem.x_im[g*STRIDE];
+      pick_re[NE+g]  = dem.y_re[g*STRIDE];
+      pick_im[NE+g]  = dem.y_im[g*STRIDE];
+      pick_qam[g]    = dem.sb.fmt == FMT_16QAM && !dem.pilot[g*STRIDE];
+      pick_qam[NE+g] = pick_qam[g];
     end
   end
+
+  // decision error per dimension
+  function automatic logic signed [ERR_W-1:0] decision_error(input logic signed [SYM_W-1:0] y,
+                                                             input logic qam);
+    logic signed [ERR_W-1:0] wide;
+    logic signed [ERR_W-1:0] level;
+    wide = ERR_W'(y);
+    if (!qam) begin
+      level = ERR_W'(QPSK_A);
+    end else if (wide >= ERR_W'(QAM_EDGE) || wide <= -ERR_W'(QAM_EDGE)) begin
+      level = ERR_W'(QAM_OUTER);
+    end else begin
+      level = ERR_W'(QAM_INNER);
+    end
+    return wide < 0 ? wide + level : wide - level;
+  endfunction
 
   // Elements of a packed array are unsigned, so every arithmetic use below
   // goes through $signed.
   always_ff @(posedge clk) begin
     for (int s = 0; s < NSYM; s++) begin
-      err_re[s] <= ERR_W'($signed(
-          pick_re[s]
-      )) - (pick_re[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
-      err_im[s] <= ERR_W'($signed(
-          pick_im[s]
-      )) - (pick_im[s][SYM_W-1] ? ERR_W'(-QPSK_A) : ERR_W'(QPSK_A));
+      err_re[s] <= decision_error($signed(pick_re[s]), pick_qam[s]);
+      err_im[s] <= decision_error($signed(pick_im[s]), pick_qam[s]);
     end
   end
 
@@ -170,14 +188,39 @@ module osd_monitor
     end
   end
 
-  // remaining tree
+  // two more levels
+  localparam int QUAD_W = SQ_W + 4;
+  localparam int NQUAD = (NSYM / 2 + 3) / 4;
+
+  logic [NQUAD-1:0][QUAD_W-1:0] quad_sum;
+  logic [      4:0]             quad_cnt;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NQUAD; q++) begin
+      automatic logic [QUAD_W-1:0] acc = '0;
+      for (int s = 4 * q; s < 4 * q + 4 && s < NSYM / 2; s++) begin
+        acc = acc + QUAD_W'(pair_sum[s]);
+      end
+      quad_sum[q] <= acc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quad_cnt <= '0;
+    end else begin
+      quad_cnt <= cnt_stage;
+    end
+  end
+
+  // last level
   logic [SUM_W-1:0] cycle_sum;
   logic [      4:0] cycle_cnt;
 
   always_ff @(posedge clk) begin
     automatic logic [SUM_W-1:0] acc = '0;
-    for (int s = 0; s < NSYM / 2; s++) begin
-      acc = acc + SUM_W'(pair_sum[s]);
+    for (int q = 0; q < NQUAD; q++) begin
+      acc = acc + SUM_W'(quad_sum[q]);
     end
     cycle_sum <= acc;
   end
@@ -186,7 +229,7 @@ module osd_monitor
     if (rst) begin
       cycle_cnt <= '0;
     end else begin
-      cycle_cnt <= cnt_stage;
+      cycle_cnt <= quad_cnt;
     end
   end
 
@@ -684,7 +727,7 @@ module osd_monitor
   logic unused;
   assign unused = ^{taps.load, taps.epoch, evt.car_noise_valid,
                     evt.car_noise, evt.tap_dd, evt.frq_valid, cfg.cfg, hov.sb,
-                    rec_valid, dem.llr_scale, dem.pilot, dem.beat_first, dem.beat_last,
+                    rec_valid, dem.llr_scale, dem.beat_first, dem.beat_last,
                     dem.sb.det_sample, dem.sb.epoch,
                     fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
                     fin_acq.freq_prior, fin_acq.clk_phase, mant_sq[14:0], snr_wide[7:0], saturate};

@@ -73,7 +73,7 @@ module osd_regfile
   localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
   localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
-  localparam logic [31:0] RST_QAM_CFG = 32'h0006_0898;
+  localparam logic [31:0] RST_QAM_CFG = 32'h000F_08A9;
 
   // The Stokes window holds 30 P vectors, and the confidence ratios of the
   // smaller window spread wider, so the layout build resets to its own limits.
@@ -600,6 +600,7 @@ module osd_regfile
       mon_burst[7:0]   <= rpt.mon_report.tag;
       mon_burst[15:8]  <= rpt.mon_report.onu;
       mon_burst[19:16] <= rpt.mon_report.status;
+      mon_burst[20]    <= rpt.mon_report.fmt;
       mon_burst[24]    <= rpt.mon_report.flags[FLAG_LOCKED];
       mon_burst[31]    <= 1'b1;
       mon_dgd          <= rpt.mon_report.dgd;
