@@ -231,7 +231,7 @@ accepted. The window cycle n is ``err.cycle`` for an error source and
      - ``dd_shift``
      - 10 - log2(NG)
    * - Decision-directed, 16QAM
-     - error source, F = 1, n >= 32 + ``rde_cycles``
+     - error source, F = 1, n >= B + ``rde_cycles``
      - ``err``
      - ``dd16_shift``
      - 10 - log2(NG)
@@ -243,20 +243,33 @@ accepted. The window cycle n is ``err.cycle`` for an error source and
      - 9 - log2(NG)
    * - Radius-directed
      - equalizer source, F = 1, n >= 32, and no error source accepted since
-       the burst's handover seed load
+       the burst's last handover or re-seed load
      - radius-directed
      - ``rde_shift``
      - 9 - log2(NG)
 
-Only the first and third rows can apply to a QPSK burst. A 16QAM burst runs CMA over its preamble and switches to the radius-directed
-error at window cycle 32. Errors of window cycles below
-32 + ``rde_cycles`` are refused. The first error source accepted stops the
-radius-directed source for the rest of the burst, also after a re-seed,
-and only the next handover seed load clears the stop. At the top level
-``err`` trails ``eq`` by 30 cycles (NCO and carrier recovery), so the
-radius-directed source covers window cycles 32 to 61 + ``rde_cycles``.
-With ``dd_enable`` low no error source is accepted and the radius-directed
-source runs to the end of the burst.
+Only the first and third rows can apply to a QPSK burst. A 16QAM burst
+runs CMA over its preamble and switches to the radius-directed error at
+window cycle 32. The bound B is 32 from the handover seed load, so errors of
+window cycles below 32 + ``rde_cycles`` are refused. The first error source
+accepted stops the radius-directed source. At the top level ``err`` trails
+``eq`` by 30 cycles (NCO and carrier recovery), so the radius-directed
+source covers window cycles 32 to 61 + ``rde_cycles``. With ``dd_enable``
+low no error source is accepted and the radius-directed source runs to the
+end of the burst.
+
+A re-seed load restarts this hand-off. Let c_r be the window cycle
+``eq.sb.cycle`` of the last equalizer output of the burst with ``eq.valid``
+and ``eq.sb.active`` high and ``eq.sb.trial`` low, seen up to and including
+the cycle in which ``taps.load`` shows the re-seed. From that cycle on the
+stop is cleared and B = max(32, c_r), so radius-directed sources of the new
+epoch are accepted again and 16QAM errors only from window cycle
+B + ``rde_cycles``. The sum and the compare use CYC_W + 1 bits and do not
+wrap. The first error source accepted after the load sets the stop again.
+The radius-directed error bridges every re-seed because the re-seed taps
+lack the shape that the healthy taps had taken against DGD (7.7.9), and
+16QAM decisions taken on such taps are largely wrong at low SNR. On a QPSK
+burst a re-seed changes no source condition.
 
 Errors
 ^^^^^^
@@ -345,9 +358,10 @@ load every step in flight is therefore dropped whatever its kind, and any
 error or equalizer cycle formed on the older taps is refused at the port.
 This covers the errors of the previous burst after a handover and the
 errors of the same burst that were formed before a re-seed. The format is
-changed and the radius-directed stop is cleared only at the handover seed
-load, together with the epoch, so no source is judged with the format of
-another burst.
+changed only at the handover seed load, together with the epoch, so no
+source is judged with the format of another burst. The radius-directed
+stop and the bound B are reset at the handover seed load and set again at
+every re-seed load.
 
 Pipeline
 ^^^^^^^^
@@ -388,17 +402,64 @@ stage holds two adder levels and a multiplexer.
 For a unit-power input (the AGC target) and an equalizer near its solution,
 each error mode of the taps obeys the delayed first-order loop
 ``eps[n+1] = eps[n] - g eps[n-D] + w``, where w is the change of the ideal
-taps per cycle, D is the loop delay and g = mu lambda. The mode gain lambda is
-1 for a polarization rotation between the rows (both CMA and
-decision-directed), 2 for the output radius under CMA, and up to about 2
-for the low-pass mode of a half-symbol-spaced input. The loop is stable for
+taps per cycle, D is the loop delay and g = mu lambda. The loop is stable for
 ``g < 2 sin(pi / (2 (2D + 1)))``, its time constant is 1/g cycles, and a
 constant rotation rate leaves the steady error ``w / g``, whatever D.
 
+Mode gains
+^^^^^^^^^^
+
+The mode gain lambda is taken from the covariance R of the nine input
+samples of a tap vector. The rotation between the rows and the output
+radius act along the tap vector h itself, with the Rayleigh quotient
+``h^H R h / h^H h`` = 1.75 for a matched-filter solution at two samples per
+symbol and RRC roll-off 0.5. The low-pass mode takes the largest eigenvalue
+of R, which is 2.00. The radius mode of the CMA and radius-directed errors
+is further scaled by 2 c4, where c4 = mean abs(s)^4 at unit mean energy is 1
+for QPSK and 1.32 for 16QAM, because the radius error of each ring grows
+with its own abs(s)^2. The decision-directed error is linear in the taps
+and has no radius mode. PDL raises the power of the strong principal state
+by 2 / (1 + 10^(-PDL/10)), a factor of 1.33 at 3 dB, the largest PDL of the
+interface specification, section 9.4. The gains are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Errors
+     - lambda, no PDL
+     - lambda, PDL 3 dB
+   * - Rotation between the rows
+     - all
+     - 1.75
+     - 2.33
+   * - Low-pass
+     - all
+     - 2.00
+     - 2.66
+   * - Output radius
+     - CMA
+     - 3.50
+     - 4.66
+   * - Output radius
+     - radius-directed
+     - 4.62
+     - 6.14
+
+The figures assume correct ring and point decisions. Wrong decisions at low
+SNR only lower the effective gain.
+
+Delay
+^^^^^
+
 The loop delay runs from a tap change through the equalizer (9 cycles), the
-error path and the 8 cycles of this unit. For CMA it is D = 17. For
-decision-directed mode it adds the NCO (5 cycles) and the time carrier
-recovery takes to return an error, at most 24 cycles, so D is at most 46.
+error path and the 8 cycles of this unit. The CMA and radius-directed errors
+are formed here from ``eq``, so D = 17 and the stability limit of g is
+0.0897. A decision-directed error passes the NCO (5 cycles) and returns from
+carrier recovery 25 cycles after the carrier's own input (carrier recovery,
+section 7.8.10), so D = 9 + 5 + 25 + 8 = 47 and the limit is 0.0331. Both
+formats have the same delays.
 
 The fast CMA step is used for window cycles below ``cma_fast_cycles``. With
 ``cma_fast_cycles`` at most D, every fast gradient is taken on the seed taps
@@ -408,10 +469,16 @@ not a closed loop. Up to window cycle D the gradients of all cycles are
 taken on the seed taps, which adds 8 x 2^-4 + 9 x 2^-5 = 0.78 for a unit
 gain mode with the values below.
 
+Margins at the reset values
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
 A rotation of the state of polarization at 1 Mrad/s on the Poincare sphere
 is 0.5 Mrad/s in Jones space, or w = 1.25e-3 rad per 2.5 ns cycle. The
-resulting figures for ``cma_fast_shift`` = 6, ``cma_fast_cycles`` = 8,
-``cma_shift`` = 7 and ``dd_shift`` = 9 are given in the following table.
+figures at the reset values (``cma_fast_shift`` = 6, ``cma_fast_cycles`` =
+8, ``cma_shift`` = 7, ``dd_shift`` = 9, ``rde_shift`` = 9, ``dd16_shift`` =
+10) are given in the following table. The value of g is that of the
+largest mode gain of the loop, and the margin is the stability limit over
+that g. The lag uses the rotation gain without PDL.
 
 .. list-table::
    :header-rows: 1
@@ -419,106 +486,92 @@ resulting figures for ``cma_fast_shift`` = 6, ``cma_fast_cycles`` = 8,
    * - Loop
      - Step
      - mu
-     - D (cycles)
-     - Stability limit of g
-     - g (rotation, radius or low-pass mode)
-     - Lag at 1 Mrad/s
-   * - CMA, window cycles 0 to 7
-     - ``cma_fast_shift`` = 6
-     - 2^-4
-     - 17
-     - 0.090
-     - 0.063, 0.125
-     - open loop (see above)
+     - D
+     - Largest mode
+     - g, no PDL
+     - Margin, no PDL
+     - g, PDL 3 dB
+     - Margin, PDL 3 dB
+     - Lag at 1 Mrad/s (rad Jones)
    * - CMA, window cycles 8 to 31
      - ``cma_shift`` = 7
      - 2^-5
      - 17
-     - 0.090
-     - 0.031, 0.063
-     - 0.04 rad Jones, 0.08 rad sphere
-   * - Decision-directed
+     - radius
+     - 0.109
+     - 0.82
+     - 0.146
+     - 0.62
+     - 0.023
+   * - Decision-directed, QPSK
      - ``dd_shift`` = 9
      - 2^-6
-     - at most 46
-     - 0.034
-     - 0.016, 0.031
-     - 0.08 rad Jones, 0.16 rad sphere
-
-The lag of 0.08 rad leaves a crosstalk of sin^2(0.08), or -21.9 dB, and the
-CMA lag of 0.04 rad leaves -28.0 dB. The time constant is 32 cycles (80 ns)
-for a rotation under CMA and 64 cycles (160 ns) under decision-directed
-mode. The decision-directed loop at ``dd_shift`` = 9 has a margin of only
-1.1 in the low-pass mode at the largest delay, so ``dd_shift`` must not be
-set below 9. ``cma_shift`` must not be set below 7, and ``cma_fast_shift``
-below 6 only with ``cma_fast_cycles`` well below D, because the fast step
-is above the limit for the radius mode. Larger shifts are stable and
-slower. The accumulator LSB is 2^-21, so at the largest shifts small
-gradients are lost to the floor.
-
-16QAM payload
-^^^^^^^^^^^^^
-
-On a 16QAM payload the same loop model holds with the moments of the
-16QAM constellation at unit mean energy (mean abs(s)^2 = 1,
-mean abs(s)^4 = 1.32), taken with correct ring and point decisions. For
-the radius-directed error the mode gain is 1 for a rotation between the
-rows and 2 x 1.32 = 2.64 for the output radius, because the radius error
-of each ring grows with its own abs(s)^2. The low-pass mode stays up to
-about 2. The decision-directed error is linear in the taps, so its gains
-are those of QPSK (1 for a rotation, up to about 2 for the low-pass mode).
-Wrong ring or point decisions at low SNR only lower the effective gain.
-
-The radius-directed loop has the CMA delay D = 17, and the 16QAM
-decision-directed loop the delay of the QPSK one, at most 46. The figures
-at the reset values (``rde_shift`` = 8, ``dd16_shift`` = 9,
-``rde_cycles`` = 8) are given in the following table. The margin is the
-stability limit over the largest mode gain.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Loop
-     - Step
-     - mu
-     - D (cycles)
-     - Stability limit of g
-     - g (rotation, low-pass, radius)
-     - Margin
-     - Lag at 1 Mrad/s
+     - 47
+     - low-pass
+     - 0.031
+     - 1.06
+     - 0.042
+     - 0.80
+     - 0.046
    * - Radius-directed, window cycles 32 on
-     - ``rde_shift`` = 8
-     - 2^-6
+     - ``rde_shift`` = 9
+     - 2^-7
      - 17
-     - 0.090
-     - 0.016, 0.031, 0.041
-     - 2.2
-     - 0.08 rad Jones, 0.16 rad sphere
+     - radius
+     - 0.036
+     - 2.49
+     - 0.048
+     - 1.87
+     - 0.091
    * - Decision-directed, 16QAM
-     - ``dd16_shift`` = 9
-     - 2^-6
-     - at most 46
-     - 0.034
-     - 0.016, 0.031
-     - 1.1
-     - 0.08 rad Jones, 0.16 rad sphere
+     - ``dd16_shift`` = 10
+     - 2^-7
+     - 47
+     - low-pass
+     - 0.016
+     - 2.12
+     - 0.021
+     - 1.59
+     - 0.091
 
-``rde_shift`` must not be set below 7, where the radius mode reaches
-g = 0.083 and the margin falls to 1.09. ``dd16_shift`` must not be set
-below 9, because at 8 the low-pass mode (g = 0.063) is above the limit.
-The time constant of a rotation is 64 cycles (160 ns) under both errors.
-The lag of 0.08 rad leaves a crosstalk of -21.9 dB, which at Es/N0 = 15 dB
-lowers the effective SNR of a 16QAM payload to about 14.2 dB.
+The 16QAM loops are stable at every PDL up to 3 dB. The time constant of a
+rotation is 73 cycles (183 ns) under both 16QAM errors, and the lag of
+0.091 rad leaves a crosstalk of -20.8 dB, which at Es/N0 = 15 dB lowers the
+effective SNR of a 16QAM payload to about 14.0 dB. ``rde_shift`` must not be
+set below 9, because at 8 the radius mode reaches g = 0.096 at 3 dB PDL
+(root 1.0028). ``dd16_shift`` must not be set below 10, because at 9 the
+low-pass mode reaches g = 0.042 at 3 dB PDL, as in the QPSK row.
+
+Two QPSK reset values fall below a margin of 1. At ``cma_shift`` = 7 the
+CMA radius mode is above the limit without any PDL. With ``dd_enable``
+high the CMA loop is closed only from window cycle 17 to 31, but with
+``dd_enable`` low the CMA runs over the whole QPSK burst and the radius
+mode grows tenfold about every 285 cycles, or every 116 cycles at 3 dB
+PDL. ``cma_shift`` = 8 gives margins of 1.64 and 1.23 and must be used
+whenever ``dd_enable`` is low. At ``dd_shift`` = 9 the QPSK
+decision-directed loop falls below a margin of 1 from about 0.5 dB PDL. At
+3 dB PDL its low-pass mode grows tenfold about every 670 cycles, so a long
+DP-QPSK burst can diverge and re-seed. ``dd_shift`` = 10 gives the margins
+of the 16QAM decision-directed row.
+
+The CMA lag of 0.023 rad leaves a crosstalk of -32.8 dB and the QPSK
+decision-directed lag of 0.046 rad -26.8 dB, with time constants of 18 and
+37 cycles. ``cma_fast_shift`` can be set below 6 only with
+``cma_fast_cycles`` well below D, because the fast step is above the limit
+for the radius mode. Larger shifts are stable and slower. The accumulator
+LSB is 2^-21, so at the largest shifts small gradients are lost to the
+floor.
 
 Seed and convergence
 ^^^^^^^^^^^^^^^^^^^^
 
-From the seed the residual error decays with the 32-cycle time constant.
-From the identity (low confidence) the CMA converges to a separating
+From the seed the residual error decays with the time constant of the CMA
+row. From the identity (low confidence) the CMA converges to a separating
 solution in either output order, which takes several hundred cycles and can
 exceed the preamble. With ``dd_enable`` low the CMA runs over the whole
 of a QPSK burst, and the radius-directed error over the payload of a 16QAM
-burst, which is the mode for checking convergence from the identity.
+burst, which is the mode for checking convergence from the identity. Such
+a check on QPSK needs ``cma_shift`` of at least 8.
 
 7.7.5 Singularity and divergence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,11 +677,11 @@ first decision-directed tap write of a burst of either format and cleared
 by the next handover seed load.
 
 Reset clears the epoch to zero, the handover flag, the burst and mode flags,
-the burst format (to QPSK), the radius-directed stop,
-both estimate slots, the healthy response, the hold-off, the re-seed
-sequence, the replay count, the pending decision, the burst shift and the
-valid bits of every pipeline. The tap accumulators and the
-sample RAM are not cleared. ``taps.load`` stays low until the first handover,
+the burst format (to QPSK), the radius-directed stop, the last equalizer
+cycle and the bound B (to 32), both estimate slots, the healthy response,
+the hold-off, the re-seed sequence, the replay count, the pending decision,
+the burst shift and the valid bits of every pipeline. The tap accumulators
+and the sample RAM are not cleared. ``taps.load`` stays low until the first handover,
 and until then ``taps.re`` and ``taps.im`` are undefined. No gradient is
 accepted before that handover, and no RAM word is read that was not written
 since reset.
@@ -668,9 +721,10 @@ table.
      - a CMA source has n < 32, or F = 0 with ``dd_enable`` low
    * - ``a_rde_window``
      - a radius-directed source has F = 1, n >= 32 and no error source
-       accepted since the handover seed load
+       accepted since the last handover or re-seed load
    * - ``a_dd16_start``
-     - an error source accepted with F = 1 has n >= 32 + ``rde_cycles``
+     - an error source accepted with F = 1 has n >= B + ``rde_cycles``, with
+       B tracked from ``eq`` and ``evt.tap_reseed`` as in 7.7.3
 
 7.7.9 Limits
 ~~~~~~~~~~~~
@@ -679,8 +733,8 @@ The estimate-to-burst rule of 7.7.6 needs the burst's live epoch in
 ``hov.sb.epoch``, the value that the Stokes estimator sends on
 ``reseed.epoch``. If the handover carries another value, no payload estimate
 is used and every re-seed falls back to the handover seed. The stability
-and lag figures of 7.7.4 are derived, not measured by the project's tests,
-and the 16QAM figures assume correct ring and point decisions.
+and lag figures of 7.7.4 are derived from the loop model, not measured by
+the project's tests.
 
 A re-seed keeps the delay of each path only to the nearest tap and loses
 the shape that the healthy taps had taken against DGD, because it rebuilds

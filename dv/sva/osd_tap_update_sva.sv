@@ -81,26 +81,53 @@ module osd_tap_update_sva #(
   // ---------------------------------------------------------------------------
   // Source schedule
   // ---------------------------------------------------------------------------
-  // The burst format and the radius-directed stop are tracked from the ports,
-  // changing at the handover seed load as in the unit.
+  // The burst format, the radius-directed stop and the first decision-directed
+  // cycle are tracked from the ports. The format changes at the handover seed
+  // load, and the stop and the bound at every handover or re-seed load.
   logic [SEED_LAT-1:0] hov_pipe;
   logic [SEED_LAT-1:0] fmt_pipe;
   logic                burst_qam;
   logic                rde_stopped;
+  logic                rde_stop_now;
+  logic                eq_burst;
+  logic [   CYC_W-1:0] eq_last;
+  logic [   CYC_W-1:0] reseed_cycle;
+  logic [     CYC_W:0] dd16_base;
+  logic [     CYC_W:0] dd16_base_now;
+  logic [     CYC_W:0] dd16_first;
+
+  assign eq_burst = eq.valid && eq.sb.active && !eq.sb.trial;
+  assign reseed_cycle = eq_burst ? eq.sb.cycle : eq_last;
+  assign rde_stop_now = rde_stopped && !evt.tap_reseed;
+  assign dd16_base_now = !evt.tap_reseed ? dd16_base
+                       : (reseed_cycle < CYC_W'(T_PAYLOAD)) ? (CYC_W + 1)'(T_PAYLOAD)
+                       : (CYC_W + 1)'(reseed_cycle);
+  assign dd16_first = dd16_base_now + (CYC_W + 1)'(cfg.cfg.rde_cycles);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       hov_pipe    <= '0;
       burst_qam   <= 1'b0;
       rde_stopped <= 1'b0;
+      eq_last     <= '0;
+      dd16_base   <= (CYC_W + 1)'(T_PAYLOAD);
     end else begin
       hov_pipe <= {hov_pipe[SEED_LAT-2:0], hov.valid};
       if (take_dd) begin
         rde_stopped <= 1'b1;
       end
+      if (eq_burst) begin
+        eq_last <= eq.sb.cycle;
+      end
+      if (evt.tap_reseed) begin
+        rde_stopped <= 1'b0;
+        dd16_base   <= dd16_base_now;
+      end
       if (hov_pipe[SEED_LAT-2]) begin
         burst_qam   <= fmt_pipe[SEED_LAT-2];
         rde_stopped <= 1'b0;
+        eq_last     <= '0;
+        dd16_base   <= (CYC_W + 1)'(T_PAYLOAD);
       end
     end
   end
@@ -118,17 +145,24 @@ module osd_tap_update_sva #(
 
   a_rde_window :
   assert property (@(posedge clk) disable iff (rst)
-    take_rde |-> burst_qam && eq.sb.cycle >= CYC_W'(T_PAYLOAD) && !rde_stopped);
+    take_rde |-> burst_qam && eq.sb.cycle >= CYC_W'(T_PAYLOAD) && !rde_stop_now);
 
   a_dd16_start :
   assert property (@(posedge clk) disable iff (rst)
-    take_dd && burst_qam |-> err.cycle >= CYC_W'(T_PAYLOAD) + CYC_W'(cfg.cfg.rde_cycles));
+    take_dd && burst_qam |-> (CYC_W + 1)'(err.cycle) >= dd16_first);
 
   c_rde_source :
   cover property (@(posedge clk) disable iff (rst) take_rde);
 
   c_rde_to_dd :
   cover property (@(posedge clk) disable iff (rst) take_dd && burst_qam && !rde_stopped);
+
+  c_reseed_rde :
+  cover property (@(posedge clk) disable iff (rst) take_rde && dd16_base != (CYC_W + 1)'(T_PAYLOAD));
+
+  c_reseed_to_dd16 :
+  cover property (@(posedge clk) disable iff (rst)
+    take_dd && burst_qam && dd16_base != (CYC_W + 1)'(T_PAYLOAD));
 
   // ---------------------------------------------------------------------------
   // Half-symbol trial

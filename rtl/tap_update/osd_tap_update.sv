@@ -84,6 +84,8 @@ module osd_tap_update #(
   logic                                  dd_mode_q;
   logic                                  burst_qam_q;
   logic                                  rde_stop_q;
+  logic    [  CYC_W-1:0]                 eq_last_q;
+  logic    [    CYC_W:0]                 dd16_base_q;
   logic    [EPOCH_W-1:0]                 epoch_q;
   logic    [ HOLD_W-1:0]                 hold_q;
   logic                                  load_q;
@@ -178,31 +180,34 @@ module osd_tap_update #(
   end
 
   // decision of u_trial below
-  logic                                            decided;
-  logic signed [      1:0]                         decided_shift;
+  logic                                          decided;
+  logic signed [    1:0]                         decided_shift;
 
   // ---------------------------------------------------------------------------
   // Gradient sources, decision-directed errors first
   // ---------------------------------------------------------------------------
   // A CMA source takes cma_fast_shift below window cycle cma_fast_cycles and
   // cma_shift from there on. On a 16QAM burst the radius-directed error
-  // follows the preamble until the first error source is taken.
-  logic        [     63:0]                         written;
-  logic                                            eq_ok;
-  logic                                            take_dd;
-  logic                                            take_cma;
-  logic                                            take_rde;
-  logic        [CYC_W-1:0]                         dd16_first;
-  logic        [      3:0]                         src_shift;
-  logic signed [      1:0][NG-1:0][1:0][SYM_W-1:0] src_y;
-  logic signed [      1:0][NG-1:0][1:0][SYM_W-1:0] src_err;
+  // follows the preamble, and again each re-seed, until the next error source
+  // is taken.
+  logic        [   63:0]                         written;
+  logic                                          eq_ok;
+  logic                                          take_dd;
+  logic                                          take_cma;
+  logic                                          take_rde;
+  logic        [CYC_W:0]                         dd16_first;
+  logic        [    3:0]                         src_shift;
+  logic signed [    1:0][NG-1:0][1:0][SYM_W-1:0] src_y;
+  logic signed [    1:0][NG-1:0][1:0][SYM_W-1:0] src_err;
 
-  assign dd16_first = CYC_W'(T_PAYLOAD) + CYC_W'(cfg.cfg.rde_cycles);
+  // One bit above CYC_W, so a late re-seed never wraps the bound.
+  assign dd16_first = dd16_base_q + (CYC_W + 1)'(cfg.cfg.rde_cycles);
 
   assign eq_ok    = live_q && eq.valid && eq.sb.active && !eq.sb.trunc
                     && eq.sb.epoch == epoch_q && written[eq.sb.cycle[5:0]];
   assign take_dd  = live_q && err.valid && cfg.cfg.dd_enable && err.epoch == epoch_q
-                    && written[err.cycle[5:0]] && (!burst_qam_q || err.cycle >= dd16_first);
+                    && written[err.cycle[5:0]]
+                    && (!burst_qam_q || (CYC_W + 1)'(err.cycle) >= dd16_first);
   assign take_cma = eq_ok && !take_dd
                     && (eq.sb.cycle < CYC_W'(T_PAYLOAD) || (!burst_qam_q && !cfg.cfg.dd_enable));
   assign take_rde = eq_ok && !take_dd && burst_qam_q && eq.sb.cycle >= CYC_W'(T_PAYLOAD)
@@ -561,6 +566,10 @@ module osd_tap_update #(
         rde_stop_q <= 1'b1;
       end
 
+      if (reseed_load) begin
+        rde_stop_q <= 1'b0;
+      end
+
       if (chk_current && chk_healthy && !match_busy) begin
         dc_valid_q <= 1'b1;
       end
@@ -583,6 +592,39 @@ module osd_tap_update #(
         burst_qam_q <= fmt_next_q;
         rde_stop_q  <= 1'b0;
         dc_valid_q  <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision-directed start after a re-seed
+  // ---------------------------------------------------------------------------
+  // The bound includes the equalizer cycle seen while taps.load shows the
+  // re-seed, so it is registered one cycle after that load. No error of the
+  // new epoch reaches the port in that cycle, so the old bound is never used.
+  logic             eq_burst;
+  logic [CYC_W-1:0] reseed_cycle;
+
+  assign eq_burst     = in_burst_q && eq.valid && eq.sb.active && !eq.sb.trial;
+  assign reseed_cycle = eq_burst ? eq.sb.cycle : eq_last_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      eq_last_q   <= '0;
+      dd16_base_q <= (CYC_W + 1)'(T_PAYLOAD);
+    end else begin
+      if (eq_burst) begin
+        eq_last_q <= eq.sb.cycle;
+      end
+
+      if (reseed_pulse_q) begin
+        dd16_base_q <= (reseed_cycle < CYC_W'(T_PAYLOAD)) ? (CYC_W + 1)'(T_PAYLOAD)
+                                                           : (CYC_W + 1)'(reseed_cycle);
+      end
+
+      if (handover_load) begin
+        eq_last_q   <= '0;
+        dd16_base_q <= (CYC_W + 1)'(T_PAYLOAD);
       end
     end
   end

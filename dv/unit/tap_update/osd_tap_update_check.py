@@ -24,6 +24,7 @@ RING_HIGH = 367002
 RING_R2 = (52429, 262144, 471859)
 DD_KINDS = ("dd", "dd16")
 QAM_GROUPS = ("qam_handoff", "qam_gap", "qam_rde_only")
+RESEED_GROUPS = ("qam_reseed", "qam_reseed_long")
 
 
 class Tally:
@@ -235,6 +236,12 @@ def radius_error(yr, yi, r2):
     return (yr * r) // 2 ** 14, (yi * r) // 2 ** 14
 
 
+def reseed_window_cycle(eq_list, t_from, t_load):
+    """Window cycle of the last active equalizer output from t_from up to the load."""
+    seen = [v[2] for v in eq_list if t_from <= v[0] <= t_load]
+    return seen[-1] if seen else None
+
+
 def source_model(log, loads):
     """Kind and epoch of the source accepted in each cycle, by the table of sources."""
     cfgs = [(c["cycle"], c) for c in log["cfg"]]
@@ -249,16 +256,24 @@ def source_model(log, loads):
     if not times:
         return accepted
     epoch, fmt, stop, handed = None, 0, False, False
+    # the gate of 16QAM errors is base + rde_cycles, base moving with each re-seed
+    base, hov_load = T_PAYLOAD, None
     for t in range(min(times), max(times) + 1):
         while resets and resets[0] <= t:
             resets.pop(0)
             epoch, fmt, stop, handed = None, 0, False, False
+            base, hov_load = T_PAYLOAD, None
         ld = load_at.get(t)
         if ld is not None and (epoch is None or ld["epoch"] != epoch):
             epoch = ld["epoch"]
             if t in hov_loads:
                 handed = True
                 fmt = last_before(qams, t)[1][1]
+                stop = False
+                base, hov_load = T_PAYLOAD, t
+            elif ld["reseed"] and hov_load is not None:
+                c_r = reseed_window_cycle(log["eq"], hov_load, t)
+                base = max(T_PAYLOAD, c_r if c_r is not None else 0)
                 stop = False
         if not handed:
             continue
@@ -268,7 +283,7 @@ def source_model(log, loads):
         e = err.get(t)
         v = eq.get(t)
         if e is not None and c["dd"] and e[1] == epoch and \
-                (fmt == 0 or e[2] >= T_PAYLOAD + rde_cycles):
+                (fmt == 0 or e[2] >= base + rde_cycles):
             kind = "dd16" if fmt else "dd"
             stop = True
         elif v is not None and v[1] == epoch and not v[3]:
@@ -558,6 +573,97 @@ def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
               stim, "within 40 cycles", near)
 
 
+def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat):
+    """Sources of a 16QAM burst around its first re-seed in decision-directed mode."""
+    rde_cycles = last_before([(q[0], q) for q in log["qam"]], b["cycle"])[1][4]
+    reseeds = [x for x in in_burst if x["reseed"]]
+    tally(group, bool(reseeds), "re-seed in the payload", stim, ">= 1", 0)
+    if not reseeds:
+        return
+    t_load, epoch = reseeds[0]["cycle"], reseeds[0]["epoch"]
+    until = reseeds[1]["cycle"] if len(reseeds) > 1 else b["until"]
+    eq = {v[0]: v for v in log["eq"]}
+    err = {v[0]: v for v in log["err"]}
+    writes = {x["cycle"] for x in in_burst}
+    long_gate = group == "qam_reseed_long"
+
+    # decision-directed mode before the load
+    dd_before = [t for t, (k, e) in accepted.items()
+                 if ld["cycle"] <= t < t_load and e == ld["epoch"] and k == "dd16"]
+    rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < t_load]
+    tally(group, bool(dd_before) and bool(rises), "decision-directed mode before the re-seed",
+          stim, "16QAM errors taken and tap_dd high before %d" % t_load,
+          "%d errors, tap_dd rises %s" % (len(dd_before), rises[:1]))
+
+    # gate from the window cycle of the load
+    c_r = reseed_window_cycle(log["eq"], ld["cycle"], t_load)
+    gate = max(T_PAYLOAD, c_r) + rde_cycles
+    last_cycle = max(v[2] for t, v in eq.items() if t_load <= t < b["until"])
+    end_db = crosstalk_db(cursor(in_burst[-1]) @ jones_at(b["jones"], in_burst[-1]["cycle"]))[0]
+    print("FIGURE %s re-seed at %d, window cycle %d, gate %d, last window cycle %d, "
+          "crosstalk at the end %.1f dB" % (group, t_load, c_r, gate, last_cycle, end_db))
+    tally(group, (gate > last_cycle) == long_gate, "gate placed for the case", stim,
+          "gate %s last window cycle %d" % ("past" if long_gate else "before", last_cycle),
+          "gate %d" % gate)
+    if not long_gate:
+        tally(group, len(reseeds) == 1, "one re-seed", stim, 1, len(reseeds))
+
+    # order of the sources after the load
+    span = sorted(t for t, (k, e) in accepted.items() if t_load <= t < until and e == epoch)
+    kinds = [accepted[t][0] for t in span]
+    runs = [k for i, k in enumerate(kinds) if i == 0 or kinds[i - 1] != k]
+    want = ["rde"] if long_gate else ["rde", "dd16"]
+    tally(group, runs == want, "sources after the re-seed", stim, want, runs)
+    rde = [t for t in span if accepted[t][0] == "rde"]
+    dd = [t for t in span if accepted[t][0] == "dd16"]
+    new_eq = sorted(t for t, v in eq.items() if t_load <= t < until and v[1] == epoch)
+    tally(group, bool(rde) and bool(new_eq) and rde[0] == new_eq[0],
+          "radius-directed from the first output on the new taps", stim,
+          "cycle %s" % (new_eq[:1]), "cycle %s" % rde[:1])
+
+    # errors of the new epoch on both sides of the gate
+    refused = [t for t, v in err.items() if t_load <= t < until and v[1] == epoch and
+               v[2] < gate]
+    tally(group, bool(refused), "errors of the new epoch below the gate refused", stim,
+          "> 0 below %d" % gate, len(refused))
+    if long_gate:
+        tally(group, not dd and bool(rde) and rde[-1] == new_eq[-1],
+              "radius-directed to the burst end", stim,
+              "last source %s, no error taken" % new_eq[-1:],
+              "last %s, %d errors" % (rde[-1:], len(dd)))
+        falls = [t for t, v in log["tapdd"] if v == 0 and t_load <= t < b["until"]]
+        tally(group, not falls, "tap_dd held over the re-seed", stim, "no fall", falls[:2])
+    else:
+        cycles = {v[2] for t, v in err.items() if t_load <= t < until and v[1] == epoch}
+        tally(group, gate - 1 in cycles and gate in cycles, "new errors straddle the gate",
+              stim, "cycles %d and %d" % (gate - 1, gate), "missing" if not
+              (gate - 1 in cycles and gate in cycles) else "both")
+        tally(group, bool(dd) and err[dd[0]][2] == gate, "first error taken at the gate",
+              stim, gate, err[dd[0]][2] if dd else "none")
+        tally(group, bool(dd) and dd[0] + grad_lat in writes and bool(rde) and
+              rde[-1] < dd[0] and rde[-1] + grad_lat in writes,
+              "last radius-directed and first decision-directed steps written", stim,
+              "writes at %s" % ([rde[-1] + grad_lat, dd[0] + grad_lat] if dd and rde else "-"),
+              "write cycles near %s" % sorted(w for w in writes if dd and
+                                              abs(w - dd[0] - grad_lat) <= 3))
+
+        # equalizer cycles with no current error after the first one taken
+        gaps = [t for t, v in eq.items() if dd and dd[0] < t < until and v[1] == epoch and
+                not v[3] and t not in accepted]
+        tally(group, len(gaps) > 0 and not [t for t in gaps if t + grad_lat in writes],
+              "radius-directed stop set again by the first error", stim,
+              "no write 8 cycles after an uncovered equalizer cycle",
+              "%d such cycles, written %s" % (len(gaps), [t for t in gaps
+                                                         if t + grad_lat in writes][:3]))
+
+    # stale errors that pass the gate on their window cycle
+    stop_at = dd[0] if dd else until
+    stale = [t for t, v in err.items() if t_load < t < stop_at and v[1] != epoch and
+             v[2] >= gate]
+    tally(group, bool(stale), "stale errors past the gate before the first new error taken",
+          stim, "> 0", len(stale))
+
+
 def main():
     p = int(sys.argv[1])
     log, end = parse(sys.argv[2])
@@ -668,7 +774,8 @@ def main():
                          if x["epoch"] == ld["epoch"] and x["cycle"] != ld["cycle"] and
                          accepted.get(x["cycle"] - grad_lat, ("", -1))[0] in DD_KINDS]
             rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < b["until"]]
-            if group in ("dd_switch", "track", "qam_handoff", "qam_gap", "qpsk_after_qam"):
+            if group in ("dd_switch", "track", "qam_handoff", "qam_gap", "qpsk_after_qam") + \
+                    RESEED_GROUPS:
                 tally(group, bool(dd_writes) and bool(rises) and rises[0] == dd_writes[0],
                       "tap_dd rises with the first decision-directed write", stim,
                       dd_writes[:1], rises[:1])
@@ -723,6 +830,9 @@ def main():
 
         if group in QAM_GROUPS + ("qpsk_after_qam",):
             check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
+
+        if group in RESEED_GROUPS:
+            check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
 
         if group == "reseed_shift":
             reseeds = [x for x in in_burst if x["reseed"]]

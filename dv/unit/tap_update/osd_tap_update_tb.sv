@@ -16,6 +16,8 @@ module osd_tap_update_tb #(
   localparam int QAM_OUTER = 486;
   localparam int RING = 128;
   localparam int NBURST = 28;
+  localparam int QAM_LONG_RDE = 200;
+  localparam int QAM_LONG_LENGTH = 450;
   localparam int HIST = 4;
   localparam real PI = 3.14159265358979323846;
 
@@ -70,7 +72,8 @@ module osd_tap_update_tb #(
   // confidence), 3 random unitary. err_mode: 0 none, 1 decisions, 2 pull
   // output Y onto X, 3 twice the output, 4 decisions plus stale errors, 5
   // decisions and stale errors until the first error arrives, 6 as 5 with
-  // the errors of the refused cycles left out.
+  // the errors of the refused cycles left out, 7 as 5 with output Y pulled
+  // onto X until the first re-seed and stale errors in the slots after it.
   // trial: 0 none, 1 shift h clearly better, 2 both halves equal, 3 as 1
   // with large symbols on the lanes that the decision must leave out, 4
   // shift 0 clearly better. trial_lead: seed to handover, 7 to 9 cycles as
@@ -404,6 +407,26 @@ module osd_tap_update_tb #(
     plan[nburst] = make_burst("qpsk_after_qam", t, 200, 1, 0.2, 1, 1);
     t += 200 + win_extra + guard_gap + 40;
     nburst++;
+
+    // 16QAM re-seed mid-payload, then one whose new gate lies past the burst end
+    plan[nburst] = make_burst("qam_reseed", t, 400, 1, 0.2, 7, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].rde_shift = 9;
+    plan[nburst].dd16_shift = 10;
+    plan[nburst].rde_cycles = 16;
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    t += 400 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("qam_reseed_long", t, QAM_LONG_LENGTH, 1, 0.2, 7, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].rde_shift = 9;
+    plan[nburst].dd16_shift = 10;
+    plan[nburst].rde_cycles = QAM_LONG_RDE;
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    t += QAM_LONG_LENGTH + win_extra + guard_gap + 40;
+    nburst++;
   end
 
   // ---------------------------------------------------------------------------
@@ -415,6 +438,12 @@ module osd_tap_update_tb #(
     int    window_cycle;
     int    window_length;
     int    epoch_live;
+    int    reseed_seen;
+    int    reseed_count;
+    int    reseed_cycle;
+    int    last_eq_cycle;
+    int    gap_from;
+    int    stale_cycle;
     real   m_re          [    2][    2];
     real   m_im          [    2][    2];
     real   s_re          [    2][    2];
@@ -498,6 +527,12 @@ module osd_tap_update_tb #(
     prev_epoch       = -1;
     prev_dd          = 0;
     window_length    = 0;
+    reseed_seen      = 0;
+    reseed_count     = 0;
+    reseed_cycle     = 0;
+    last_eq_cycle    = 0;
+    gap_from         = T_PAYLOAD + 16;
+    stale_cycle      = T_PAYLOAD + 12;
     for (int pol = 0; pol < 2; pol++) begin
       sym_re[pol][P] = QPSK;
       sym_im[pol][P] = QPSK;
@@ -538,6 +573,7 @@ module osd_tap_update_tb #(
         if (changed || tap_epoch[slot] != prev_epoch) $fwrite(log_file, "hold %0d\n", cycle);
       end
       if (evt.tap_reseed && !taps.load) $fwrite(log_file, "reseed_alone %0d\n", cycle);
+      reseed_seen = int'(taps.load && evt.tap_reseed);
       if (int'(evt.tap_dd) != prev_dd)
         $fwrite(log_file, "tapdd %0d %0d\n", cycle, int'(evt.tap_dd));
       prev_dd = int'(evt.tap_dd);
@@ -697,6 +733,9 @@ module osd_tap_update_tb #(
           active_burst  = b;
           window_cycle  = 0;
           window_length = plan[b].length + (32 + P - 1) / P;
+          reseed_count  = 0;
+          gap_from      = T_PAYLOAD + plan[b].rde_cycles + 8;
+          stale_cycle   = T_PAYLOAD + plan[b].rde_cycles + 4;
         end
 
         // a confident payload estimate for re-seeding, the true inverse
@@ -886,6 +925,17 @@ module osd_tap_update_tb #(
                   (eq.y_im[g*LANE_STEP])));
         end
         $fwrite(log_file, "\n");
+        last_eq_cycle = int'(eq.sb.cycle);
+      end
+
+      // move the gaps and the stale error cycle behind the gate that a re-seed
+      // sets, so the stale errors would pass the gate on their window cycle
+      if (reseed_seen && active_burst >= 0 && plan[active_burst].err_mode == 7) begin
+        automatic int base = (last_eq_cycle > T_PAYLOAD) ? last_eq_cycle : T_PAYLOAD;
+        gap_from     = base + plan[active_burst].rde_cycles + 8;
+        stale_cycle  = base + plan[active_burst].rde_cycles + 4;
+        reseed_cycle = cycle;
+        reseed_count++;
       end
 
       // error path, a behavioural carrier recovery on the payload. On the 16QAM
@@ -896,7 +946,8 @@ module osd_tap_update_tb #(
           plan[active_burst].err_mode != 0 && !(plan[active_burst].err_mode == 6 &&
           int'(eq.sb.cycle) < T_PAYLOAD + plan[active_burst].rde_cycles) &&
           !(plan[active_burst].err_mode >= 5 && int'(eq.sb.cycle) % 16 == 5 &&
-          int'(eq.sb.cycle) >= T_PAYLOAD + plan[active_burst].rde_cycles + 8)) begin
+          int'(eq.sb.cycle) >= gap_from) && !(plan[active_burst].err_mode == 7 &&
+          reseed_count > 0 && cycle - reseed_cycle < 7)) begin
         int dst;
         int mode;
         dst = (cycle + plan[active_burst].err_delay) % RING;
@@ -913,7 +964,7 @@ module osd_tap_update_tb #(
               // an error along the output itself makes the taps grow every step
               err_re_q[dst][r][g] = clip(2.0 * yr, 2047);
               err_im_q[dst][r][g] = clip(2.0 * yi, 2047);
-            end else if (mode == 2 && r == 1) begin
+            end else if ((mode == 2 || (mode == 7 && reseed_count == 0)) && r == 1) begin
               err_re_q[dst][r][g] = clip(real'(eq_re_q[slot][0][l] - yr), 2047);
               err_im_q[dst][r][g] = clip(real'(eq_im_q[slot][0][l] - yi), 2047);
             end else if (plan[active_burst].fmt != 0) begin
@@ -947,7 +998,7 @@ module osd_tap_update_tb #(
           !err_valid_q[slot] && eq.valid && eq.sb.active) begin
         err_valid_q[slot] = 1;
         err_epoch_q[slot] = (int'(taps.epoch) + 15) % 16;
-        err_cycle_q[slot] = T_PAYLOAD + plan[active_burst].rde_cycles + 4;
+        err_cycle_q[slot] = stale_cycle;
         for (int g = 0; g < NG; g++) begin
           for (int r = 0; r < 2; r++) begin
             err_re_q[slot][r][g] = -1500;
