@@ -29,9 +29,12 @@ Bursts follow section 5 of the Interface and Register Specification. The
 preamble and pilot symbols come from the four LFSRs of the polynomial
 x^15 + x^14 + 1 with their seeds, the payload symbols from a xoshiro256**
 generator seeded with the burst seed, and pilot m replaces payload symbol
-64 m. DP-16QAM payload uses Gray mapping per axis, b0 and b2 on the real
-axis and b1 and b3 on the imaginary axis, at unit mean power. This mapping
-is the model's own, because the specification does not yet define it.
+64 m. A DP-16QAM burst (``fmt`` = 1) carries 16QAM on its payload data
+symbols only, with the mapping of section 5.1 of the Interface and Register
+Specification, ((1 - 2 b0)(1 + 2 b2) + j (1 - 2 b1)(1 + 2 b3)) / sqrt(10).
+Its preamble and pilots are the QPSK symbols of a DP-QPSK burst. A data
+symbol has four payload bits and a pilot two, and ``osd_model_bit`` returns
+0 for bits 2 and 3 of pilots and of DP-QPSK symbols.
 
 Two degenerate modes replace every symbol of the burst. Mode 1 (line) keeps
 b0 of each symbol and sets b1 = b0, so both polarizations carry independent
@@ -113,7 +116,8 @@ options given after a burst has been drawn are ignored with a warning.
    * - ``osd_model_set_floor(rms)``
      - floor RMS per lane for every later cycle and burst
    * - ``osd_model_add_burst(...)``
-     - registers a burst and returns its handle, nothing is drawn yet
+     - registers a burst and returns its handle, nothing is drawn yet,
+       ``fmt`` 1 gives a DP-16QAM payload
    * - ``osd_model_set_jones``, ``set_mode``, ``truncate``, ``set_step``,
        ``set_rotation``
      - channel options of one burst (2.2), truncation in transmitted symbols
@@ -138,7 +142,11 @@ options given after a burst has been drawn are ignored with a warning.
      - estimate of the double-precision receiver, codes 0 to 5 as in
        section 4, 6 eigenvalue ratio, 7 weak clock line, 8 placed start in
        symbols, 9 half-symbol shift of the trial in samples (-1, 0 or +1),
-       an addition
+       10 payload bit errors, 11 payload bits counted, 12 effective SNR in
+       dB (7.7), an addition
+   * - ``osd_model_set_qam_cfg(word)``
+     - ``QAM_CFG`` of the receiver for later predictions, reset value
+       after ``osd_model_init``, an addition
 
 4. Truth values
 ===============
@@ -225,7 +233,7 @@ clamped at -2, runs on the gradient lanes over window cycles 0 to 31 with the
 step 2^(2 - ``cma_fast_shift``) below window cycle ``cma_fast_cycles`` and
 2^(2 - ``cma_shift``) after it. Decision-directed LMS at 2^(3 -
 ``dd_shift``) runs from window cycle 32. Both take the mean over the lanes
-and reach the taps after the loop delays of 6.2.
+and reach the taps after the loop delays of 6.3.
 
 The frequency search of the frequency unit section is modelled exactly. The
 fourth-power lag products of both outputs are summed per window cycle for
@@ -256,7 +264,55 @@ pilots, and the residual frequency returns to the NCO from the following
 cycle with the gain 2^-(``freq_fb_shift`` + ``freq_track_shift``) per cycle.
 Pilot corrections of the polarization order are not modelled.
 
-6.2 Settings
+6.2 DP-16QAM payload
+--------------------
+
+A DP-16QAM burst runs the same preamble steps as a DP-QPSK burst, and its
+payload follows the carrier recovery and tap update sections. The receiver
+takes the format from the burst, as the hardware takes it from the grant.
+The switch points and steps are those of ``QAM_CFG`` and are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Window cycles
+     - Rule
+   * - CMA
+     - 0 to 31
+     - as for DP-QPSK
+   * - Radius-directed LMS
+     - from 32 until the first decision-directed error reaches the tap
+       update, 30 cycles after its own window cycle
+     - e = y max(R2 - abs(y)^2, -2), R2 = 0.2, 1.0 or 1.8 for abs(y)^2
+       below 0.6, below 1.4 or above, step 2^(2 - ``rde_shift``)
+   * - Decision-directed LMS
+     - from 32 + ``rde_cycles``
+     - nearest 16QAM point at data positions, nearest QPSK point elsewhere,
+       step 2^(3 - ``dd16_shift``)
+   * - Viterbi-Viterbi phase
+     - sub-blocks before window cycle 32
+     - as for DP-QPSK
+   * - Blind phase search
+     - sub-blocks of window cycle 32 and later
+     - 16 test phases k/64 turn, window of +/-``bps_half`` sub-blocks,
+       smallest k on a tie
+
+The search metric of a symbol is the squared distance of the turned symbol to
+its grid, with each component's distance limited to 255/512. A data
+position (payload index n with n mod 64 not 0) uses the 16QAM levels
++/-1/sqrt(10) and +/-3/sqrt(10). Preamble and pilot positions use the QPSK
+level 1/sqrt(2), because a QPSK point lies exactly on the 16QAM point
+(1 + 3j)/sqrt(10) after a turn of 26.6 degrees. A search on the 16QAM grid
+alone steps by about 0.075 turn over the preamble symbols still in window
+cycle 32 and slips a quarter turn in nearly every burst. The search result
+keeps the Viterbi-Viterbi reference (QPSK points at 45 degrees), so the
+unwrapping, the quadrant, the pilot slip check and the frequency feedback
+run on unchanged. Hard decisions at data positions give four bits, pilots
+two, and the loss rules of 6.5 apply to both formats.
+
+6.3 Settings
 ------------
 
 The receiver uses the register reset values and the timeline of the
@@ -290,8 +346,12 @@ specification, except for the settings in the following table.
    * - ``T_FRQ_FIRST``, ``T_FRQ_LAST``, ``T_NCO_VALID``
      - 1, 7 and 28
      - frequency unit section
+   * - ``QAM_CFG``
+     - 0x000F08A9 (``rde_shift`` 9, ``dd16_shift`` 10, ``rde_cycles`` 8,
+       ``bps_half`` 15), unless set with ``osd_model_set_qam_cfg``
+     - register reset value, chosen in 7.8
 
-6.3 Acquisition criterion
+6.4 Acquisition criterion
 -------------------------
 
 A burst counts as acquired when it is detected, frame sync places each
@@ -303,7 +363,7 @@ payload BER is below 0.1. A corrected slip therefore counts against the
 burst, as the acquisition target asks for lock with no cycle slip.
 ``osd_model_predict_lock`` returns this result for the burst on its own.
 
-6.4 Loss causes
+6.5 Loss causes
 ---------------
 
 Every lost burst is given one cause, the first rule of the following table
@@ -330,7 +390,7 @@ alone loses a burst at Es/N0 7 dB.
    * - frequency
      - frequency estimate more than 40 MHz from the truth
    * - frame sync
-     - frame sync failed, or a placement outside the bound of 6.3
+     - frame sync failed, or a placement outside the bound of 6.4
    * - slips
      - a pilot correction, or a bad payload block after a good one of the
        same polarization
@@ -362,6 +422,31 @@ with ``-a`` (``cma_fast_shift``), ``-b`` (``cma_fast_cycles``), ``-A``,
 of every burst, and ``--replay`` runs the frequency search alone on such a
 file, which is how the search was swept.
 
+The options of the following table serve the floor study of 7.7 and the
+DP-16QAM runs. The study switches change the model only and have no
+counterpart in the hardware.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``-q``, ``--qam16``
+     - DP-16QAM payload, 14 dB unless ``-e`` is given
+   * - ``--qam-cfg``, ``--rde-shift``, ``--dd16-shift``, ``--rde-cycles``,
+       ``--bps-half``
+     - ``QAM_CFG`` as a word or by field, reset value unless given
+   * - ``--no-round``, ``--no-clip``
+     - ADC without rounding or without clipping at +/-127
+   * - ``--sinc``
+     - 32-point windowed sinc in place of the cubic interpolator
+   * - ``--no-adapt``
+     - no CMA, radius-directed or decision-directed step, taps stay at the
+       seed
+   * - ``--ls-bound``
+     - prints the least-squares bound of 7.7, valid without offset and
+       phase noise only
+
 7. Targets and results
 ======================
 
@@ -388,15 +473,26 @@ FAIL line.
      - 20,000 DP-QPSK bursts of 128 cycles at Es/N0 7 dB, uniform random
        polarization, DGD uniform up to half a symbol between random
        principal states, +/-2 GHz, 15 dB power spread, 340 ps/nm, 500 kHz,
-       seed 1, with each lost burst counted at its cause (6.4), ending with
+       seed 1, with each lost burst counted at its cause (6.5), ending with
        a PASS or FAIL line against 99%
    * - ``model-dgd``
      - 1,000 bursts at half a symbol of DGD with an even principal-state
        split, otherwise as ``model-stats``, seed 2
+   * - ``model-stats16``
+     - 20,000 DP-16QAM bursts at Es/N0 14 dB, otherwise as ``model-stats``,
+       seed 1
+   * - ``model-ber16``
+     - DP-16QAM bursts of 512 cycles, 100 per point at Es/N0 17 to 21 dB,
+       otherwise as ``model-stats``, seed 1, ending with the penalty at BER
+       1e-3 against the 1.0 dB limit
 
-``dv/model/osd_ber_theory.py`` gives the QPSK BER in AWGN
-(0.5 erfc(sqrt(Es/N0 / 2)) per bit), the Es/N0 at BER 1e-3 (9.80 dB) and the
-penalty of a measured curve at 1e-3 against the 0.6 dB limit.
+``dv/model/osd_ber_theory.py`` gives the BER per bit in AWGN, the Es/N0 at BER
+1e-3 and the penalty of a measured curve at 1e-3 against the limit of its
+format. QPSK uses 0.5 erfc(sqrt(Es/N0 / 2)) (9.80 dB at 1e-3). DP-16QAM uses
+the exact expression for square 16QAM with Gray mapping per axis,
+(3/8) erfc(u) + (1/4) erfc(3 u) - (1/8) erfc(5 u) with u = sqrt(Es/(10 N0)),
+which gives 16.54 dB at 1e-3. The format is chosen by a trailing ``qam16``
+argument.
 
 Seeds 1 and 2 are kept for the two sign-off targets. Every parameter was
 chosen on seeds 101 to 111 only, as listed in the following table.
@@ -537,7 +633,7 @@ against 91.3% on seed 108 and 52.3% against 51.8% on seed 109.
 
 The acquisition target of the requirements is at least 99% of bursts in
 decision-directed lock with no cycle slip at Es/N0 7 dB. The model misses it
-at the settings of 6.2. ``model-stats`` took 23 minutes of wall time with
+at the settings of 6.3. ``model-stats`` took 23 minutes of wall time with
 ``MODEL_THREADS=8`` on a shared machine of 8 cores. The results at P = 64 are
 given in the following table.
 
@@ -577,7 +673,7 @@ the same two runs.
 7.5 Loss budget
 ---------------
 
-The loss budget of ``model-stats`` by the rules of 6.4 is given in the
+The loss budget of ``model-stats`` by the rules of 6.5 is given in the
 following table, next to the budget that the truth switches measure on
 seeds 108 (1,500 bursts, DGD up to half a symbol) and 109 (400 bursts at half
 a symbol, even split). A switch's share is the rise in the acquired fraction
@@ -700,7 +796,7 @@ following table gives.
    * - Run
      - Penalty at BER 1e-3
      - Contribution
-   * - full channel and receiver of 6.2
+   * - full channel and receiver of 6.3
      - 0.78 dB
      -
    * - linewidth 0
@@ -737,23 +833,323 @@ change. The sum of the single contributions (0.52 dB) exceeds the 0.44 dB
 between the full and the ideal channel, because the impairments interact. The
 model misses the 0.6 dB target by 0.18 dB before any fixed-point loss. The
 floor of 0.3 dB does not move with the decision-directed step or the window
-length. The CMA misadjustment left at the end of the preamble and the cubic
-interpolator's droop near the band edge are the remaining candidates, and
-neither was measured on its own.
+length. Section 7.7 splits the floor further by the effective SNR.
+
+7.7 Effective SNR and the receiver floor
+----------------------------------------
+
+The effective SNR of a burst is -10 log10 of the mean of abs(z - s)^2 over
+its payload, pilots included, where z is the carrier output after the
+quadrant correction and s the transmitted symbol. No gain is fitted, so
+the figure includes the equalizer's gain error, and at low Es/N0 it exceeds
+the fitted-gain SNR that ``osd_stats`` also prints. Runs pool the errors of
+the bursts with a correct frame sync and no slip or bad block. The sweep of
+the following table (DP-QPSK, acquisition channel, 300 bursts of seed 103
+per point, all of them acquired from 10 dB up) shows the same floor as the
+monitor's SNR in the RTL, so the floor belongs to the algorithm and the
+test channel and not to fixed point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - 7
+     - 10
+     - 13
+     - 16
+     - 20
+     - 25
+     - 30
+   * - Effective SNR (dB)
+     - 7.06
+     - 9.56
+     - 12.09
+     - 14.44
+     - 16.97
+     - 18.89
+     - 19.74
+
+The floor was split by removing one impairment or one receiver
+simplification at a time on the same bursts, with the results of the
+following table. A share is the drop in error power when the item alone is
+removed, as a fraction of the error power above the ASE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``osd_stats`` options)
+     - 20 dB
+     - 30 dB
+     - Share at 30 dB
+   * - full channel and receiver
+     - 16.97
+     - 19.74
+     -
+   * - ADC floor off (``-F 0``)
+     - 17.78
+     - 21.47
+     - 36%
+   * - ADC floor, rounding and clipping off
+     - 17.86
+     - 21.66
+     - 40%
+   * - DGD off (``-d 0``)
+     - 17.70
+     - 21.22
+     - 32%
+   * - dispersion off (``-c 0``)
+     - 17.34
+     - 20.38
+     - 15%
+   * - power spread off (``-w 0``)
+     - 17.31
+     - 20.42
+     - 16%
+   * - phase noise off (``-L 0``)
+     - 17.11
+     - 20.02
+     - 7%
+   * - true clock phase, frequency or normal (``-U``, ``-Q``, ``-T``)
+     - 16.94 to 17.01
+     - 19.70 to 19.81
+     - below 1%
+   * - ``vv_half`` 4 or 15 (``-V``)
+     - 17.06, 16.83
+     - 19.90, 19.50
+     -
+   * - ``cma_shift`` 9 or ``dd_shift`` 11 (``-A``, ``-B``)
+     - 16.76, 16.74
+     - 19.61, 19.31
+     -
+   * - windowed-sinc interpolator (``--sinc``)
+     - 16.67
+     - 19.36
+     -
+   * - bursts of 512 cycles (``-l 512``)
+     - 17.52
+     - 20.87
+     -
+   * - every impairment off
+     - 19.55
+     - 27.56
+     - 8% left
+   * - every impairment off, sinc and the three truths
+     - 19.63
+     - 29.43
+     -
+
+The largest share is the ADC floor of 1 LSB RMS per lane, because a burst
+at -7.5 dB of the power spread sits only 16.6 dB above it. The DGD share
+is the time the taps take to converge and not the nine taps. A noiseless
+burst at half a symbol of DGD, without floor or dispersion and with the
+sinc interpolator, reaches 19.9 dB over 128 cycles, 22.5 dB over 512 and
+27.6 dB over 2,048, because the loop delays hold the CMA and
+decision-directed time constants at 32 and 64 cycles (tap update section,
+loop gain). What remains with every impairment off is mostly the cubic
+interpolator, which alone limits a noiseless burst to between 30 and 51 dB,
+depending on the fractional clock phase. With noise the sinc interpolator is
+slightly worse, because the cubic's droop removes out-of-band ASE and floor
+that the nine taps pass. No receiver estimate and no step setting is a main
+cause.
+
+Two further runs bound the equalizer on the clean nominal channel at
+30 dB, with no DGD, PDL, phase noise, offset, floor or power spread and
+340 ps/nm (40 bursts of seed 103). The seed alone uses the true normal,
+clock and frequency and keeps its taps (``--no-adapt``). The least-squares
+bound (``--ls-bound``) fits each butterfly row's 18 taps to the sent
+payload of the burst, which is the best that nine half-symbol taps can do on
+those samples. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cubic interpolator
+     - Sinc interpolator
+   * - seed alone
+     - 25.26 dB
+     - 28.68 dB
+   * - receiver with the true estimates
+     - 27.03 dB
+     - 28.45 dB
+   * - receiver as specified
+     - 26.81 dB
+     - 28.02 dB
+   * - least-squares bound
+     - 29.23 dB
+     - 29.20 dB
+
+The nine taps do not bound the floor, and the pre-compensation taps leave
+only 0.5 dB between the seed with the sinc interpolator and the bound. The
+cubic interpolator's droop varies with the clock phase, so the seed cannot
+hold it, and adaptation wins back 1.8 of its 3.4 dB within a burst.
+
+7.8 DP-16QAM
+------------
+
+The acquisition target for DP-16QAM is 99% of bursts in decision-directed
+lock with no cycle slip at Es/N0 14 dB, in the channel of ``model-stats``.
+``QAM_CFG`` was tuned on seeds 101 to 111 (60 bursts each, 660 in all) from
+the first reset value 0x00060898, with the results of the following table.
+Only ``bps_half`` matters. The other fields move the count by at most two
+bursts, except ``rde_shift`` 7, which sits at the edge of the radius loop's
+stability margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``QAM_CFG`` fields changed from 0x00060898
+     - Acquired
+     - Effective SNR
+   * - none (``bps_half`` 6)
+     - 520 (78.8%)
+     - 12.80 dB
+   * - ``bps_half`` 3
+     - 189 (28.6%)
+     - 12.99 dB
+   * - ``bps_half`` 10
+     - 583 (88.3%)
+     - 12.75 dB
+   * - ``bps_half`` 15 (chosen)
+     - 605 (91.7%)
+     - 12.70 dB
+   * - ``bps_half`` 15, ``rde_shift`` 7, 9 or 10
+     - 564, 605, 604
+     - 12.51 to 12.77 dB
+   * - ``bps_half`` 15, ``dd16_shift`` 10
+     - 605 (91.7%)
+     - 12.67 dB
+   * - ``bps_half`` 15, ``rde_cycles`` 0 or 24
+     - 605, 604
+     - 12.74, 12.65 dB
+   * - ``bps_half`` 15, no DGD
+     - 659 (99.85%)
+     - 12.93 dB
+
+The tuning chose 0x000F0898. The design review then lowered the radius and
+decision-directed steps for their loop margins (``rde_shift`` 9,
+``dd16_shift`` 10, the Receiver Microarchitecture Specification, section
+7.7.4), which the table shows to move the count by at most one burst, so
+the register resets to 0x000F08A9. Every burst that the tuned word still loses is a slip in a burst with a DGD near half a symbol, where the
+taps have not converged by the end of the preamble (7.7). Without DGD the
+same bursts reach 99.85%, so the remaining loss lies in the tap convergence
+and not in ``QAM_CFG``.
+
+``model-stats16`` gave the results of the following table at the tuned
+word and at the reset word, with each lost burst counted at its cause
+(6.5). A run took 15 to 27 minutes of wall time with three or four threads
+on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Acquired
+     - Lost to slips
+     - Lost to other causes
+     - Effective SNR
+   * - ``model-stats16`` at the tuned word 0x000F0898, all bursts
+     - 18,529 of 20,000 (92.6%)
+     - 1,448 (7.24%)
+     - normal 8, convergence 15
+     - 12.69 dB
+   * - ``model-stats16`` at the tuned word, worst DGD decile
+     - 1,208 of 2,000 (60.4%)
+     - 775 (38.8%)
+     - normal 8, convergence 9
+     - 12.23 dB
+   * - ``model-stats16`` at the reset word 0x000F08A9, all bursts
+     - 18,544 of 20,000 (92.7%)
+     - 1,433 (7.17%)
+     - normal 7, convergence 16
+     - 12.71 dB
+   * - ``model-stats16`` at the reset word, worst DGD decile
+     - 1,212 of 2,000 (60.6%)
+     - 772 (38.6%)
+     - normal 7, convergence 9
+     - 12.21 dB
+
+The model misses the 99% target, and the worst DGD decile carries more than
+half of the losses. Frame sync was correct in every burst and no frequency
+error exceeded 40 MHz.
+
+The penalty of DP-16QAM was measured with ``model-ber16`` at the chosen
+word (seed 1, 100 bursts of 512 cycles per point, acquisition channel with
+500 kHz linewidth). Only bursts with a correct frame sync and no pilot
+correction count. The BER and the effective SNR are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - 17
+     - 18
+     - 19
+     - 20
+     - 21
+   * - BER
+     - 4.13e-3
+     - 2.35e-3
+     - 1.33e-3
+     - 7.67e-4
+     - 4.70e-4
+   * - Effective SNR (dB)
+     - 15.40
+     - 16.06
+     - 16.68
+     - 17.25
+     - 17.76
+
+The curve crosses 1e-3 at 19.5 dB, a penalty of 2.97 dB against the 1.0 dB
+target. At the crossing the pooled effective SNR is 16.97 dB, so 2.55 dB of
+the penalty is the floor of 7.7. The other 0.43 dB appears because the BER is
+1.3 to 2.3 times the theory at the pooled effective SNR. On tuning seed 111
+(40 bursts per point) the crossing lies above 18.5 dB without the power
+spread and above 18 dB without the power spread and DGD, a penalty of more
+than 1.5 dB even there.
+
+The top-level penalty test runs at nominal power and DGD up to a quarter
+symbol. The same conditions in the model (seed 1, no power spread, DGD up to
+0.25 symbol, otherwise as above) give the results of the following table.
+Every burst was acquired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bursts
+     - BER at 17, 18, 19, 20 dB
+     - Effective SNR at 17, 18, 19, 20 dB
+     - Penalty
+   * - 300 of 128 cycles per point
+     - 3.74e-3, 1.85e-3, 8.77e-4, 4.05e-4
+     - 15.47, 16.21, 16.89, 17.51 dB
+     - 2.28 dB
+   * - 80 of 512 cycles per point
+     - 2.80e-3, 1.34e-3, 6.04e-4, not run
+     - 15.76, 16.48, 17.18 dB, not run
+     - 1.83 dB
+
+Both miss the 1.0 dB target. At the crossing the effective SNR is 16.77 dB
+for 128 cycles and 16.74 dB for 512 cycles, so the floor accounts for 2.05
+and 1.63 dB. The longer bursts gain from the longer time for the taps to
+converge.
 
 8. Limitations
 ==============
 
-The receiver is floating point throughout and does not model DC removal,
-IQ orthogonalization, slow clock tracking, loss detection against
-``DET_OFF``, singularity or divergence recovery, payload Stokes re-seeding,
-pilot corrections of the polarization order, the 16QAM paths, LLR scaling
-or the monitor. Its detector measures the sub-block power after the skew
-correction, where the front end takes it before. It runs one burst at a
-time, so ``osd_model_predict_lock`` ignores neighbouring bursts. Rotation and
-power steps are generated, but the statistics do not use them. The trial's
-Farrow reads zeros outside the snapshot, which only touches lanes that are
-not scored.
+The receiver is floating point throughout and does not model DC removal, IQ
+orthogonalization, slow clock tracking, loss detection against ``DET_OFF``,
+singularity or divergence recovery, payload Stokes re-seeding, pilot
+corrections of the polarization order, LLR scaling or the monitor. Its blind
+phase search keeps the metric in floating point, with only the distance
+limit of 255/512 of the carrier recovery section, and the radius and
+decision-directed errors are not rounded. Its detector measures the
+sub-block power after the skew correction, where the front end takes it
+before. It runs one burst at a time, so ``osd_model_predict_lock`` ignores
+neighbouring bursts. Rotation and power steps are generated, but the
+statistics do not use them. The trial's Farrow reads zeros outside the
+snapshot, which only touches lanes that are not scored.
 
 The carrier recovery section still gives ``T_NCO_VALID`` = 24 and the
 quadrant and noise cycles 24 to 27, and the microarchitecture gives window

@@ -16,6 +16,8 @@ typedef double complex osd_cplx;
 #define OSD_CLOCK_HZ       400.0e6
 #define OSD_PRE_CYCLES     32
 #define OSD_PILOT_PERIOD   64
+#define OSD_QAM_CFG_RESET  0x000F08A9u
+#define OSD_ERR_TRAIL      30       // cycles from an equalizer output to its error at the tap update
 #define OSD_NTAPS          9
 #define OSD_ROLLOFF        0.5
 #define OSD_NOMINAL_RMS    16.0     // ADC LSB per lane at power 0 dB, signal only
@@ -73,6 +75,7 @@ int      osd_lfsr_step(uint32_t *state);
 void     osd_lfsr_pairs(uint32_t seed, int count, uint8_t *bits);
 osd_cplx osd_qpsk(int b0, int b1);
 osd_cplx osd_qam16(int bits);
+osd_cplx osd_qam16_decide(osd_cplx z, int *bits);
 double   osd_rrc_amplitude(double f_sym);
 
 // -----------------------------------------------------------------------------
@@ -147,6 +150,8 @@ double   osd_floor_sample(uint32_t seed, int64_t sample, int lane, double rms);
 int      osd_adc_quantize(double v);
 void     osd_render_adc(const osd_burst_t *const *bursts, int count, uint32_t seed,
                         double floor_rms, int64_t first, int len, int8_t *lanes[4]);
+void     osd_render_analog(const osd_burst_t *const *bursts, int count, uint32_t seed,
+                           double floor_rms, int64_t first, int len, double *lanes[4]);
 
 // pre-compensation taps
 void     osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]);
@@ -221,6 +226,19 @@ typedef struct {
   osd_freq_search_t frq;
   double skew[4];
 
+  // DP-16QAM payload, fields of QAM_CFG
+  int    fmt;
+  int    rde_shift;
+  int    dd16_shift;
+  int    rde_cycles;
+  int    bps_half;       // sub-blocks of 4 symbols
+  int    dd_enable;
+
+  // study switches, off in normal runs
+  int    interp_sinc;     // 32-tap windowed sinc in place of the cubic Farrow
+  int    adapt_off;       // taps stay at the seed
+  int    ls_bound;        // least-squares 9-tap fit to the sent symbols, needs the burst
+
   // truth in place of an estimate, needs the burst
   int    oracle_normal;
   int    oracle_freq;
@@ -264,6 +282,11 @@ typedef struct {
   long    bit_errors;
   long    bits;
   double  snr_db;
+  double  evm_sum;          // sum of |z - s|^2 over payload symbols
+  long    evm_count;
+  double  eff_snr_db;       // -10 log10 of the mean of |z - s|^2
+  double  ls_err;           // residual of the least-squares taps, summed
+  long    ls_count;
   int     acquired;
   int     loss;
 } osd_rx_result_t;
@@ -271,8 +294,12 @@ typedef struct {
 void   osd_freq_default(osd_freq_search_t *s);
 double osd_freq_search(const osd_freq_search_t *s, const osd_cplx *sums);
 void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p);
+void osd_rx_set_qam_cfg(osd_rx_cfg_t *cfg, uint32_t word);
 void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
                 const osd_burst_t *truth, osd_rx_result_t *res);
+void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[4], int64_t first, int len,
+                       const osd_burst_t *truth, osd_rx_result_t *res);
 int  osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res);
+int  osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, osd_rx_result_t *res);
 
 #endif

@@ -25,12 +25,13 @@ static struct {
   uint32_t  seed;
   double    floor_rms;
   double    skew[4];
+  uint32_t  qam_cfg;
   entry_t **entries;
   int       count;
   int       capacity;
   int64_t   last_t;
   int       warned;
-} model = {64, 1, OSD_DEFAULT_FLOOR, {0, 0, 0, 0}, NULL, 0, 0, -1, 0};
+} model = {64, 1, OSD_DEFAULT_FLOOR, {0, 0, 0, 0}, OSD_QAM_CFG_RESET, NULL, 0, 0, -1, 0};
 
 static entry_t *lookup(int h) {
   if (h < 0 || h >= model.count) {
@@ -76,11 +77,15 @@ void osd_model_init(int p, unsigned int seed) {
   model.seed = seed;
   model.floor_rms = OSD_DEFAULT_FLOOR;
   for (int i = 0; i < 4; i++) model.skew[i] = 0.0;
+  model.qam_cfg = OSD_QAM_CFG_RESET;
   model.last_t = -1;
   model.warned = 0;
 }
 
 void osd_model_set_floor(double rms_lsb) { model.floor_rms = rms_lsb < 0 ? 0.0 : rms_lsb; }
+
+// QAM_CFG word of the receiver for every later prediction
+void osd_model_set_qam_cfg(unsigned int word) { model.qam_cfg = word; }
 
 void osd_model_set_skew(int lane, double samples) {
   if (lane >= 0 && lane < 4) model.skew[lane] = samples;
@@ -226,7 +231,7 @@ static entry_t *predicted(int h) {
     osd_burst_t *b = &e->burst;
     int had_wave = b->wave[0] != NULL;
     osd_burst_generate(b);
-    osd_rx_predict(b, model.seed, &e->rx);
+    osd_rx_predict_qam(b, model.seed, model.qam_cfg, &e->rx);
     if (!had_wave && e->finished) osd_burst_free_wave(b);
     e->predicted = 1;
   }
@@ -253,6 +258,9 @@ double osd_model_estimate(int h, int what) {
     case 7:              return r->clk_weak;
     case 8:              return r->detected ? (double)r->placed / 2.0 : -1.0;
     case 9:              return r->shift;
+    case 10:             return (double)r->bit_errors;
+    case 11:             return (double)r->bits;
+    case 12:             return r->eff_snr_db;
     default:             return 0.0;
   }
 }

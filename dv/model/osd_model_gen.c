@@ -35,6 +35,17 @@ osd_cplx osd_qam16(int bits) {
   return (re + I * im) / sqrt(10.0);
 }
 
+// nearest point, per axis, levels +/-1 and +/-3 over sqrt(10)
+osd_cplx osd_qam16_decide(osd_cplx z, int *bits) {
+  const double a = 1.0 / sqrt(10.0);
+  double re = creal(z), im = cimag(z);
+  int b0 = re < 0.0, b1 = im < 0.0;
+  int b2 = fabs(re) > 2.0 * a, b3 = fabs(im) > 2.0 * a;
+  int v = b0 | (b1 << 1) | (b2 << 2) | (b3 << 3);
+  if (bits) *bits = v;
+  return osd_qam16(v);
+}
+
 // Root-raised-cosine spectrum with unit energy, frequency in symbol-rate units
 double osd_rrc_amplitude(double f_sym) {
   double f = fabs(f_sym);
@@ -442,10 +453,10 @@ int osd_adc_quantize(double v) {
   return (int)lround(v);
 }
 
-void osd_render_adc(const osd_burst_t *const *bursts, int count, uint32_t seed, double floor_rms,
-                    int64_t first, int len, int8_t *lanes[4]) {
-  double *acc = (double *)malloc(sizeof(double) * (size_t)len);
+void osd_render_analog(const osd_burst_t *const *bursts, int count, uint32_t seed, double floor_rms,
+                       int64_t first, int len, double *lanes[4]) {
   for (int lane = 0; lane < 4; lane++) {
+    double *acc = lanes[lane];
     for (int i = 0; i < len; i++) acc[i] = osd_floor_sample(seed, first + i, lane, floor_rms);
     for (int j = 0; j < count; j++) {
       const osd_burst_t *b = bursts[j];
@@ -455,9 +466,18 @@ void osd_render_adc(const osd_burst_t *const *bursts, int count, uint32_t seed, 
       if (hi > first + len) hi = first + len;
       for (int64_t s = lo; s < hi; s++) acc[s - first] += b->wave[lane][s - b->wave_begin];
     }
-    for (int i = 0; i < len; i++) lanes[lane][i] = (int8_t)osd_adc_quantize(acc[i]);
   }
-  free(acc);
+}
+
+void osd_render_adc(const osd_burst_t *const *bursts, int count, uint32_t seed, double floor_rms,
+                    int64_t first, int len, int8_t *lanes[4]) {
+  double *acc[4];
+  for (int lane = 0; lane < 4; lane++) acc[lane] = (double *)malloc(sizeof(double) * (size_t)len);
+  osd_render_analog(bursts, count, seed, floor_rms, first, len, acc);
+  for (int lane = 0; lane < 4; lane++) {
+    for (int i = 0; i < len; i++) lanes[lane][i] = (int8_t)osd_adc_quantize(acc[lane][i]);
+    free(acc[lane]);
+  }
 }
 
 // -----------------------------------------------------------------------------

@@ -52,7 +52,34 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->fb_delay = 25;
   cfg->fb_gain = 1.0 / 32.0;
   cfg->trial_enable = 1;
+  cfg->dd_enable = 1;
   osd_freq_default(&cfg->frq);
+  osd_rx_set_qam_cfg(cfg, OSD_QAM_CFG_RESET);
+}
+
+void osd_rx_set_qam_cfg(osd_rx_cfg_t *cfg, uint32_t word) {
+  cfg->rde_shift = (int)(word & 0xF);
+  cfg->dd16_shift = (int)((word >> 4) & 0xF);
+  cfg->rde_cycles = (int)((word >> 8) & 0xFF);
+  cfg->bps_half = (int)((word >> 16) & 0xF);
+}
+
+// Squared distance to the nearest point after a turn of k/64. QPSK symbols
+// take the QPSK grid because a QPSK point sits on a 16QAM point 26.6 degrees
+// away, which would pull the search off the preamble and pilots.
+static double bps_metric(osd_cplx z, int k, int data16) {
+  const double a = data16 ? 1.0 / sqrt(10.0) : 1.0 / sqrt(2.0);
+  const double top = data16 ? 3.0 * a : a;
+  osd_cplx r = z * cexp(-2.0 * M_PI * I * k / 64.0);
+  double d = 0.0;
+  double v[2] = {creal(r), cimag(r)};
+  for (int axis = 0; axis < 2; axis++) {
+    double level = 2.0 * a * floor(v[axis] / (2.0 * a)) + a;
+    level = fmax(-top, fmin(top, level));
+    double gap = fmin(fabs(v[axis] - level), 255.0 / 512.0);
+    d += gap * gap;
+  }
+  return d;
 }
 
 // -----------------------------------------------------------------------------
@@ -115,6 +142,21 @@ static osd_cplx interp(const osd_cplx *v, int64_t len, double pos) {
   return c0 * v[i - 1] + c1 * v[i] + c2 * v[i + 1] + c3 * v[i + 2];
 }
 
+// windowed sinc over 32 points, for the interpolator study only
+static osd_cplx interp_sinc(const osd_cplx *v, int64_t len, double pos) {
+  int64_t i = (int64_t)floor(pos);
+  double mu = pos - (double)i;
+  if (i - 15 < 0 || i + 16 >= len) return 0.0;
+  osd_cplx acc = 0.0;
+  for (int k = -15; k <= 16; k++) {
+    double t = (double)k - mu;
+    double sinc = fabs(t) < 1e-12 ? 1.0 : sin(M_PI * t) / (M_PI * t);
+    double window = 0.5 + 0.5 * cos(M_PI * t / 17.0);
+    acc += sinc * window * v[i + k];
+  }
+  return acc;
+}
+
 static osd_cplx decide_qpsk(osd_cplx z, int *bits) {
   int b0 = creal(z) < 0.0;
   int b1 = cimag(z) < 0.0;
@@ -142,6 +184,17 @@ static int loss_cause(const osd_rx_result_t *res, const osd_burst_t *truth) {
 
 void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
                 const osd_burst_t *truth, osd_rx_result_t *res) {
+  double *analog[4];
+  for (int lane = 0; lane < 4; lane++) {
+    analog[lane] = (double *)malloc(sizeof(double) * (size_t)len);
+    for (int i = 0; i < len; i++) analog[lane][i] = lanes[lane][i];
+  }
+  osd_rx_run_analog(cfg, length, analog, first, len, truth, res);
+  for (int lane = 0; lane < 4; lane++) free(analog[lane]);
+}
+
+void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[4], int64_t first, int len,
+                       const osd_burst_t *truth, osd_rx_result_t *res) {
   memset(res, 0, sizeof(*res));
   const int p = cfg->p;
   const int ns = 2 * p;
@@ -193,6 +246,7 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
   osd_cplx *dd[2] = {NULL, NULL};
   double *phi[2] = {NULL, NULL};
   osd_cplx *sub4[2] = {NULL, NULL};
+  double *bps[2] = {NULL, NULL};
   osd_cplx *pre_sym[2] = {NULL, NULL};
   int *block_err = NULL;
   osd_cplx (*pending)[4][OSD_NTAPS] = NULL;
@@ -317,7 +371,7 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
     z[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)zlen);
     for (int m = 0; m < zlen; m++) {
       double pos = (double)(win0 - first) + (m - zoff) + 2.0 * tau;
-      z[pol][m] = gain * interp(in[pol], len, pos);
+      z[pol][m] = gain * (cfg->interp_sinc ? interp_sinc(in[pol], len, pos) : interp(in[pol], len, pos));
     }
   }
 
@@ -427,6 +481,15 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
   double snr_power = 0.0;
   long snr_count = 0;
 
+  // 16QAM payload state
+  const int qam = cfg->fmt == 1;
+  const int hb = cfg->bps_half < p / 4 ? cfg->bps_half : p / 4;
+  const int lag = qam && hb > hw ? hb : hw;
+  const int dd_first_cycle = OSD_PRE_CYCLES + (qam ? cfg->rde_cycles : 0);
+  int dd_first_cycle_taken = -1;
+  if (qam)
+    for (int pol = 0; pol < 2; pol++) bps[pol] = (double *)calloc((size_t)nsub * 16, sizeof(double));
+
   // ---------------------------------------------------------------------------
   // Main path, cycle by cycle
   // ---------------------------------------------------------------------------
@@ -448,13 +511,31 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
     }
 
     // delayed block CMA over the preamble, fast step first
-    if (c < OSD_PRE_CYCLES && c + cfg->cma_delay < pending_len) {
+    if (c < OSD_PRE_CYCLES && c + cfg->cma_delay < pending_len && !cfg->adapt_off) {
       int step_shift = c < cfg->cma_fast_cycles ? cfg->cma_fast_shift : cfg->cma_shift;
       double mu = ldexp(1.0, 2 - step_shift) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
         int n = c * p + g * stride;
         for (int r = 0; r < 2; r++) {
           osd_cplx e = yo[r][n] * fmax(1.0 - creal(yo[r][n] * conj(yo[r][n])), -2.0);
+          for (int q = 0; q < 2; q++)
+            for (int k = 0; k < OSD_NTAPS; k++)
+              pending[c + cfg->cma_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff + shift]);
+        }
+      }
+    }
+
+    // radius-directed LMS on 16QAM payloads until the first decision-directed error reaches the tap update
+    int rde_live = !(dd_first_cycle_taken >= 0 && c >= dd_first_cycle_taken + OSD_ERR_TRAIL);
+    if (qam && c >= OSD_PRE_CYCLES && rde_live && c + cfg->cma_delay < pending_len && !cfg->adapt_off &&
+        c * p + (cfg->ng - 1) * stride < c_det + length * p) {
+      double mu = ldexp(1.0, 2 - cfg->rde_shift) / cfg->ng;
+      for (int g = 0; g < cfg->ng; g++) {
+        int n = c * p + g * stride;
+        for (int r = 0; r < 2; r++) {
+          double power = creal(yo[r][n] * conj(yo[r][n]));
+          double ring = power < 0.6 ? 0.2 : (power < 1.4 ? 1.0 : 1.8);
+          osd_cplx e = yo[r][n] * fmax(ring - power, -2.0);
           for (int q = 0; q < 2; q++)
             for (int k = 0; k < OSD_NTAPS; k++)
               pending[c + cfg->cma_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff + shift]);
@@ -557,10 +638,20 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
             s += v * v;
           }
         sub4[pol][b] = s;
+        if (qam)
+          for (int k = 0; k < 16; k++) {
+            double m = 0.0;
+            if (4 * b + 3 < burst_end[pol])
+              for (int i = 4 * b; i < 4 * b + 4; i++) {
+                int nn = i - l0[pol] - npre;
+                m += bps_metric(dd[pol][i], k, nn >= 0 && nn < npay && nn % OSD_PILOT_PERIOD != 0);
+              }
+            bps[pol][16 * b + k] = m;
+          }
       }
 
     // Viterbi-Viterbi per sub-block, lagging by the window half-width
-    int sub_limit = (c == nwin - 1) ? nsub - 1 : (c + 1) * p / 4 - 1 - hw;
+    int sub_limit = (c == nwin - 1) ? nsub - 1 : (c + 1) * p / 4 - 1 - lag;
     for (; sub_next <= sub_limit; sub_next++) {
       int b = sub_next;
       for (int pol = 0; pol < 2; pol++) {
@@ -568,6 +659,22 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
         for (int k = b - hw; k <= b + hw; k++)
           if (k >= sub_first && k < nsub) wsum += sub4[pol][k];
         double theta = fmod((carg(wsum) / (2.0 * M_PI) + 1.5), 1.0) / 4.0;
+
+        // blind phase search from the payload cycle on, lowest k on a tie
+        if (qam && 4 * b / p >= OSD_PRE_CYCLES) {
+          double best = INFINITY;
+          int k_best = 0;
+          for (int k = 0; k < 16; k++) {
+            double m = 0.0;
+            for (int j = b - hb; j <= b + hb; j++)
+              if (j >= sub_first && j < nsub) m += bps[pol][16 * j + k];
+            if (m < best) {
+              best = m;
+              k_best = k;
+            }
+          }
+          theta = k_best / 64.0;
+        }
         if (b == sub_first) {
           phi[pol][b] = theta;
         } else {
@@ -615,12 +722,16 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
             double ph = 2.0 * M_PI * phi[pol][bs];
             osd_cplx u = dd[pol][i] * cexp(-I * ph);
             int bits;
-            osd_cplx dec = decide_qpsk(u, &bits);
-            osd_cplx corrected = u * cexp(-I * M_PI / 2.0 * quad[pol]);
             int nn = i - l0[pol] - npre;
+            int data16 = qam && nn >= 0 && nn < npay && nn % OSD_PILOT_PERIOD != 0;
+            osd_cplx dec = data16 ? osd_qam16_decide(u, &bits) : decide_qpsk(u, &bits);
+            osd_cplx corrected = u * cexp(-I * M_PI / 2.0 * quad[pol]);
             if (nn >= 0 && nn < npay) {
               int cbits;
-              decide_qpsk(corrected, &cbits);
+              if (data16)
+                osd_qam16_decide(corrected, &cbits);
+              else
+                decide_qpsk(corrected, &cbits);
               if (nn % OSD_PILOT_PERIOD == 0) {
                 int b0 = osd_lfsr_step(&pil_state[pol]);
                 int b1 = osd_lfsr_step(&pil_state[pol]);
@@ -644,25 +755,29 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
                 snr_cross += corrected * conj(sent);
                 snr_power += creal(corrected * conj(corrected));
                 snr_count++;
+                res->evm_sum += creal((corrected - sent) * conj(corrected - sent));
+                res->evm_count++;
                 int wrong = 0;
-                for (int bit = 0; bit < 2; bit++)
+                int nbits = data16 ? 4 : 2;
+                for (int bit = 0; bit < nbits; bit++)
                   wrong += ((cbits >> bit) & 1) != osd_burst_payload_bit(truth, pol, nn, bit);
                 res->bit_errors += wrong;
-                res->bits += 2;
+                res->bits += nbits;
                 if (wrong) block_err[2 * (nn / OSD_PILOT_PERIOD) + pol]++;
               }
             }
 
             // decision-directed error of the lane that produced the symbol
             int last_lane_in = wc * p + (cfg->ng - 1) * stride < burst_end[pol];
-            if (res->sync_ok && wc >= OSD_PRE_CYCLES && last_lane_in && lane % stride == 0 &&
+            if (res->sync_ok && cfg->dd_enable && wc >= dd_first_cycle && last_lane_in && lane % stride == 0 &&
                 lane / stride < cfg->ng) {
               int row = swap ? 1 - pol : pol;
               osd_cplx e = (dec - u) * cexp(I * (ph + 2.0 * M_PI * nco_ph[i]));
               int land = wc + cfg->dd_delay;
               if (land <= c) land = c + 1;
-              double mu = ldexp(1.0, 3 - cfg->dd_shift) / cfg->ng;
-              if (land < pending_len)
+              double mu = ldexp(1.0, 3 - (qam ? cfg->dd16_shift : cfg->dd_shift)) / cfg->ng;
+              if (dd_first_cycle_taken < 0) dd_first_cycle_taken = wc;
+              if (land < pending_len && !cfg->adapt_off)
                 for (int q = 0; q < 2; q++)
                   for (int k = 0; k < OSD_NTAPS; k++)
                     pending[land][2 * row + q][k] += mu * e * conj(z[q][2 * i + 4 - k + zoff + shift]);
@@ -713,6 +828,41 @@ void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int
       double rest = snr_power / snr_count - sig;
       res->snr_db = rest > 0 ? 10.0 * log10(sig / rest) : 99.0;
     }
+    if (res->evm_count > 0)
+      res->eff_snr_db = res->evm_sum > 0 ? -10.0 * log10(res->evm_sum / res->evm_count) : 99.0;
+    // Best 9-tap butterfly row for the sent payload, a bound for a channel
+    // without carrier offset or phase noise because the taps absorb the phase.
+    if (cfg->ls_bound && res->sync_ok) {
+      for (int pol = 0; pol < 2; pol++) {
+        enum { NU = 2 * OSD_NTAPS };
+        osd_cplx a[NU * NU], rhs[NU];
+        memset(a, 0, sizeof(a));
+        memset(rhs, 0, sizeof(rhs));
+        int lo = l0[pol] + npre, hi = l0[pol] + npre + npay;
+        if (hi > nsw) hi = nsw;
+        for (int pass = 0; pass < 2; pass++) {
+          for (int i = lo; i < hi; i++) {
+            osd_cplx v[NU];
+            for (int q = 0; q < 2; q++)
+              for (int k = 0; k < OSD_NTAPS; k++) v[q * OSD_NTAPS + k] = z[q][2 * i + 4 - k + zoff + shift];
+            osd_cplx sent = osd_burst_symbol(truth, pol, i - l0[pol]);
+            if (pass == 0) {
+              for (int u = 0; u < NU; u++) {
+                rhs[u] += conj(v[u]) * sent;
+                for (int w = 0; w < NU; w++) a[u * NU + w] += conj(v[u]) * v[w];
+              }
+            } else {
+              osd_cplx y = 0.0;
+              for (int u = 0; u < NU; u++) y += rhs[u] * v[u];
+              res->ls_err += creal((y - sent) * conj(y - sent));
+              res->ls_count++;
+            }
+          }
+          if (pass == 0) osd_solve_cplx(NU, a, rhs);
+        }
+      }
+    }
+
     double ber = res->bits ? (double)res->bit_errors / res->bits : 1.0;
     res->acquired = res->sync_correct && res->noise <= 1.0 && res->bits > 0 && res->bad_blocks == 0 &&
                     res->slips_corrected == 0 && ber < 0.1;
@@ -737,6 +887,7 @@ done:
     free(dd[pol]);
     free(phi[pol]);
     free(sub4[pol]);
+    free(bps[pol]);
     free(pre_sym[pol]);
   }
 }
@@ -744,7 +895,7 @@ done:
 // -----------------------------------------------------------------------------
 // Lock prediction of one burst on its own, with the noise floor
 // -----------------------------------------------------------------------------
-int osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res) {
+int osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, osd_rx_result_t *res) {
   int ns = 2 * b->p;
   int64_t first = (floor_div(b->start_sample, ns) - 40) * ns;
   int len = (b->length + 48) * ns + 40 * ns;
@@ -755,9 +906,15 @@ int osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res) {
   osd_rx_cfg_t cfg;
   osd_rx_default_cfg(&cfg, b->p);
   cfg.cd_ps_nm = b->cd_ps_nm;
+  cfg.fmt = b->fmt;
+  osd_rx_set_qam_cfg(&cfg, qam_cfg);
   cfg.ctx_tau = osd_burst_true(b, OSD_TRUE_TAU);
   for (int i = 0; i < 4; i++) cfg.skew[i] = b->skew[i];
   osd_rx_run(&cfg, b->length, lanes, first, len, b, res);
   for (int i = 0; i < 4; i++) free(lanes[i]);
   return res->acquired;
+}
+
+int osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res) {
+  return osd_rx_predict_qam(b, seed, OSD_QAM_CFG_RESET, res);
 }

@@ -110,6 +110,23 @@ static void test_sequences(void) {
   int ok = cabs(s00 - (1 + I) / sqrt(2)) < 1e-12 && cabs(s11 + (1 + I) / sqrt(2)) < 1e-12 &&
            cabs(s10 - (-1 + I) / sqrt(2)) < 1e-12;
   check(ok, "QPSK mapping (b0 real, b1 imaginary)", "%.0f", ok);
+
+  // interface mapping and the nearest-point decision on every point
+  double energy = 0.0;
+  int wrong = 0, round_trip = 0;
+  for (int v = 0; v < 16; v++) {
+    int b0 = v & 1, b1 = (v >> 1) & 1, b2 = (v >> 2) & 1, b3 = (v >> 3) & 1;
+    osd_cplx expect = ((1 - 2 * b0) * (1 + 2 * b2) + I * (1 - 2 * b1) * (1 + 2 * b3)) / sqrt(10.0);
+    osd_cplx point = osd_qam16(v);
+    wrong += cabs(point - expect) > 1e-12;
+    energy += creal(point * conj(point)) / 16.0;
+    int bits;
+    osd_qam16_decide(point + 0.1 * (1.0 - I), &bits);
+    round_trip += bits == v;
+  }
+  check(wrong == 0, "16QAM mapping of interface 5.1", "%.0f mismatches", wrong);
+  check(fabs(energy - 1.0) < 1e-12, "16QAM mean energy", "%.6f", energy);
+  check(round_trip == 16, "16QAM decisions inside the decision cells", "%.0f of 16", round_trip);
 }
 
 // -----------------------------------------------------------------------------
@@ -407,6 +424,20 @@ static void test_receiver(void) {
         (double)r.bit_errors);
   check(fabs(r.gain_code / osd_burst_true(&a, OSD_TRUE_GAIN) - 1.0) < 0.03, "clean burst: gain code", "%.1f",
         r.gain_code);
+  osd_burst_free(&a);
+
+  // DP-16QAM payload, 4 bits per data symbol and 2 per pilot
+  burst_init(&a, 64, 64, 300.0, 32);
+  a.fmt = 1;
+  a.floor_rms = 1.0;
+  osd_burst_generate(&a);
+  osd_rx_predict(&a, 3, &r);
+  long npay = 32L * 64;
+  long expect_bits = 2 * (4 * npay - 2 * (npay / OSD_PILOT_PERIOD));
+  check(r.bits == expect_bits, "clean 16QAM burst: bits counted", "%.0f", (double)r.bits);
+  check(r.acquired && r.bit_errors == 0 && r.slips_corrected == 0, "clean 16QAM burst: locked without errors",
+        "%.0f bit errors", (double)r.bit_errors);
+  check(r.eff_snr_db > 18.0, "clean 16QAM burst: effective SNR", "%.2f dB", r.eff_snr_db);
   osd_burst_free(&a);
 }
 

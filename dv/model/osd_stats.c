@@ -52,6 +52,17 @@ typedef struct {
   int      dd_shift;
   int      fb_shift;
   int      track_shift;
+  int      fmt;
+  uint32_t qam_cfg;
+  int      rde_shift;
+  int      dd16_shift;
+  int      rde_cycles;
+  int      bps_half;
+  int      no_round;
+  int      no_clip;
+  int      interp_sinc;
+  int      adapt_off;
+  int      ls_bound;
   int      verbose;
 } settings_t;
 
@@ -81,7 +92,7 @@ static void run_one(int index, record_t *rec) {
   b.start_sample = 40LL * ns + (int64_t)(osd_rng_uniform(&rng) * ns);
   b.frac = osd_rng_uniform(&rng);
   b.length = cfg.length;
-  b.fmt = 0;
+  b.fmt = cfg.fmt;
   b.esn0_db = cfg.esn0_db;
   b.power_db = (osd_rng_uniform(&rng) - 0.5) * cfg.spread_db;
   b.freq_hz = (2.0 * osd_rng_uniform(&rng) - 1.0) * cfg.freq_max_hz;
@@ -104,10 +115,17 @@ static void run_one(int index, record_t *rec) {
 
   int64_t first = 0;
   int len = (int)(b.start_sample / ns + cfg.length + 48) * ns;
-  int8_t *lanes[4];
-  for (int i = 0; i < 4; i++) lanes[i] = (int8_t *)malloc((size_t)len);
+  double *lanes[4];
+  for (int i = 0; i < 4; i++) lanes[i] = (double *)malloc(sizeof(double) * (size_t)len);
   const osd_burst_t *list[1] = {&b};
-  osd_render_adc(list, 1, cfg.seed ^ (uint32_t)index, cfg.floor_rms, first, len, lanes);
+  osd_render_analog(list, 1, cfg.seed ^ (uint32_t)index, cfg.floor_rms, first, len, lanes);
+  for (int lane = 0; lane < 4; lane++)
+    for (int i = 0; i < len; i++) {
+      double v = lanes[lane][i];
+      if (!cfg.no_clip) v = fmax(-127.0, fmin(127.0, v));
+      if (!cfg.no_round) v = round(v);
+      lanes[lane][i] = v;
+    }
 
   osd_rx_cfg_t rx;
   osd_rx_default_cfg(&rx, cfg.p);
@@ -130,18 +148,27 @@ static void run_one(int index, record_t *rec) {
   rx.oracle_freq = cfg.oracle_freq;
   rx.oracle_half = cfg.oracle_half;
   rx.trial_enable = !cfg.trial_off;
+  rx.interp_sinc = cfg.interp_sinc;
+  rx.adapt_off = cfg.adapt_off;
+  rx.ls_bound = cfg.ls_bound;
+  rx.fmt = cfg.fmt;
+  osd_rx_set_qam_cfg(&rx, cfg.qam_cfg);
+  if (cfg.rde_shift >= 0) rx.rde_shift = cfg.rde_shift;
+  if (cfg.dd16_shift >= 0) rx.dd16_shift = cfg.dd16_shift;
+  if (cfg.rde_cycles >= 0) rx.rde_cycles = cfg.rde_cycles;
+  if (cfg.bps_half >= 0) rx.bps_half = cfg.bps_half;
   rx.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
-  osd_rx_run(&rx, cfg.length, lanes, first, len, &b, &rec->rx);
+  osd_rx_run_analog(&rx, cfg.length, lanes, first, len, &b, &rec->rx);
   rec->dgd = b.dgd_sym;
   rec->freq_true = osd_burst_true(&b, OSD_TRUE_FREQ);
 
   if (cfg.verbose)
     printf("burst %d pwr %.1f f %.0f dgd %.2f det %d tau_err %.3f shift %d line %.4f weak %d conf %.3f "
-           "nerr %.2f ferr %.1fMHz sync %d/%.2f swap %d slips %d bad %d snr %.2f ber %.4f acq %d loss %d\n",
+           "nerr %.2f ferr %.1fMHz sync %d/%.2f swap %d slips %d bad %d snr %.2f eff %.2f ber %.4f acq %d loss %d\n",
            index, b.power_db, b.freq_hz / 1e6, b.dgd_sym, rec->rx.detected, rec->rx.tau_err, rec->rx.shift,
            rec->rx.line_level, rec->rx.clk_weak, rec->rx.conf_ratio, rec->rx.normal_err_deg,
            rec->rx.freq_err_hz / 1e6, rec->rx.sync_correct, rec->rx.sync_metric, rec->rx.swap,
-           rec->rx.slips_corrected, rec->rx.bad_blocks, rec->rx.snr_db,
+           rec->rx.slips_corrected, rec->rx.bad_blocks, rec->rx.snr_db, rec->rx.eff_snr_db,
            rec->rx.bits ? (double)rec->rx.bit_errors / rec->rx.bits : 1.0, rec->rx.acquired, rec->rx.loss);
 
   for (int i = 0; i < 4; i++) free(lanes[i]);
@@ -189,12 +216,25 @@ static double summarize(const char *title, int *members, int n) {
   double f2 = 0.0, n2 = 0.0;
   int nf = 0, nn = 0;
   long errors = 0, bits = 0;
+  double evm_sum = 0.0, eff_db = 0.0, fit_db = 0.0, ls_err = 0.0;
+  long ls_count = 0;
+  long evm_count = 0;
+  int measured = 0;
   for (int i = 0; i < n; i++) {
     const osd_rx_result_t *r = &records[members[i]].rx;
     acquired += r->acquired;
     if (r->sync_correct && r->slips_corrected == 0) {
       errors += r->bit_errors;
       bits += r->bits;
+    }
+    if (r->sync_correct && r->slips_corrected == 0 && r->bad_blocks == 0 && r->evm_count > 0) {
+      evm_sum += r->evm_sum;
+      evm_count += r->evm_count;
+      eff_db += r->eff_snr_db;
+      fit_db += r->snr_db;
+      ls_err += r->ls_err;
+      ls_count += r->ls_count;
+      measured++;
     }
     if (!r->acquired) lost[r->loss]++;
     if (!r->detected) continue;
@@ -234,6 +274,11 @@ static double summarize(const char *title, int *members, int n) {
   printf("  freq error over %.0f MHz %d\n", OSD_LOSS_FREQ_HZ / 1e6, freq_out);
   printf("  payload BER             %.4e (%ld bits, frame sync correct and no slip)\n",
          bits ? (double)errors / bits : 0.0, bits);
+  printf("  effective SNR, pooled   %.2f dB (%d bursts without slip or bad block)\n",
+         evm_sum > 0 ? -10.0 * log10(evm_sum / evm_count) : 0.0, measured);
+  printf("  effective SNR, mean     %.2f dB per burst\n", measured ? eff_db / measured : 0.0);
+  printf("  fitted-gain SNR, mean   %.2f dB per burst\n", measured ? fit_db / measured : 0.0);
+  if (ls_count > 0) printf("  9-tap LS bound, pooled  %.2f dB\n", -10.0 * log10(ls_err / ls_count));
   printf("  normal error rms        %.3f deg\n", nn ? sqrt(n2 / nn) : 0.0);
   printf("  normal error 99 %%       %.3f deg\n", percentile(nerr, nn, 0.99));
   printf("  normal error max        %.3f deg\n", nn ? nerr[nn - 1] : 0.0);
@@ -341,6 +386,11 @@ static void usage(void) {
           "          [--window first,last] [--nco cycle]\n"
           "  truth in place of an estimate:\n"
           "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
+          "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
+          "          [--rde-cycles n] [--bps-half n]\n"
+          "  floor study: [--no-round] [--no-clip] ADC without rounding or clipping,\n"
+          "          [--sinc] 32-tap windowed-sinc interpolator, [--no-adapt] taps stay at the seed,\n"
+          "          [--ls-bound] least-squares 9-tap bound (no offset or phase noise)\n"
           "  [--dump file] writes the lag sums, [--replay file] runs the frequency search on them\n"
           "  -D  every burst at the maximum DGD   -E  even principal-state split\n"
           "  -X  no half-symbol trial             -v  one line per burst\n");
@@ -367,8 +417,11 @@ int main(int argc, char **argv) {
   cfg.fb_shift = -1;
   cfg.track_shift = -1;
   cfg.cma_fast_cycles = -1;
+  cfg.qam_cfg = OSD_QAM_CFG_RESET;
+  cfg.rde_shift = cfg.dd16_shift = cfg.rde_cycles = cfg.bps_half = -1;
   osd_freq_default(&cfg.frq);
 
+  int esn0_set = 0;
   for (int i = 1; i < argc; i++) {
     const char *a = argv[i];
     const char *v = i + 1 < argc ? argv[i + 1] : "0";
@@ -378,7 +431,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-p")) cfg.p = atoi(v), i++;
     else if (!strcmp(a, "-l")) cfg.length = atoi(v), i++;
     else if (!strcmp(a, "-s")) cfg.seed = (uint32_t)strtoul(v, NULL, 0), i++;
-    else if (!strcmp(a, "-e")) cfg.esn0_db = atof(v), i++;
+    else if (!strcmp(a, "-e")) cfg.esn0_db = atof(v), esn0_set = 1, i++;
     else if (!strcmp(a, "-w")) cfg.spread_db = atof(v), i++;
     else if (!strcmp(a, "-f")) cfg.freq_max_hz = atof(v), i++;
     else if (!strcmp(a, "-d")) cfg.dgd_max = atof(v), i++;
@@ -408,6 +461,17 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-H")) cfg.fb_shift = atoi(v), i++;
     else if (!strcmp(a, "-R")) cfg.track_shift = atoi(v), i++;
     else if (!strcmp(a, "-v")) cfg.verbose++;
+    else if (!strcmp(a, "-q") || !strcmp(a, "--qam16")) cfg.fmt = 1;
+    else if (!strcmp(a, "--qam-cfg")) cfg.qam_cfg = (uint32_t)strtoul(v, NULL, 0), i++;
+    else if (!strcmp(a, "--rde-shift")) cfg.rde_shift = atoi(v), i++;
+    else if (!strcmp(a, "--dd16-shift")) cfg.dd16_shift = atoi(v), i++;
+    else if (!strcmp(a, "--rde-cycles")) cfg.rde_cycles = atoi(v), i++;
+    else if (!strcmp(a, "--bps-half")) cfg.bps_half = atoi(v), i++;
+    else if (!strcmp(a, "--no-round")) cfg.no_round = 1;
+    else if (!strcmp(a, "--no-clip")) cfg.no_clip = 1;
+    else if (!strcmp(a, "--sinc")) cfg.interp_sinc = 1;
+    else if (!strcmp(a, "--no-adapt")) cfg.adapt_off = 1;
+    else if (!strcmp(a, "--ls-bound")) cfg.ls_bound = 1;
     else if (!strcmp(a, "--dump")) cfg.dump = v, i++;
     else if (!strcmp(a, "--replay")) cfg.replay = v, i++;
     else if (!strcmp(a, "--lags")) {
@@ -445,6 +509,7 @@ int main(int argc, char **argv) {
       return 2;
     }
   }
+  if (cfg.fmt && !esn0_set) cfg.esn0_db = 14.0;
   if (cfg.threads < 1) cfg.threads = 1;
   if (cfg.p < 1 || cfg.p > 64 || (cfg.p & (cfg.p - 1))) {
     fprintf(stderr, "P must be a power of two up to 64\n");
@@ -452,9 +517,9 @@ int main(int argc, char **argv) {
   }
   if (cfg.replay) return replay_lags(cfg.replay);
 
-  printf("osd_stats: %d bursts, P %d, %d cycles, Es/N0 %.1f dB, spread %.1f dB, offset +/-%.2f GHz, "
+  printf("osd_stats: %s, %d bursts, P %d, %d cycles, Es/N0 %.1f dB, spread %.1f dB, offset +/-%.2f GHz, "
          "DGD %s%.2f symbol%s, linewidth %.0f kHz, CD %.0f ps/nm, seed %u, %d threads\n",
-         cfg.bursts, cfg.p, cfg.length, cfg.esn0_db, cfg.spread_db, cfg.freq_max_hz / 1e9,
+         cfg.fmt ? "DP-16QAM" : "DP-QPSK", cfg.bursts, cfg.p, cfg.length, cfg.esn0_db, cfg.spread_db, cfg.freq_max_hz / 1e9,
          cfg.dgd_fixed ? "" : "up to ", cfg.dgd_max, cfg.even_split ? " even split" : "", cfg.linewidth_hz / 1e3,
          cfg.cd_ps_nm, cfg.seed, cfg.threads);
   fflush(stdout);
