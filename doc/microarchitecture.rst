@@ -260,7 +260,7 @@ Stokes result is in the handover register by t0 + 150 and the hold register
 is full from t0 + 152, before the replay at t0 + 154. No pulse is given when ``trial_enable`` is clear or
 the trial was skipped. The fixed cycle keeps the trial clear of the previous
 burst: its window has left the equalizer input by t0 + 148 and the
-equalizer's product stage by t0 + 150.
+equalizer's product stage by t0 + 151, three cycles behind its input.
 
 Replay. Three cycles after ``trial.seed_valid`` (``TRIAL_SEED_LAT``) the tap
 update presents the seed taps with ``taps.load`` and a new epoch, and the

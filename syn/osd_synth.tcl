@@ -52,8 +52,12 @@ foreach cell $dont_use {
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
+# The lane loops of the carrier frame sync pass slang's default unroll limit
+# of 4,000 at P = 64, so the limit is raised.
+set no_prune [expr {[info exists ::env(OSD_PROC_NOPRUNE)] && $::env(OSD_PROC_NOPRUNE) ne ""}]
+set proc_args [expr {$no_prune ? "--no-proc" : ""}]
 read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
-  -f $flist {*}$bb_args --top $read_top -G P=$p
+  --unroll-limit 1000000 {*}$proc_args -f $flist {*}$bb_args --top $read_top -G P=$p
 setattr -unset init
 if {$unit ne ""} {
   set inst "u_[string range $unit 4 end]"
@@ -81,6 +85,22 @@ foreach mod $unit_mods {
 # -----------------------------------------------------------------------------
 # Generic synthesis, then cells
 # -----------------------------------------------------------------------------
+# proc_prune is left out on request (OSD_PROC_NOPRUNE), because it ran for
+# most of an hour on osd_top at P = 64. The opt passes of synth remove the
+# assignments it would have pruned.
+if {$no_prune} {
+  proc_clean
+  proc_rmdead
+  proc_init
+  proc_arst
+  proc_rom
+  proc_mux
+  proc_dlatch
+  proc_dff
+  proc_memwr
+  proc_clean
+  opt_expr -keepdc
+}
 synth -top $top -flatten -run :fine
 synth -top $top -run fine: -noabc
 

@@ -38,11 +38,11 @@ SYN_ENV = OSD_FLIST=$(RTL_F) \
           OSD_MACRO_LIBS="$(foreach m,$(SYN_MACROS),$(ASAP7_LIBS)/$(m).lib)" \
           OSD_PERIOD=$(SYN_PERIOD) OSD_PATHS=$(SYN_PATHS) OSD_SDC=syn/constraint.sdc
 
-# $(1) P, $(2) output folder
+# $(1) P, $(2) output folder, $(3) non-empty to skip proc_prune
 define syn_run
 	@mkdir -p $(2)
 	@echo "yosys osd_top P=$(1)"
-	@$(SYN_ENV) OSD_TOP=osd_top OSD_P=$(1) OSD_OUT=$(2) \
+	@$(SYN_ENV) OSD_TOP=osd_top OSD_P=$(1) OSD_OUT=$(2) OSD_PROC_NOPRUNE=$(3) \
 	  yosys -q -l $(2)/yosys.log -c syn/osd_synth.tcl > /dev/null \
 	  || { tail -20 $(2)/yosys.log; exit 1; }
 	@echo "sta osd_top P=$(1)"
@@ -57,7 +57,7 @@ endef
 # Full-size synthesis and timing
 # -----------------------------------------------------------------------------
 synth: $(SYN_LIB_DIR)/.done
-	$(call syn_run,$(PRODUCT_P),$(SYN_DIR)/p$(PRODUCT_P))
+	$(call syn_run,$(PRODUCT_P),$(SYN_DIR)/p$(PRODUCT_P),1)
 
 # -----------------------------------------------------------------------------
 # Layout-size synthesis and per-unit timing
@@ -69,18 +69,21 @@ synth-p8: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
 
 # Each unit is cut out of osd_top and synthesized on its own, one at a time,
 # under a memory cap and a time limit. A unit that fails or runs out of time
-# is reported and the loop goes on. SYN_FAST=1 maps with abc -fast.
-SYN_UNIT_DIR  := $(SYN_DIR)/units_p$(LAYOUT_P)
+# is reported and the loop goes on. SYN_FAST=1 maps with abc -fast, and
+# SYN_P=64 cuts the units out of the product build.
+SYN_P         ?= $(LAYOUT_P)
+SYN_UNIT_DIR  := $(SYN_DIR)/units_p$(SYN_P)
 SYN_MEM_KB    ?= 8000000
 SYN_TIMEOUT   ?= 5400
 SYN_FAST      ?=
+SYN_NOPRUNE   ?= $(if $(filter $(PRODUCT_P),$(SYN_P)),1)
 SYN_RUN_UNITS ?= $(SYN_UNITS)
 
 syn-units: $(SYN_LIB_DIR)/.done
 	@for u in $(SYN_RUN_UNITS); do \
 	  out=$(SYN_UNIT_DIR)/$$u; mkdir -p $$out; start=$$(date +%s); \
-	  if ( ulimit -v $(SYN_MEM_KB); $(SYN_ENV) OSD_TOP=$$u OSD_UNIT=$$u OSD_P=$(LAYOUT_P) \
-	       OSD_OUT=$$out OSD_ABC_FAST=$(SYN_FAST) \
+	  if ( ulimit -v $(SYN_MEM_KB); $(SYN_ENV) OSD_TOP=$$u OSD_UNIT=$$u OSD_P=$(SYN_P) \
+	       OSD_OUT=$$out OSD_ABC_FAST=$(SYN_FAST) OSD_PROC_NOPRUNE=$(SYN_NOPRUNE) \
 	       timeout $(SYN_TIMEOUT) yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ) \
 	     && $(SYN_ENV) OSD_TOP=$$u OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
 	       sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \

@@ -24,9 +24,15 @@ cycles, and every output cycle waits one cycle for the next input cycle. An
 input cycle with ``valid`` low enters as zeros, which defines the samples
 that the first and last cycle of a stream reach.
 
-Every real product (tap 16 bits, sample 12 bits) is kept at its full 28
-bits, and the 36 products of an output part are summed exactly. The sum S
-(1.0 = 2^22) gives the output as
+Each complex product of tap c + jd (16 bits per part) and sample a + jb
+(12 bits per part) is formed from three real products,
+
+  re = c (a + b) - b (c + d),   im = c (a + b) + a (d - c),
+
+with the sums c + d and d - c taken once per tap in the tap registers and
+a + b once per sample in the input register. Every part is exact, and the 36
+complex products of an output are summed exactly. The sum S (1.0 = 2^22)
+gives the output as
 
   y = sat(floor((S + 2^12) / 2^13)),
 
@@ -88,27 +94,30 @@ stages are listed in the following table.
    * - Stage
      - Content
    * - 1
-     - input register, invalid cycles zeroed
+     - input register with a + b of every sample, invalid cycles zeroed
    * - 2
      - current cycle, with the previous cycle's last five samples and the
        next cycle's first four (window of 2P + 9), shift chosen and the
        2P + 7 samples of that shift selected
    * - 3
-     - 16 x 12 products, taps of the use bank, epoch and shift stamped
+     - selected span, epoch and shift stamped
    * - 4
-     - complex parts, then both inputs of each tap (two levels)
+     - 16 x 13 and 17 x 12 products, three per complex product, taps of the
+       use bank (c, c + d, d - c)
    * - 5
-     - taps 0 to 3 and 4 to 7 (two levels)
+     - complex parts, then both inputs of each tap (two levels)
    * - 6
-     - one 33-bit level, rounding constant added to tap 8
+     - taps 0 to 3 and 4 to 7 (two levels)
    * - 7
-     - final 33-bit level
+     - one 33-bit level, rounding constant added to tap 8
    * - 8
-     - scaling and saturation
+     - final 33-bit level
    * - 9
-     - output register
+     - scaling and saturation, output register
 
-The last two additions exceed 32 bits, so each gets a stage of its own.
+The last two additions exceed 32 bits, so each gets a stage of its own. The
+span is registered ahead of the products because a decision on
+``trial.decided`` selects it in the same cycle.
 
 Assertions
 ~~~~~~~~~~
@@ -138,6 +147,13 @@ The checker ``osd_mimo_sva`` holds the properties in the following table.
 
 Verification notes
 ~~~~~~~~~~~~~~~~~~
+
+The three-multiplier product and the span register replaced a
+four-multiplier product fed directly by the shift selection, with a register
+after saturation. A scratch testbench ran the two versions side by side at
+P = 8 for 100,000 cycles with random and full-scale samples and taps, random
+loads, invalid cycles, trial and window sidebands, decisions and resets, and
+found no mismatch in data, valid or sideband.
 
 Before the shift was added, a scratch testbench compared every output lane
 with a direct evaluation of the formula above (integer arithmetic, same

@@ -26,12 +26,13 @@ module osd_mimo #(
   localparam int NPOL = 2;
   localparam int PROD_W = TAP_W + SMP_W;  // one real product
   localparam int PAIR_W = PROD_W + 1;  // re or im of one complex product
+  localparam int TAP_SUM_W = TAP_W + 1;
+  localparam int SMP_SUM_W = SMP_W + 1;
   localparam int SUM2_W = PROD_W + 2;  // both inputs of one tap
   localparam int SUM8_W = PROD_W + 4;  // up to four taps
   localparam int ACC_W = PROD_W + 5;  // all nine taps, both inputs
   localparam int NPART = 3;  // partial sums after four levels
   localparam int OUT_SHIFT = TAP_FRAC + SMP_FRAC - SYM_FRAC;
-  localparam int OUT_PAD = 1;  // registers after saturation
   localparam int SCALED_W = ACC_W - OUT_SHIFT;
 
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (OUT_SHIFT - 1);
@@ -41,17 +42,21 @@ module osd_mimo #(
   // ---------------------------------------------------------------------------
   // Tap registers
   // ---------------------------------------------------------------------------
-  // The load bank takes a new set in the cycle of taps.load, and the use bank
-  // follows one cycle later. Taps presented with input cycle n therefore meet
-  // cycle n exactly in the product stage, which sits two cycles behind the
-  // input port.
-  logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_load_re;
-  logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_load_im;
-  logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_use_re;
-  logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_use_im;
-  logic        [EPOCH_W-1:0]                       tap_load_epoch;
-  logic        [EPOCH_W-1:0]                       tap_use_epoch;
-  logic                                            tap_loaded;
+  // The load bank takes a new set in the cycle of taps.load, the next bank
+  // follows one cycle later and the use bank one more. Taps presented with
+  // input cycle n therefore meet cycle n exactly in the product stage, which
+  // sits three cycles behind the input port.
+  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_load_re;
+  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_load_im;
+  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_next_re;
+  logic signed [TAP_SUM_W-1:0]                       tap_next_sum   [NFILT][NTAPS];
+  logic signed [TAP_SUM_W-1:0]                       tap_next_diff  [NFILT][NTAPS];
+  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_use_re;
+  logic signed [TAP_SUM_W-1:0]                       tap_use_sum    [NFILT][NTAPS];
+  logic signed [TAP_SUM_W-1:0]                       tap_use_diff   [NFILT][NTAPS];
+  logic        [  EPOCH_W-1:0]                       tap_load_epoch;
+  logic        [  EPOCH_W-1:0]                       tap_use_epoch;
+  logic                                              tap_loaded;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -74,17 +79,38 @@ module osd_mimo #(
     end
   end
 
-  // zero taps until the first load, so nothing undefined reaches the output
+  // The next and use banks hold c, c + d and d - c of every tap c + jd, the
+  // operands of the three-multiplier product. Taps stay zero until the first
+  // load, so nothing undefined reaches the output.
+  function automatic logic signed [TAP_SUM_W-1:0] tap_sum(logic signed [TAP_W-1:0] re,
+                                                          logic signed [TAP_W-1:0] im);
+    return TAP_SUM_W'(re) + TAP_SUM_W'(im);
+  endfunction
+
+  function automatic logic signed [TAP_SUM_W-1:0] tap_diff(logic signed [TAP_W-1:0] re,
+                                                           logic signed [TAP_W-1:0] im);
+    return TAP_SUM_W'(im) - TAP_SUM_W'(re);
+  endfunction
+
   always_ff @(posedge clk) begin
-    tap_use_re <= tap_loaded ? tap_load_re : '0;
-    tap_use_im <= tap_loaded ? tap_load_im : '0;
+    tap_next_re <= tap_loaded ? tap_load_re : '0;
+    for (int f = 0; f < NFILT; f++) begin
+      for (int k = 0; k < NTAPS; k++) begin
+        tap_next_sum[f][k]  <= tap_loaded ? tap_sum(tap_load_re[f][k], tap_load_im[f][k]) : '0;
+        tap_next_diff[f][k] <= tap_loaded ? tap_diff(tap_load_re[f][k], tap_load_im[f][k]) : '0;
+      end
+    end
+
+    tap_use_re   <= tap_next_re;
+    tap_use_sum  <= tap_next_sum;
+    tap_use_diff <= tap_next_diff;
   end
 
   // ---------------------------------------------------------------------------
   // Valid and sideband
   // ---------------------------------------------------------------------------
-  // Stage 2 is the product stage, where the epoch of the taps in use and the
-  // shift of the window are stamped on the sideband.
+  // Stage 2 is the window stage, where the shift is chosen and the epoch of
+  // the taps that the cycle's products will use is stamped on the sideband.
   localparam int STAMP_STAGE = 2;
 
   typedef logic signed [1:0] shift_t;
@@ -130,30 +156,50 @@ module osd_mimo #(
   logic signed [NPOL-1:0][WIN-1:0][SMP_W-1:0] win_re;
   logic signed [NPOL-1:0][WIN-1:0][SMP_W-1:0] win_im;
 
+  // re + im of every sample, the third multiplier operand
+  logic signed [NPOL-1:0][NS-1:0][SMP_SUM_W-1:0] in_sum;
+  logic signed [NPOL-1:0][NS-1:0][SMP_SUM_W-1:0] cur_sum;
+  logic signed [NPOL-1:0][HALO_PRE-1:0][SMP_SUM_W-1:0] tail_sum;
+  logic signed [NPOL-1:0][WIN-1:0][SMP_SUM_W-1:0] win_sum;
+
+  function automatic logic signed [SMP_SUM_W-1:0] sample_sum(logic signed [SMP_W-1:0] re,
+                                                             logic signed [SMP_W-1:0] im);
+    return SMP_SUM_W'(re) + SMP_SUM_W'(im);
+  endfunction
+
   always_ff @(posedge clk) begin
     in_re[0] <= in.valid ? in.x_re : '0;
     in_im[0] <= in.valid ? in.x_im : '0;
     in_re[1] <= in.valid ? in.y_re : '0;
     in_im[1] <= in.valid ? in.y_im : '0;
+    for (int n = 0; n < NS; n++) begin
+      in_sum[0][n] <= in.valid ? sample_sum(in.x_re[n], in.x_im[n]) : '0;
+      in_sum[1][n] <= in.valid ? sample_sum(in.y_re[n], in.y_im[n]) : '0;
+    end
 
-    cur_re   <= in_re;
-    cur_im   <= in_im;
+    cur_re  <= in_re;
+    cur_im  <= in_im;
+    cur_sum <= in_sum;
 
     for (int pol = 0; pol < NPOL; pol++) begin
-      tail_re[pol] <= cur_re[pol][NS-1-:HALO_PRE];
-      tail_im[pol] <= cur_im[pol][NS-1-:HALO_PRE];
+      tail_re[pol]  <= cur_re[pol][NS-1-:HALO_PRE];
+      tail_im[pol]  <= cur_im[pol][NS-1-:HALO_PRE];
+      tail_sum[pol] <= cur_sum[pol][NS-1-:HALO_PRE];
     end
   end
 
   // window index j holds sample j - HALO_PRE of the cycle in cur
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      win_re[pol][HALO_PRE-1:0]           = tail_re[pol];
-      win_im[pol][HALO_PRE-1:0]           = tail_im[pol];
-      win_re[pol][HALO_PRE+:NS]           = cur_re[pol];
-      win_im[pol][HALO_PRE+:NS]           = cur_im[pol];
-      win_re[pol][HALO_PRE+NS+:HALO_POST] = in_re[pol][HALO_POST-1:0];
-      win_im[pol][HALO_PRE+NS+:HALO_POST] = in_im[pol][HALO_POST-1:0];
+      win_re[pol][HALO_PRE-1:0]            = tail_re[pol];
+      win_im[pol][HALO_PRE-1:0]            = tail_im[pol];
+      win_re[pol][HALO_PRE+:NS]            = cur_re[pol];
+      win_im[pol][HALO_PRE+:NS]            = cur_im[pol];
+      win_re[pol][HALO_PRE+NS+:HALO_POST]  = in_re[pol][HALO_POST-1:0];
+      win_im[pol][HALO_PRE+NS+:HALO_POST]  = in_im[pol][HALO_POST-1:0];
+      win_sum[pol][HALO_PRE-1:0]           = tail_sum[pol];
+      win_sum[pol][HALO_PRE+:NS]           = cur_sum[pol];
+      win_sum[pol][HALO_PRE+NS+:HALO_POST] = in_sum[pol][HALO_POST-1:0];
     end
   end
 
@@ -216,44 +262,67 @@ module osd_mimo #(
     end
   end
 
-  // window index j of the selected span holds sample j - CENTRE + shift
+  // Window index j of the selected span holds sample j - CENTRE + shift. The
+  // span is registered ahead of the multipliers, because a decision arriving
+  // on trial.decided selects it in the same cycle.
+  logic signed [NPOL-1:0][SPAN-1:0][SMP_W-1:0] pick_re;
+  logic signed [NPOL-1:0][SPAN-1:0][SMP_W-1:0] pick_im;
+  logic signed [NPOL-1:0][SPAN-1:0][SMP_SUM_W-1:0] pick_sum;
   logic signed [NPOL-1:0][SPAN-1:0][SMP_W-1:0] span_re;
   logic signed [NPOL-1:0][SPAN-1:0][SMP_W-1:0] span_im;
+  logic signed [NPOL-1:0][SPAN-1:0][SMP_SUM_W-1:0] span_sum;
 
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int j = 0; j < SPAN; j++) begin
         case (shift_sel)
           -2'sd1: begin
-            span_re[pol][j] = win_re[pol][j];
-            span_im[pol][j] = win_im[pol][j];
+            pick_re[pol][j]  = win_re[pol][j];
+            pick_im[pol][j]  = win_im[pol][j];
+            pick_sum[pol][j] = win_sum[pol][j];
           end
           2'sd1: begin
-            span_re[pol][j] = win_re[pol][j+2];
-            span_im[pol][j] = win_im[pol][j+2];
+            pick_re[pol][j]  = win_re[pol][j+2];
+            pick_im[pol][j]  = win_im[pol][j+2];
+            pick_sum[pol][j] = win_sum[pol][j+2];
           end
           default: begin
-            span_re[pol][j] = win_re[pol][j+1];
-            span_im[pol][j] = win_im[pol][j+1];
+            pick_re[pol][j]  = win_re[pol][j+1];
+            pick_im[pol][j]  = win_im[pol][j+1];
+            pick_sum[pol][j] = win_sum[pol][j+1];
           end
         endcase
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    span_re  <= pick_re;
+    span_im  <= pick_im;
+    span_sum <= pick_sum;
+  end
+
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
   // Output lane l of polarization o takes tap k of filter 2o + i on span
-  // index 2l + 2 * CENTRE - k of input polarization i.
-  logic signed [PROD_W-1:0] prod_rr[NPOL][P][NPOL][NTAPS];
-  logic signed [PROD_W-1:0] prod_ii[NPOL][P][NPOL][NTAPS];
-  logic signed [PROD_W-1:0] prod_ri[NPOL][P][NPOL][NTAPS];
-  logic signed [PROD_W-1:0] prod_ir[NPOL][P][NPOL][NTAPS];
+  // index 2l + 2 * CENTRE - k of input polarization i. With tap c + jd and
+  // sample a + jb, the shared product is c (a + b), the real part subtracts
+  // b (c + d) and the imaginary part adds a (d - c). Each product fits PAIR_W
+  // exactly.
+  logic signed [PAIR_W-1:0] prod_shared[NPOL][P][NPOL][NTAPS];
+  logic signed [PAIR_W-1:0] prod_re[NPOL][P][NPOL][NTAPS];
+  logic signed [PAIR_W-1:0] prod_im[NPOL][P][NPOL][NTAPS];
 
-  // one 16 x 12 signed multiplier, the product taking the full PROD_W bits
-  function automatic logic signed [PROD_W-1:0] multiply(logic signed [TAP_W-1:0] tap,
-                                                        logic signed [SMP_W-1:0] sample);
+  // 16 x 13 signed multiplier
+  function automatic logic signed [PAIR_W-1:0] multiply_shared(logic signed [TAP_W-1:0] tap,
+                                                               logic signed [SMP_SUM_W-1:0] sample);
+    return tap * sample;
+  endfunction
+
+  // 17 x 12 signed multiplier
+  function automatic logic signed [PAIR_W-1:0] multiply_part(logic signed [TAP_SUM_W-1:0] tap,
+                                                             logic signed [SMP_W-1:0] sample);
     return tap * sample;
   endfunction
 
@@ -262,10 +331,13 @@ module osd_mimo #(
       for (int l = 0; l < P; l++) begin
         for (int i = 0; i < NPOL; i++) begin
           for (int k = 0; k < NTAPS; k++) begin
-            prod_rr[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], span_re[i][2*l+2*CENTRE-k]);
-            prod_ii[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], span_im[i][2*l+2*CENTRE-k]);
-            prod_ri[o][l][i][k] <= multiply(tap_use_re[2*o+i][k], span_im[i][2*l+2*CENTRE-k]);
-            prod_ir[o][l][i][k] <= multiply(tap_use_im[2*o+i][k], span_re[i][2*l+2*CENTRE-k]);
+            prod_shared[o][l][i][k] <= multiply_shared(
+                tap_use_re[2*o+i][k], span_sum[i][2*l+2*CENTRE-k]
+            );
+            prod_re[o][l][i][k] <= multiply_part(tap_use_sum[2*o+i][k], span_im[i][2*l+2*CENTRE-k]);
+            prod_im[o][l][i][k] <= multiply_part(
+                tap_use_diff[2*o+i][k], span_re[i][2*l+2*CENTRE-k]
+            );
           end
         end
       end
@@ -275,7 +347,19 @@ module osd_mimo #(
   // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
-  // Levels 1 and 2: complex product parts, then both inputs of each tap
+  // Levels 1 and 2: complex product parts, then both inputs of each tap.
+  // The parts wrap at PAIR_W bits, which is exact because the true part
+  // always fits.
+  function automatic logic signed [PAIR_W-1:0] pair_sub(logic signed [PAIR_W-1:0] shared,
+                                                        logic signed [PAIR_W-1:0] part);
+    return shared - part;
+  endfunction
+
+  function automatic logic signed [PAIR_W-1:0] pair_add(logic signed [PAIR_W-1:0] shared,
+                                                        logic signed [PAIR_W-1:0] part);
+    return shared + part;
+  endfunction
+
   logic signed [SUM2_W-1:0] tap_re[NPOL][P][NTAPS];
   logic signed [SUM2_W-1:0] tap_im[NPOL][P][NTAPS];
 
@@ -283,10 +367,16 @@ module osd_mimo #(
     for (int o = 0; o < NPOL; o++) begin
       for (int l = 0; l < P; l++) begin
         for (int k = 0; k < NTAPS; k++) begin
-          tap_re[o][l][k] <= SUM2_W'(PAIR_W'(prod_rr[o][l][0][k]) - PAIR_W'(prod_ii[o][l][0][k]))
-              + SUM2_W'(PAIR_W'(prod_rr[o][l][1][k]) - PAIR_W'(prod_ii[o][l][1][k]));
-          tap_im[o][l][k] <= SUM2_W'(PAIR_W'(prod_ri[o][l][0][k]) + PAIR_W'(prod_ir[o][l][0][k]))
-              + SUM2_W'(PAIR_W'(prod_ri[o][l][1][k]) + PAIR_W'(prod_ir[o][l][1][k]));
+          tap_re[o][l][k] <= SUM2_W'(pair_sub(
+              prod_shared[o][l][0][k], prod_re[o][l][0][k]
+          )) + SUM2_W'(pair_sub(
+              prod_shared[o][l][1][k], prod_re[o][l][1][k]
+          ));
+          tap_im[o][l][k] <= SUM2_W'(pair_add(
+              prod_shared[o][l][0][k], prod_im[o][l][0][k]
+          )) + SUM2_W'(pair_add(
+              prod_shared[o][l][1][k], prod_im[o][l][1][k]
+          ));
         end
       end
     end
@@ -359,8 +449,6 @@ module osd_mimo #(
 
   logic signed [NPOL-1:0][P-1:0][SYM_W-1:0] sat_re;
   logic signed [NPOL-1:0][P-1:0][SYM_W-1:0] sat_im;
-  logic signed [NPOL-1:0][P-1:0][SYM_W-1:0] pad_re [OUT_PAD];
-  logic signed [NPOL-1:0][P-1:0][SYM_W-1:0] pad_im [OUT_PAD];
 
   always_ff @(posedge clk) begin
     for (int o = 0; o < NPOL; o++) begin
@@ -369,19 +457,12 @@ module osd_mimo #(
         sat_im[o][l] <= saturate(sum_im[o][l]);
       end
     end
-
-    pad_re[0] <= sat_re;
-    pad_im[0] <= sat_im;
-    for (int s = 1; s < OUT_PAD; s++) begin
-      pad_re[s] <= pad_re[s-1];
-      pad_im[s] <= pad_im[s-1];
-    end
   end
 
-  assign out.x_re = pad_re[OUT_PAD-1][0];
-  assign out.x_im = pad_im[OUT_PAD-1][0];
-  assign out.y_re = pad_re[OUT_PAD-1][1];
-  assign out.y_im = pad_im[OUT_PAD-1][1];
+  assign out.x_re = sat_re[0];
+  assign out.x_im = sat_im[0];
+  assign out.y_re = sat_re[1];
+  assign out.y_im = sat_im[1];
 
   assign out.valid = valid_pipe[LAT_MIMO-1];
   assign out.sb    = sb_pipe[LAT_MIMO-1];
