@@ -21,6 +21,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 KNOWN = "dv/tests/known_failures.txt"
@@ -54,15 +55,30 @@ SKIP = re.compile(r"^\s*(//|logic|input|output|localparam|parameter|typedef|"
                   r"function|endfunction|always|default)")
 
 
-def candidates(unit):
+def added_lines(path, since):
+    """Line numbers of path added or changed since the revision since."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", path],
+                         capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(unit, since=None):
     rows = []
     folder = os.path.join("rtl", unit)
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv"):
             continue
         path = os.path.join(folder, name)
+        fresh = added_lines(path, since) if since else None
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
+                if fresh is not None and number not in fresh:
+                    continue
                 if SKIP.match(text) or not text.strip():
                     continue
                 if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
@@ -107,7 +123,7 @@ def draw(args):
     tests = dict(item.split("=", 1) for item in args.test)
     pool = {"control": [], "datapath": []}
     for unit in UNITS:
-        for row in candidates(unit):
+        for row in candidates(unit, args.since):
             pool[row[2]].append((unit,) + row)
     half = args.count // 2
     drawn = (shuf(pool["control"], half, args.seed_file)
@@ -130,7 +146,47 @@ def draw(args):
             })
 
 
-def run_one(row, build):
+def cache_environment():
+    """Compiler cache settings for the sub-makes."""
+    env = dict(os.environ)
+    if shutil.which("ccache") and "OBJCACHE" not in env:
+        env["OBJCACHE"] = "ccache"
+    if env.get("OBJCACHE") == "ccache":
+        # Every copy of the tree compiles the same generated C++ under its own
+        # path, so paths are made relative and the directory is kept out of
+        # the hash. The precompiled header needs the two pch sloppiness flags.
+        env.setdefault("CCACHE_DIR", os.path.abspath("build/ccache"))
+        env.setdefault("CCACHE_BASEDIR", os.path.abspath("."))
+        env.setdefault("CCACHE_NOHASHDIR", "1")
+        env.setdefault("CCACHE_SLOPPINESS",
+                       "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
+
+
+def build_key(row):
+    test = row["test"]
+    return "top" if test.startswith("top:") else test
+
+
+def run_test(work, row, env):
+    """Builds and runs the row's catching test in the copy."""
+    test = row["test"]
+    if not test.startswith("top:"):
+        return subprocess.run(["make", "-C", work, "mutant-test", "MUTANT_TEST=" + test],
+                              capture_output=True, text=True, env=env)
+    built = subprocess.run(["make", "-C", work, "tb-p8"], capture_output=True, text=True,
+                           env=env)
+    if built.returncode != 0:
+        return built
+    names = test[len("top:"):].split(",")
+    ran = subprocess.run(["dv/tb/run_tests.sh", "-j", str(len(names)), "build/tb_p8"] + names,
+                         cwd=work, capture_output=True, text=True, env=env)
+    ran.stdout = built.stdout + ran.stdout
+    ran.stderr = built.stderr + ran.stderr
+    return ran
+
+
+def run_one(row, build, env):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -147,32 +203,56 @@ def run_one(row, build):
         # that text stands exactly once in the file
         matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return "LINE-GONE"
+            return "LINE-GONE", 0.0
         number = matches[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run(["make", "-C", work, "mutant-test", "MUTANT_TEST=" + row["test"]],
-                            capture_output=True, text=True)
+    start = time.time()
+    result = run_test(work, row, env)
+    seconds = time.time() - start
     log = result.stdout + result.stderr
     with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
         handle.write(log)
     ran = re.search(r"^(\d+ passed, \d+ failed|FAIL |TEST \S+ FAIL)", log, re.M) is not None
     if result.returncode != 0 and not ran:
-        return "NO-BUILD"
+        return "NO-BUILD", seconds
     shutil.rmtree(work, ignore_errors=True)
-    return "KILLED" if result.returncode != 0 else "SURVIVED"
+    return ("KILLED" if result.returncode != 0 else "SURVIVED"), seconds
 
 
 def run(args):
-    with open(TABLE) as handle:
+    with open(TABLE, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     rows = [r for r in rows if not args.units or r["unit"] in args.units]
+    rows = [r for r in rows if not args.ids or r["id"] in args.ids]
     os.makedirs(args.build, exist_ok=True)
+    env = cache_environment()
+
+    # The unmutated P = 8 testbench is built first, so every copy finds its
+    # objects in the cache. After make test this is a no-op.
+    if any(build_key(r) == "top" for r in rows):
+        with open(os.path.join(args.build, "reference.log"), "w") as handle:
+            subprocess.run(["make", "tb-p8"], stdout=handle, stderr=subprocess.STDOUT, env=env)
+
+    # The first mutant of each unit testbench runs before the others of that
+    # testbench, for the same reason.
+    leaders = {}
+    for row in rows:
+        if build_key(row) != "top":
+            leaders.setdefault(build_key(row), row["id"])
+    first = ([r for r in rows if leaders.get(build_key(r)) == r["id"]]
+             + [r for r in rows if build_key(r) == "top"])
+    rest = [r for r in rows if r not in first]
+    outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda r: run_one(r, args.build), rows))
+        for wave in (first, rest):
+            for row, verdict in zip(wave, pool.map(lambda r: run_one(r, args.build, env), wave)):
+                outcome[row["id"]] = verdict
+    verdicts = [outcome[r["id"]] for r in rows]
+
     waived = set(args.waived)
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -188,9 +268,9 @@ def run(args):
                     known.add(line.split()[0].split(":", 1)[1])
     failures = 0
     kills = 0
-    for row, verdict in zip(rows, verdicts):
-        print("MUTANT %s %s %s %s:%s %s" % (row["id"], verdict, row["unit"], row["file"],
-                                           row["line"], row["test"]))
+    for row, (verdict, seconds) in zip(rows, verdicts):
+        print("MUTANT %s %s %s %s:%s %s %.0f s" % (row["id"], verdict, row["unit"], row["file"],
+                                                  row["line"], row["test"], seconds))
         if verdict == "KILLED":
             kills += 1
             print("PASS  mutant %s" % row["id"])
@@ -215,11 +295,13 @@ def main():
     d.add_argument("--test", action="append", default=[],
                    help="UNIT=TEST, or default=TEST")
     d.add_argument("--append", action="store_true")
+    d.add_argument("--since", help="draw only lines added since this git revision")
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--units", nargs="*", default=[])
+    r.add_argument("--ids", nargs="*", default=[])
     r.add_argument("--waived", nargs="*", default=[])
-    r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

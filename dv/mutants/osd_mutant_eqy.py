@@ -6,6 +6,7 @@
 import argparse
 import csv
 import os
+import re
 import subprocess
 import sys
 import time
@@ -20,6 +21,7 @@ FILE_LIST = "rtl/osd.f"
 PROOFS = {
     "M14": ("osd_timing_track", False, (8,)),
     "M18": ("osd_tap_update", True, (8,)),
+    "M23": ("osd_fe_iq", False, (8,)),
     "M24": ("osd_freq_nco", False, (8,)),
     "M25": ("osd_car_sync", False, (8,)),
     "M27": ("osd_car_vv", False, (8,)),
@@ -29,14 +31,20 @@ PROOFS = {
 # instead of eqy. M18 changes a reset value, so one register differs until it
 # is first written, and eqy cuts the design at every matched register, which
 # loses the invariant that hides the difference. The probe module names the
-# invariant, and the changed register is left out of the matching. eqy ran
-# out of 6 GB while partitioning osd_car_sync into thousands of parts, so the
-# two carrier modules are proved the same way.
+# invariant, and the changed register is left out of the matching. M23 only
+# differs while the IQ accumulator is outside its clamped range, which
+# induction over two cycles excludes and a single partition cannot.
 INDUCTION = {
     "M18": ("dv/mutants/osd_tap_burst_probe.sv", ["dc_valid_q"]),
-    "M25": (None, []),
-    "M27": (None, []),
+    "M23": (None, []),
 }
+
+# Both designs are read into one miter, optimized together and handed to ABC.
+# eqy ran out of 6 GB while partitioning osd_car_sync, and the carrier modules
+# are too deep for SAT per net. The out-of-range loop passes elaborate to no
+# logic, so Yosys merges the two netlists and ABC proves the miter output
+# constant.
+MITER = ("M25", "M27")
 
 
 def mutate(row, work):
@@ -99,8 +107,37 @@ def induction_script(module, from_top, p, gold_f, gate_f, blacklist):
     return "\n".join(text) + "\n"
 
 
+def miter_script(module, from_top, p, gold_f, gate_f, aiger):
+    text = []
+    for name, flist in (("gold", gold_f), ("gate", gate_f)):
+        text += [read_script(flist, module, from_top, p), "flatten", "opt_clean",
+                 "rename %s %s" % (module, name), "design -stash %s" % name]
+    text += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+             "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter",
+             "flatten", "opt -fast", "memory_map", "opt -fast", "techmap", "opt -fast",
+             "dffunmap", "async2sync", "dffunmap", "aigmap", "opt_clean",
+             "setundef -anyseq -undriven", "write_aiger -zinit %s" % aiger]
+    return "\n".join(text) + "\n"
+
+
 def prove(mutant, row, module, from_top, p, work):
     gate_file = mutate(row, work)
+    if mutant in MITER:
+        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
+        gold_f = file_list(os.path.join(work, "gold.f"), "", "")
+        aiger = os.path.join(work, "miter.aig")
+        script = os.path.join(work, "miter.ys")
+        with open(script, "w") as handle:
+            handle.write(miter_script(module, from_top, p, gold_f, gate_f, aiger))
+        built = subprocess.run(["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script],
+                               capture_output=True, text=True)
+        result = subprocess.run(["yosys-abc", "-c", "read_aiger %s; print_stats; dprove" % aiger],
+                                capture_output=True, text=True)
+        log = built.stdout + built.stderr + result.stdout + result.stderr
+        with open(os.path.join(work, "proof.log"), "w") as handle:
+            handle.write(log)
+        proved = re.search(r"^(UNSATISFIABLE|Networks are equivalent)", result.stdout, re.M)
+        return built.returncode == 0 and result.returncode == 0 and proved is not None
     if mutant in INDUCTION:
         probe, names = INDUCTION[mutant]
         gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file, probe)

@@ -1,0 +1,200 @@
+// =============================================================================
+// osd_tb_directed.svh : directed matching, context and DGD tests
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Late edge: starts just past the late tolerance
+// ---------------------------------------------------------------------------
+// A start placed after the window is never remembered against the grant, so
+// the grant is reported MISSED, or OK when the start is placed inside the
+// tolerance. The offsets sweep the late edge in steps of two symbols, so at
+// least one start is placed while the grant is still the head.
+task automatic test_late_edge();
+  localparam int Width = 4;
+  localparam int Count = 12;
+  int          det_count[2] = '{2, 1};
+  osd_tb_burst b        [2]           [Count];
+  longint      w;
+  setup_receiver();
+  w = now() + 100;
+  foreach (det_count[d]) begin
+    // With one sub-block per start, a P = 8 start can also fall in the
+    // cycle in which the window closes. The change waits for the line to
+    // be idle.
+    while (now() < w - 100) @(posedge clk);
+    reg_write(12'h024, 32'h0002_1000 | 32'(det_count[d]));
+    for (int i = 0; i < Count; i++) begin
+      longint late_symbols = 18 + 2 * i;
+      b[d][i] = new_grant(80 + i, w, Width, 48);
+      add_burst(b[d][i], (w + Width) * NS + 2 * late_symbols, HIGH_ESN0, 0.0);
+      expect_status(b[d][i], ALLOW_MISSED | ALLOW_OK);
+      send(b[d][i]);
+      w += 200;
+    end
+  end
+  wait_done(w - now() + 2000);
+  foreach (b[d, i]) begin
+    if (b[d][i].reported && b[d][i].report.status == ST_EARLY)
+      osd_tb_log::error($sformatf("%s EARLY for a start after its window", b[d][i].name()));
+  end
+  foreach (det_count[d])
+    figure($sformatf(
+           "det_count=%0d late_status=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d",
+           det_count[d],
+           b[d][0].report.status,
+           b[d][1].report.status,
+           b[d][2].report.status,
+           b[d][3].report.status,
+           b[d][4].report.status,
+           b[d][5].report.status,
+           b[d][6].report.status,
+           b[d][7].report.status,
+           b[d][8].report.status,
+           b[d][9].report.status,
+           b[d][10].report.status,
+           b[d][11].report.status
+           ));
+  summarize_llr();
+endtask
+
+// ---------------------------------------------------------------------------
+// Context prior: an APB entry reaches the burst, an empty one does not
+// ---------------------------------------------------------------------------
+// The second grant is armed while the first burst is still acquiring, so the
+// table's read port then returns the empty entry of the second ONU.
+task automatic test_ctx_prior();
+  localparam int OnuPrior = 30;
+  localparam int OnuEmpty = 31;
+  osd_tb_burst first;
+  osd_tb_burst second;
+  longint      w;
+  int          code;
+  setup_receiver();
+  reg_write(12'h004, 32'h0000_03FF);
+
+  w     = now() + 200;
+  first = clean_burst(OnuPrior, w, 64);
+  code  = int'(first.truth(0) * 4194304.0);
+  reg_write(12'h804 + 8 * OnuPrior, {1'b1, 11'h000, 20'(code)});
+  send(first);
+  second = clean_burst(OnuEmpty, w + 110, 64);
+  send(second);
+  wait_done(w + 110 - now() + 2000);
+
+  if (!first.reported || !first.report.flags[FLAG_FREQ_PRI])
+    osd_tb_log::error($sformatf("%s FREQ_PRIOR clear with a valid context entry", first.name()));
+  if (!second.reported || second.report.flags[FLAG_FREQ_PRI])
+    osd_tb_log::error($sformatf("%s FREQ_PRIOR set with an empty context entry", second.name()));
+  figure($sformatf(
+         "prior_code=%0d first_flags=%08b second_flags=%08b",
+         code,
+         first.report.flags,
+         second.report.flags
+         ));
+  summarize_llr();
+endtask
+
+// ---------------------------------------------------------------------------
+// DGD estimate against its bound only
+// ---------------------------------------------------------------------------
+// The channels of the monitor train, judged on the DGD alone. The SNR and
+// EVM bounds are left to monitor_short.
+task automatic test_monitor_dgd();
+  localparam int Count = 20;
+  osd_tb_burst b;
+  longint      start;
+  int          first;
+  int          judged = 0;
+  int          in_bound = 0;
+  real         square_sum = 0.0;
+
+  max_cycles = cycle_count + longint'(Count) * (128 + GUARD_MIN + 4) + 20000;
+  ch_dgd_max = 0.5;
+  setup_receiver();
+  first = grants.size();
+
+  start = (now() + 100) * NS;
+  for (int i = 0; i < Count; i++) begin
+    longint ws = start / NS - 1;
+    b = new_grant(osd_tb_rand::range(0, NONU - 1), ws, 4, 128);
+    ch_pdl = osd_tb_rand::uniform(0.0, 3.0);
+    add_burst(b, start, osd_tb_rand::uniform(7.0, 20.0), osd_tb_rand::uniform(-7.5, 7.5));
+    expect_status(b, ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+    b.check_ber     = 1'b1;
+    b.max_ber       = 1.0;
+    b.check_latency = 1'b0;
+    send(b);
+    start += (128 + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
+  end
+  ch_pdl = 0.0;
+  wait_done(start / NS - now() + 3000);
+
+  for (int i = first; i < first + Count; i++) begin
+    osd_report_t r;
+    real         error;
+    b = grants[i];
+    r = b.report;
+    if (!b.reported || mon_status(r) != ST_OK || !mon_locked(r)) continue;
+    judged++;
+    error = mon_dgd(r) - osd_model_true(b.h, 7);
+    square_sum += error * error;
+    if (error <= MON_DGD_TOL && error >= -MON_DGD_TOL) in_bound++;
+    else $display("OUTSIDE %s dgd %0.3f true %0.3f", b.name(), mon_dgd(r), osd_model_true(b.h, 7));
+  end
+
+  figure($sformatf(
+         "bursts=%0d judged=%0d in_bound=%0d required=%0d",
+         Count,
+         judged,
+         in_bound,
+         (MON_WITHIN_PCT * judged) / 100
+         ));
+  if (judged > 0) figure($sformatf("rms_error dgd_sym=%0.4f", $sqrt(square_sum / judged)));
+  if (judged == 0) osd_tb_log::error("no burst reported OK with LOCKED, no DGD judged");
+  else if (in_bound < (MON_WITHIN_PCT * judged) / 100)
+    osd_tb_log::error($sformatf(
+                      "%0d of %0d bursts within the DGD bound, %0d required",
+                      in_bound,
+                      judged,
+                      (MON_WITHIN_PCT * judged) / 100
+                      ));
+  summarize_llr();
+endtask
+
+// ---------------------------------------------------------------------------
+// Gain above the usable range: clipped bursts against the model's gain
+// ---------------------------------------------------------------------------
+// Only here does a sub-block power reach the top bit of its field, so only
+// the gain is judged. The model measures the same clipped samples.
+task automatic test_gain_high();
+  real         power                   [3] = '{16.0, 18.0, 20.0};
+  osd_tb_burst b                       [3];
+  longint      w;
+  string       text = "gain_error_db=";
+  setup_receiver();
+  w = now() + 100;
+  foreach (power[i]) begin
+    b[i] = grant_burst(90 + i, w, 8, 64, osd_tb_rand::range(NS, 6 * NS), HIGH_ESN0, power[i]);
+    expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+    send(b[i]);
+    w = next_window(b[i], 40);
+  end
+  wait_done(w - now() + 2000);
+  foreach (b[i]) begin
+    real g_true;
+    real g_error;
+    if (!b[i].reported || b[i].report.status == ST_SYNC_FAIL) begin
+      osd_tb_log::error($sformatf("%s at %0.1f dB not received", b[i].name(), power[i]));
+      continue;
+    end
+    g_true  = b[i].truth(1);
+    g_error = 20.0 * $log10((real'(b[i].report.gain) + 0.5) / (g_true + 0.5));
+    text    = {text, $sformatf("%0.2f,", g_error)};
+    if (g_error > GAIN_TOL_DB || g_error < -GAIN_TOL_DB)
+      osd_tb_log::error(
+          $sformatf(
+          "%s gain %0d, model %0.1f at %0.1f dB", b[i].name(), b[i].report.gain, g_true, power[i]));
+  end
+  figure(text);
+  summarize_llr();
+endtask
