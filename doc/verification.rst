@@ -80,8 +80,9 @@ follows it without a gap. The checks below are made on every beat.
    * - Pilot mask
      - set exactly at payload symbols n with n mod 64 = 0
    * - Zero slots
-     - slots b = 2 and 3, and every slot of a position without a payload
-       symbol, are zero
+     - slots b = 2 and 3 on DP-QPSK bursts and on the pilots of every
+       burst, and every slot of a position without a payload symbol, are
+       zero
    * - Range
      - every LLR within +/-15
    * - Latency
@@ -90,10 +91,16 @@ follows it without a gap. The checks below are made on every beat.
        placed at the detected start
    * - Bits
      - hard decision (negative LLR is bit 1) against ``osd_model_bit``, a zero
-       LLR counted as half an error
+       LLR counted as half an error, on bits 0 and 1 of DP-QPSK symbols and
+       pilots and on all four bits of DP-16QAM data symbols
+   * - Level pairs
+     - at a fixed ``llr_scale_man``, for every DP-16QAM dimension whose two
+       LLRs are below 15 in magnitude, abs(L0) + L2 (L2 >= 0) or
+       abs(L0) + 2 L2 (L2 < 0) within 1.5 of 324 s16 / 2^17, where
+       s16 = round(``llr_scale_man`` x 29309 / 2^16)
    * - Slips
-     - a run starts when 16 of the last 32 symbols of one polarization are
-       wrong and ends when at most 4 are
+     - a run starts when 16 of the last 32 symbols of one polarization have
+       a wrong bit and ends when at most 4 have
 
 2.2 Reports
 -----------
@@ -130,6 +137,15 @@ compared with the model.
      - at most 0.25 of the symbol amplitude
    * - ``snr`` (``smoke`` only)
      - within 0.5 dB of the value that the EVM gives
+
+DP-16QAM bursts get two further checks. Their BER may be at most twice
+that of the model's own receiver on the same samples, so it is zero where the
+model makes no error, and a burst for which the model gives no bit count
+fails. The estimates ``dgd``, ``pdl``, ``freq_acq``, ``freq``, ``snr`` and
+``evm`` of the bursts reported OK with LOCKED are compared with the bounds
+of section 9.4 of the interface specification, and at least 95% of them
+(rounded down) must meet every bound in each test. A test whose DP-16QAM
+bursts never reach OK with LOCKED fails, because nothing was judged.
 
 2.3 Ports
 ---------
@@ -231,7 +247,8 @@ following table.
      - OK, OK, then COLLISION without LLRs
      -
    * - ``invalid``
-     - one grant per invalid code (LATE twice), around two valid grants
+     - one grant per invalid code in use (LATE twice), around two valid
+       grants, the LENGTH grant with ``fmt`` 1
      - INVALID with the code, the valid grants OK, an invalid grant takes no
        part in the overlap check
      -
@@ -344,6 +361,26 @@ following table.
        after window cycle 0 has left the delay line
      - COLLISION with LLRs and the COLLISION flag, then a clean burst OK
      - status and flags
+   * - ``qam_clean``
+     - six DP-16QAM bursts of 48 to 128 cycles at Es/N0 22 dB, the last two
+       at ``llr_scale_man`` 5428 (21.2)
+     - OK with LOCKED, every field checked, BER within the model's, level
+       pairs exact, counters match the ports, estimates within bounds
+     - BER of the RTL and of the model receiver per burst
+   * - ``qam_mixed``
+     - six DP-QPSK (20 dB) and six DP-16QAM (22 dB) bursts of 48 to 128
+       cycles in random order at 32-cycle guards
+     - all OK with LOCKED, every field checked, no COLLISION flag, DP-QPSK
+       without bit errors, DP-16QAM as ``qam_clean``
+     - as ``qam_clean``
+   * - ``qam_same_onu``
+     - one ONU sends a DP-QPSK burst (+4 dB) and two DP-16QAM bursts (-4 and
+       0 dB) at 32-cycle guards with offsets within 20 MHz of each other,
+       ``freq_prior_enable`` set
+     - all OK with LOCKED, every field checked, no FREQ_PRIOR on the first
+       burst, FREQ_PRIOR on the third, context entry valid with the third
+       burst's gain, clock phase and frequency
+     - FREQ_PRIOR of each burst, context words
    * - ``acquisition``
      - 500 bursts of 128 cycles at 32-cycle guards, Es/N0 7 dB, DGD up to
        half a symbol, random ONU, power within +/-7.5 dB
@@ -362,11 +399,24 @@ following table.
        most 3e-2
      - bursts that held lock, BER per burst (``+rotation=`` in rad/s and
        ``+dgd_max=`` in symbols give a control run)
+   * - ``acquisition16``
+     - as ``acquisition`` with DP-16QAM payloads at Es/N0 14 dB
+     - as ``acquisition``
+     - as ``acquisition``
+   * - ``penalty16``
+     - 8 DP-16QAM bursts of 128 cycles at each of 16, 17, 18, 19 and 20 dB
+     - BER judged against DP-16QAM theory by the model's script, at most
+       1.0 dB penalty at 1e-3
+     - BER per point
+   * - ``tracking16``
+     - as ``tracking`` with DP-16QAM payloads at Es/N0 15 dB
+     - as ``tracking``
+     - as ``tracking``
 
 Every test keeps the reset values of the detector thresholds (``DET_ON``
-and ``DET_OFF``). ``acquisition``, ``penalty`` and ``tracking`` run outside the
-default list. The rotation rate of ``tracking`` is scaled by P / 64 at
-P = 8, like the offsets.
+and ``DET_OFF``). ``acquisition``, ``penalty``, ``tracking`` and their
+DP-16QAM versions run outside the default list. The rotation rate of
+``tracking`` is scaled by P / 64 at P = 8, like the offsets.
 
 4. Readings of the specification
 ================================
@@ -441,6 +491,20 @@ Where the specification leaves room, the tests take the readings below.
    * - LOW_CONFIDENCE with SYNC_FAIL
      - a degenerate preamble may also fail frame sync, and SYNC_FAIL then
        wins by priority with the LOW_CONF flag set
+   * - Context forwarding at the minimum guard
+     - a burst's write-back comes about 60 cycles after its last symbol
+       leaves the delay line, later than the handover of the next burst of
+       its ONU but before that of the one after. ``qam_same_onu`` therefore
+       requires FREQ_PRIOR only on the third burst, whose grant was armed
+       while the entry was still invalid, and leaves it free on the second
+   * - BER of DP-16QAM bursts
+     - the implementation floor makes a few bit errors possible at 22 dB, so
+       the model's receiver, which sees the same samples, sets the limit
+       instead of a fixed zero
+   * - Fixed LLR scale
+     - ``llr_scale_man`` takes the place of the burst's scale s, and the
+       DP-16QAM LLRs of a dimension come from one sample y, so the level
+       pair rule of section 2.1 holds whatever the noise
    * - Power step after window cycle 0
      - the COLLISION condition of section 7.3 of the interface specification
        holds while the burst is active, so a step seen after window cycle 0
@@ -453,9 +517,12 @@ Where the specification leaves room, the tests take the readings below.
 ``build/tb_p8`` and then runs the list in ``dv/tb/tests.txt`` on both at
 once, each with half of ``TB_JOBS`` (the core count by default). The
 stimulus knobs are compiled by ``dv/tb/tb.mk`` apart from the model archive
-and linked into both builds. ``make
-test-acq``, ``make test-penalty`` and ``make test-tracking`` run the long
-target tests at P = 64. ``dv/tb/run_tests.sh`` runs a list on one build,
+and linked into both builds. ``make test-acq``, ``make test-penalty`` and
+``make test-tracking`` run the long target tests at P = 64, and ``make
+test-acq16``, ``make test-penalty16`` and ``make test-tracking16`` run their
+DP-16QAM versions. The penalty runs write their points to a file in the
+log folder, and the model's BER script judges it with the limit of the
+format (0.6 dB or 1.0 dB). ``dv/tb/run_tests.sh`` runs a list on one build,
 prints each result and the figures, and ends with ``N passed, M failed``. A
 failure whose test is named in ``dv/tests/known_failures.txt`` is reported as
 known and does not make the script exit non-zero. The seed is set with
@@ -483,7 +550,7 @@ is counted from the FIGURE lines and the logs.
      - Reached by
    * - every report status 0 to 7
      - status tests
-   * - every invalid code 1 to 5
+   * - every invalid code in use (1, 3, 4 and 5)
      - ``invalid``
    * - start at every sub-block of a cycle at P = 64 and every sample phase at
        P = 8
@@ -511,9 +578,63 @@ is counted from the FIGURE lines and the logs.
      - ``half_reset``
    * - payload and preamble jobs in the Stokes solver together
      - ``half_solver``
+   * - DP-QPSK and DP-16QAM bursts back to back in both orders
+     - ``qam_mixed``
+   * - DP-16QAM burst after a DP-QPSK burst of the same ONU, and a
+       write-back forwarded into an armed grant
+     - ``qam_same_onu``
+   * - DP-16QAM LLRs at the burst's scale and at a fixed scale
+     - ``qam_clean``
 
 7. Results
 ==========
+
+7.1 DP-16QAM tests
+------------------
+
+The DP-16QAM tests were run at seed 1 on the design of commit 7ba557b, which
+holds the shared DP-16QAM definitions (mapping, LLR layout, EVM decisions
+and QAM_CFG) but not yet the DP-16QAM logic, so every DP-16QAM grant is
+reported INVALID with code 2. The default list was run by
+``dv/tb/run_tests.sh -j 3 -s 1`` on ``build/tb_p8`` and on ``build/tb_p64``.
+The target tests were not run at P = 64. At P = 8 they ran once each, as a
+check of the test itself, with 20 bursts (``acquisition16``), 3 bursts of
+512 cycles (``tracking16``) and the full list of points (``penalty16``).
+``registers`` expects the QAM_CFG reset value 0x000F08A9, which the design
+does not have yet. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - P = 64
+     - P = 8
+   * - ``qam_clean``
+     - FAIL, every DP-16QAM grant INVALID with code 2
+     - FAIL, every DP-16QAM grant INVALID with code 2
+   * - ``qam_mixed``
+     - FAIL, as at P = 8
+     - FAIL, the six DP-16QAM grants INVALID, the six DP-QPSK bursts OK
+       without bit errors
+   * - ``qam_same_onu``
+     - FAIL, as at P = 8
+     - FAIL, both DP-16QAM grants INVALID, the context entry holds the
+       DP-QPSK burst's gain (4 dB off the third burst's)
+   * - ``acquisition16``, ``penalty16``, ``tracking16``
+     - not run
+     - FAIL, every DP-16QAM grant INVALID
+   * - ``registers``
+     - PASS, run before the test took the new reset value
+     - FAIL, QAM_CFG reads 0x00060898 after reset
+   * - ``monitor_short``
+     - FAIL, 10 of 20 bursts within every bound, as before
+     - FAIL, 9 of 19 bursts within every bound, as before
+   * - all others (34)
+     - PASS
+     - PASS
+
+7.2 Earlier results
+-------------------
 
 The results below were measured at seed 1 on the design of commit 61d4479,
 which holds the shared definitions of the half-symbol trial but not yet its

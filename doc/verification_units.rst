@@ -259,6 +259,36 @@ source has stopped.
      - QPSK burst right behind ``qam_rde_only``
      - errors taken from window cycle 32, no radius-directed step
 
+A re-seed restarts the hand-off from the window cycle c_r of the last active
+equalizer output of the burst up to the re-seed load. The checker clears the
+radius-directed stop at that load and refuses 16QAM errors below
+max(32, c_r) + ``rde_cycles``. Both re-seed cases return errors that pull
+output Y onto X until the taps turn singular, and the nearest 16QAM point
+after the re-seed. The errors of the seven equalizer cycles from the load
+are left out, and their slots get stale errors of the epoch before the load
+with a window cycle 4 past the new gate. The gaps of every sixteenth cycle
+start 8 cycles past the new gate. The cases are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``qam_reseed``
+     - tilted seed, ``rde_shift`` 9, ``dd16_shift`` 10, ``rde_cycles`` 16,
+       re-seed enabled, one confident payload estimate
+     - one re-seed after the first error taken, radius-directed steps from
+       the first output on the new taps, new errors on both sides of the
+       gate with those below it refused, the first error taken at the gate,
+       and no radius-directed step after it
+   * - ``qam_reseed_long``
+     - as ``qam_reseed`` with ``rde_cycles`` 200 and 450 cycles, so the new
+       gate lies past the last window cycle
+     - radius-directed steps up to the last output of the burst, no error
+       taken after the load, ``tap_dd`` held high
+
 4. Carrier recovery
 ===================
 
@@ -382,7 +412,8 @@ update's cycles from an accepted source to its tap write (8 by default).
 
 The results below were measured at seed 1. Carrier recovery and the tap
 update ran on copies of the unit RTL of the current specification, which
-includes the 16QAM paths of both units. The frequency estimator row is the
+includes the 16QAM paths of both units and the gate that a re-seed sets for
+16QAM errors. The frequency estimator row is the
 earlier result and was not run again with these additions. The results are
 given in the following table.
 
@@ -399,8 +430,8 @@ given in the following table.
      - 2335 passed, 0 failed
      - 1039 passed, 0 failed
    * - ``test-unit-tap-update``
-     - 317 passed, 0 failed
-     - 314 passed, 0 failed
+     - 362 passed, 0 failed
+     - 359 passed, 0 failed
 
 On the QPSK-only design of the two units every QPSK group still passes,
 and only the 16QAM groups fail. The counts are given in the following
@@ -424,4 +455,13 @@ channel, ``err``, ``ffb``, slip pulses and the hard decisions of the 16QAM
 bursts. The
 tap update failures are the steps of the radius-directed and 16QAM
 decision-directed sources and ``tap_dd``, which rises with the first error
-of window cycle 32.
+of window cycle 32. These counts were taken before the re-seed cases were
+added and were not measured again.
+
+On the tap update of the earlier rule, in which a re-seed keeps the
+radius-directed stop and the gate at 32 + ``rde_cycles``, every group but
+the two re-seed cases passes. The run gives 357 passed and 5 failed at
+P = 8 and 354 passed and 5 failed at P = 64. The failures are the
+radius-directed steps missing after the load, the steps of errors taken
+below the new gate, and in ``qam_reseed_long`` tap writes without an
+accepted source.

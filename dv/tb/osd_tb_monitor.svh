@@ -520,7 +520,8 @@ task automatic mon_watch(int first, int count);
     r = b.report;
     if (!mon_measured(r)) continue;
     mon_running_update(r);
-    expected_burst = {1'b1, 6'h0, mon_locked(r), 4'h0, 4'(mon_status(r)), b.grant.onu, b.grant.tag};
+    expected_burst = {1'b1, 6'h0, mon_locked(r), 3'h0, b.grant.fmt, 4'(mon_status(r)), b.grant.onu,
+                      b.grant.tag};
     mon_read(MON_BURST_ADDR, burst_before, waits);
     for (int a = 0; a < 6; a++) mon_read(MON_DGD_ADDR + 4 * a, value[a], waits);
     mon_read(MON_BURST_ADDR, burst_after, waits);

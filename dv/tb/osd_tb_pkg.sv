@@ -31,6 +31,9 @@ package osd_tb_pkg;
   localparam real EVM_MAX = 0.25;
   localparam real SNR_TOL_DB = 0.5;
   localparam real CYCLE_HZ = 400.0e6;
+  // 2 a of the 16QAM grid in symbol codes
+  localparam int QAM_G_SUM = 324;
+  localparam int LLR_MAX = 15;
 
   // status masks for the allowed outcome of a grant
   localparam bit [7:0] ALLOW_OK = 8'(1 << ST_OK);
@@ -149,6 +152,9 @@ package osd_tb_pkg;
     bit check_monitor;  // EVM and SNR fields
     bit check_latency = 1'b1;
     bit check_clock_line;  // CLK_FALLBACK only where the model finds the line weak
+    bit check_bounds;  // monitor estimates against their bounds, counted per test
+    bit ber_from_model;  // bit errors limited by the model receiver's own count
+    real llr_sum = -1.0;  // |L0| + L2 of a 16QAM dimension at a fixed scale, or off
 
     // LLR stream results
     bit llr_started;
@@ -170,6 +176,8 @@ package osd_tb_pkg;
     real grid_offset = 99.0;  // offset of the reported clock phase that fits them
     int zero_from = -1;  // first payload symbol of the trailing zero run
     bit any_nonzero;
+    int llr_sum_checked;
+    int llr_sum_wrong;
 
     // report results
     bit reported;
@@ -194,6 +202,35 @@ package osd_tb_pkg;
 
     function int tx_bit(int pol, int n, int b);
       return knob ? osd_knobs_bit(h, pol, n, b) : osd_model_bit(h, pol, n, b);
+    endfunction
+
+    function bit qam();
+      return grant.fmt != 1'b0;
+    endfunction
+
+    // bits of payload symbol n, four on 16QAM data symbols
+    function int symbol_bits(longint n);
+      return (qam() && (n % PILOT_PERIOD != 0)) ? 4 : 2;
+    endfunction
+
+    // The model receiver runs on the same samples, so its own bit errors
+    // set the limit. A model without that count cannot judge the burst.
+    function bit model_ber_ok(output string why);
+      real model_errors = osd_model_estimate(h, 10);
+      real model_bits = osd_model_estimate(h, 11);
+      real allowed;
+      why = "";
+      if (model_bits <= 0.0) begin
+        why = "model gives no bit count";
+        return 1'b0;
+      end
+      allowed = 2.0 * model_errors / model_bits;
+      if (ber() > allowed) begin
+        why = $sformatf("BER %0.2e, model receiver %0.0f errors in %0.0f bits", ber(), model_errors,
+                        model_bits);
+        return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function bit predict_lock();
@@ -331,6 +368,31 @@ package osd_tb_pkg;
       end
     endfunction
 
+    // At a fixed scale the sign and level LLRs of one 16QAM dimension come
+    // from the same sample, so |L0| + L2 (inner level) or |L0| + 2 L2 (outer
+    // level) is the scaled constant within the rounding of both.
+    function void llr_relation(int llr[LLR_BITS]);
+      for (int d = 0; d < 2; d++) begin
+        int  sign_llr = (llr[d] < 0) ? -llr[d] : llr[d];
+        int  level_llr = llr[d+2];
+        real sum;
+        if (sign_llr >= LLR_MAX || level_llr >= LLR_MAX || level_llr <= -LLR_MAX) continue;
+        sum = (level_llr >= 0) ? real'(sign_llr + level_llr) : real'(sign_llr + 2 * level_llr);
+        current.llr_sum_checked++;
+        if (sum - current.llr_sum > 1.5 || current.llr_sum - sum > 1.5) begin
+          current.llr_sum_wrong++;
+          if (current.llr_sum_wrong <= 4)
+            osd_tb_log::error($sformatf(
+                              "%s LLRs %0d and %0d of one dimension do not fit the scale %0.2f",
+                              current.name(),
+                              llr[d],
+                              level_llr,
+                              current.llr_sum
+                              ));
+        end
+      end
+    endfunction
+
     // every LLR beat, in the cycle it is on the port
     function void beat(longint cycle, bit [LLR_DW_MAX-1:0] data, bit [LLR_UW_MAX-1:0] user,
                        bit last);
@@ -397,21 +459,23 @@ package osd_tb_pkg;
         for (int pol = 0; pol < 2; pol++) begin
           int pos = s + pol * p;
           int llr[LLR_BITS];
+          int nbits = exp_valid ? current.symbol_bits(n) : 0;
           for (int b = 0; b < LLR_BITS; b++) llr[b] = llr_at(data, LLR_BITS * pos + b);
           for (int b = 0; b < LLR_BITS; b++) begin
-            if (llr[b] < -15 || llr[b] > 15)
+            if (llr[b] < -LLR_MAX || llr[b] > LLR_MAX)
               osd_tb_log::error($sformatf("%s LLR %0d out of range", current.name(), llr[b]));
-            if ((!exp_valid || b >= 2) && llr[b] != 0)
+            if (b >= nbits && llr[b] != 0)
               osd_tb_log::error(
                   $sformatf(
                   "%s nonzero LLR in slot %0d at %0d", current.name(), LLR_BITS * pos + b, cycle));
+            if (b < nbits && llr[b] != 0) all_zero = 1'b0;
           end
+          if (exp_valid && nbits == 4 && current.llr_sum >= 0.0) llr_relation(llr);
           if (exp_valid) begin
-            if (llr[0] != 0 || llr[1] != 0) all_zero = 1'b0;
             if (current.h >= 0 && current.check_ber && n < trunc_n - TRUNC_MARGIN) begin
               bit wrong = 1'b0;
               bit late = current.late_from >= 0 && n >= current.late_from;
-              for (int b = 0; b < 2; b++) begin
+              for (int b = 0; b < nbits; b++) begin
                 int tx = current.tx_bit(pol, int'(n), b);
                 int weight = (llr[b] == 0) ? 1 : (((llr[b] < 0) != (tx != 0)) ? 2 : 0);
                 current.errors2 += weight;
@@ -682,8 +746,16 @@ package osd_tb_pkg;
                             ));
         if (b.report.status == ST_SYNC_FAIL && b.any_nonzero)
           osd_tb_log::error($sformatf("%s SYNC_FAIL with nonzero LLRs", b.name()));
-        if (b.report.status == ST_OK && b.check_ber && b.ber() > b.max_ber)
-          osd_tb_log::error($sformatf("%s BER %0.2e above %0.1e", b.name(), b.ber(), b.max_ber));
+        if (b.report.status == ST_OK && b.check_ber) begin
+          string why;
+          if (b.ber_from_model) begin
+            if (!b.model_ber_ok(why)) osd_tb_log::error($sformatf("%s %s", b.name(), why));
+          end else if (b.ber() > b.max_ber) begin
+            osd_tb_log::error($sformatf("%s BER %0.2e above %0.1e", b.name(), b.ber(), b.max_ber));
+          end
+        end
+        if (b.llr_sum >= 0.0 && b.llr_sum_checked == 0)
+          osd_tb_log::error($sformatf("%s no unsaturated 16QAM LLR pair to check", b.name()));
       end else begin
         bool_check(!b.llr_started, $sformatf(
                    "%s status %0d but LLRs were delivered", b.name(), b.report.status));

@@ -196,12 +196,6 @@ task automatic test_invalid();
   b.send_time   = w - 40;
   send(b);
 
-  b = new_grant(32, w + 400, 8, 64, 1'b1);
-  expect_status(b, ALLOW_INV);
-  b.exp_invalid = INV_FORMAT;
-  b.send_time   = w - 38;
-  send(b);
-
   b = new_grant(33, w + 400, 0, 64);
   expect_status(b, ALLOW_INV);
   b.exp_invalid = INV_WINDOW;
@@ -230,7 +224,7 @@ task automatic test_invalid();
   g2 = clean_burst(37, w + 70, 48);
   send(g2);
   wait_done(3000);
-  check_counter(12'h098, 6, "CNT_STATUS INVALID");
+  check_counter(12'h098, 5, "CNT_STATUS INVALID");
   summarize_llr();
 endtask
 
@@ -564,7 +558,7 @@ task automatic test_registers();
   int               waits;
   int               ctx_waits = 0;
   int               ctx_count = 0;
-  int               unmapped      [5] = '{12'h068, 12'h07C, 12'h0AC, 12'h400, 12'h7FC};
+  int               unmapped      [5] = '{12'h06C, 12'h07C, 12'h0AC, 12'h400, 12'h7FC};
   int               onus          [4] = '{0, 77, 200, 255};
 
   regs.push_back('{12'h000, 32'h05D0_0001, 32'h0000_0000});
@@ -586,6 +580,7 @@ task automatic test_registers();
   regs.push_back('{12'h040, 32'h0000_0000, 32'h0000_FFFF});
   for (int k = 0; k < NTAPS; k++)
     regs.push_back('{12'h044 + 4 * k, (k == 4) ? 32'h0000_2000 : 32'h0, 32'hFFFF_FFFF});
+  regs.push_back('{12'h068, 32'h000F_08A9, 32'h000F_FFFF});
   for (int a = 12'h080; a <= 12'h0A8; a += 4) regs.push_back('{a, 32'h0, 32'h0});
 
   // reset values, no wait states
@@ -685,14 +680,15 @@ endtask
 // ---------------------------------------------------------------------------
 // Random burst train at the acquisition or penalty conditions
 // ---------------------------------------------------------------------------
-task automatic random_train(int count, real esn0_db, real power_spread, int length, int onu_mode);
+task automatic random_train(int count, real esn0_db, real power_spread, int length, int onu_mode,
+                            bit fmt = 1'b0);
   osd_tb_burst b;
   longint      start;
   setup_receiver();
   start = (now() + 100) * NS;
   for (int i = 0; i < count; i++) begin
     longint ws = start / NS - 1;
-    b = new_grant(onu_mode ? osd_tb_rand::range(0, NONU - 1) : 1, ws, 4, length);
+    b = new_grant(onu_mode ? osd_tb_rand::range(0, NONU - 1) : 1, ws, 4, length, fmt);
     add_burst(b, start, esn0_db, osd_tb_rand::uniform(-power_spread, power_spread));
     expect_status(b, ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
     b.check_ber = 1'b1;
@@ -703,7 +699,7 @@ task automatic random_train(int count, real esn0_db, real power_spread, int leng
   wait_done(start / NS - now() + 3000);
 endtask
 
-task automatic test_acquisition();
+task automatic acquisition_run(real esn0_db, bit fmt);
   int  count = 500;
   int  locked = 0;
   int  predicted = 0;
@@ -714,7 +710,7 @@ task automatic test_acquisition();
   int  latency_off = 0;
   void'($value$plusargs("bursts=%d", count));
   ch_dgd_max = 0.5;
-  random_train(count, 7.0, 7.5, 128, 1);
+  random_train(count, esn0_db, 7.5, 128, 1, fmt);
   foreach (grants[i]) begin
     osd_tb_burst b = grants[i];
     bit ok = b.reported && b.report.status == ST_OK && b.report.flags[FLAG_LOCKED]
@@ -758,9 +754,12 @@ task automatic test_acquisition();
     osd_tb_log::error($sformatf("acquisition %0d of %0d bursts, target 99%%", locked, count));
 endtask
 
+task automatic test_acquisition();
+  acquisition_run(7.0, 1'b0);
+endtask
+
 // BER at several Es/N0 around the 1e-3 point, judged outside against theory
-task automatic test_penalty();
-  real   points        [4] = '{9.0, 10.0, 11.0, 12.0};
+task automatic penalty_run(real points[$], bit fmt);
   int    per_point = 8;
   string csv = "";
   int    fd;
@@ -770,7 +769,7 @@ task automatic test_penalty();
     longint bits = 0;
     longint errors2 = 0;
     grants.delete();
-    random_train(per_point, points[k], 0.0, 128, 0);
+    random_train(per_point, points[k], 0.0, 128, 0, fmt);
     foreach (grants[i]) begin
       bits += grants[i].bits;
       errors2 += grants[i].errors2;
@@ -790,10 +789,16 @@ task automatic test_penalty();
   end
 endtask
 
+task automatic test_penalty();
+  real points[$];
+  for (int k = 0; k < 4; k++) points.push_back(9.0 + real'(k));
+  penalty_run(points, 1'b0);
+endtask
+
 // ---------------------------------------------------------------------------
 // Tracking: polarization rotating at 1 Mrad/s, 1 dB above the acquisition point
 // ---------------------------------------------------------------------------
-task automatic test_tracking();
+task automatic tracking_run(real esn0_db, bit fmt);
   int          count = 50;
   int          length = LEN_MAX;
   int          held = 0;
@@ -810,8 +815,8 @@ task automatic test_tracking();
   start = (now() + 100) * NS;
   for (int i = 0; i < count; i++) begin
     longint ws = start / NS - 1;
-    b = new_grant(osd_tb_rand::range(0, NONU - 1), ws, 4, length);
-    add_burst(b, start, TRACK_ESN0, osd_tb_rand::uniform(-7.5, 7.5));
+    b = new_grant(osd_tb_rand::range(0, NONU - 1), ws, 4, length, fmt);
+    add_burst(b, start, esn0_db, osd_tb_rand::uniform(-7.5, 7.5));
     osd_model_set_rotation(b.h, rate);
     expect_status(b, ALLOW_OK);
     b.check_ber = 1'b1;
@@ -841,6 +846,10 @@ task automatic test_tracking();
   figure($sformatf("bursts=%0d length=%0d rate_rad_s=%0.3e held=%0d", count, length, rate, held));
   figure(text);
   summarize_llr();
+endtask
+
+task automatic test_tracking();
+  tracking_run(TRACK_ESN0, 1'b0);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -911,6 +920,12 @@ task automatic run_test(string name);
     "acquisition":        test_acquisition();
     "penalty":            test_penalty();
     "tracking":           test_tracking();
+    "acquisition16":      test_acquisition16();
+    "penalty16":          test_penalty16();
+    "tracking16":         test_tracking16();
+    "qam_clean":          test_qam_clean();
+    "qam_mixed":          test_qam_mixed();
+    "qam_same_onu":       test_qam_same_onu();
     "reseed":             test_reseed();
     "half_even":          test_half_even();
     "half_skew":          test_half_skew();
@@ -931,6 +946,10 @@ task automatic run_test(string name);
     "cap_rearm":          test_cap_rearm();
     "cap_reset":          test_cap_reset();
     "mon_clear_race":     test_mon_clear_race();
+    "late_edge":          test_late_edge();
+    "ctx_prior":          test_ctx_prior();
+    "monitor_dgd":        test_monitor_dgd();
+    "gain_high":          test_gain_high();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

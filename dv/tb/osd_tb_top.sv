@@ -325,10 +325,10 @@ module osd_tb_top #(
 
   // Burst with its first preamble centre at start_sample of this time base,
   // drawn by the model or by the stimulus knobs. A negative DGD or fraction
-  // is drawn at random.
+  // is drawn at random, and so is the offset unless freq_given is set.
   function automatic void add_burst(osd_tb_burst b, longint start_sample, real esn0_db,
                                     real power_db, bit knob = 1'b0, real dgd = -1.0,
-                                    real frac = -1.0);
+                                    real frac = -1.0, bit freq_given = 1'b0, real freq_hz = 0.0);
     longint      model_start = start_sample + tb_offset * NS;
     int unsigned burst_seed;
     b.start_sample = start_sample;
@@ -340,8 +340,11 @@ module osd_tb_top #(
     burst_seed     = osd_tb_rand::next();
     if (frac >= 0.0) b.frac = frac;
     if (dgd >= 0.0) b.dgd = dgd;
+    if (freq_given) b.freq_hz = freq_hz;
     b.half = b.dgd >= HALF_DGD_MIN;
     b.knob = knob;
+    if (knob && b.qam())
+      osd_tb_log::error($sformatf("%s: the stimulus knobs draw QPSK only", b.name()));
     if (knob)
       b.h = osd_knobs_add_burst(
           model_start,
@@ -360,7 +363,7 @@ module osd_tb_top #(
           model_start,
           b.frac,
           int'(b.grant.length),
-          0,
+          int'(b.grant.fmt),
           esn0_db,
           power_db,
           b.freq_hz,
@@ -393,8 +396,9 @@ module osd_tb_top #(
 
   // grant with a burst at a symbol offset from its window start
   function automatic osd_tb_burst grant_burst(int onu, longint win_start, int win_width, int length,
-                                              int offset_samples, real esn0_db, real power_db);
-    osd_tb_burst b = new_grant(onu, win_start, win_width, length);
+                                              int offset_samples, real esn0_db, real power_db,
+                                              bit fmt = 1'b0);
+    osd_tb_burst b = new_grant(onu, win_start, win_width, length, fmt);
     add_burst(b, win_start * NS + offset_samples, esn0_db, power_db);
     return b;
   endfunction
@@ -487,6 +491,8 @@ module osd_tb_top #(
 
   `include "osd_tb_tests.svh"
   `include "osd_tb_half.svh"
+  `include "osd_tb_qam.svh"
+  `include "osd_tb_directed.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -496,7 +502,8 @@ module osd_tb_top #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
     if (test_name == "acquisition") max_cycles = 300000;
-    if (test_name == "tracking") max_cycles = 600000;
+    if (test_name == "acquisition16") max_cycles = 300000;
+    if (test_name == "tracking" || test_name == "tracking16") max_cycles = 600000;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     // offsets and linewidth scale with the symbol rate, so P = 8 keeps the
     // per-symbol figures of the product build

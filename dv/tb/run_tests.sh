@@ -40,8 +40,8 @@ run_one() {
   local name="$1"
   local log="$logs/$name.log"
   local extra=()
-  if [ "$name" = penalty ]; then
-    extra=(+penalty_csv="$logs/penalty.csv")
+  if [ "$name" = penalty ] || [ "$name" = penalty16 ]; then
+    extra=(+penalty_csv="$logs/$name.csv")
   fi
   if [ ! -x "$binary" ]; then
     echo "TEST $name FAIL no testbench binary in $build" > "$log"
@@ -55,10 +55,17 @@ run_one() {
     cause="$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' "$log" | cut -c1-160)"
     echo "TEST $name FAIL no result line, exit code $rc ${cause}" >> "$log"
   fi
-  if [ "$name" = penalty ] && grep -q "^TEST penalty PASS" "$log"; then
-    if ! "${PYTHON:-python3}" "$root/dv/model/osd_ber_theory.py" penalty "$logs/penalty.csv" \
-        0.6 >> "$log" 2>&1; then
-      echo "TEST penalty FAIL penalty above 0.6 dB or judge failed" >> "$log"
+  # the BER curve is judged against theory after the run
+  local limit="" format=""
+  case "$name" in
+    penalty) limit=0.6; format=qpsk ;;
+    penalty16) limit=1.0; format=qam16 ;;
+  esac
+  if [ -n "$limit" ] && grep -q "^TEST $name PASS" "$log"; then
+    local judge=("$root/dv/model/osd_ber_theory.py" penalty "$logs/$name.csv" "$limit")
+    [ "$format" = qam16 ] && judge+=(qam16)
+    if ! "${PYTHON:-python3}" "${judge[@]}" >> "$log" 2>&1; then
+      echo "TEST $name FAIL penalty above $limit dB or judge failed" >> "$log"
     fi
   fi
 }

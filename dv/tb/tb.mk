@@ -31,8 +31,8 @@ TB_CFLAGS     ?= -O2 -fPIC -I$(TB_VL_ROOT)/include -I$(TB_VL_ROOT)/include/vltst
 
 TB_SOURCES := $(TB_RTL) $(TB_SVA) $(TB_DIR)/osd_tb_pkg.sv $(TB_DIR)/osd_tb_top.sv
 TB_DEPS    := $(filter-out -f,$(TB_RTL)) $(wildcard rtl/*/*.sv) $(TB_SVA) $(TB_DIR)/osd_tb_pkg.sv \
-              $(TB_DIR)/osd_tb_top.sv $(TB_DIR)/osd_tb_tests.svh $(TB_DIR)/osd_tb_half.svh \
-              $(TB_MODEL_INC)/osd_model_knobs.svh
+              $(TB_DIR)/osd_tb_top.sv $(wildcard $(TB_DIR)/*.svh) \
+              $(TB_MODEL_INC)/osd_model_knobs.svh $(TB_MODEL_INC)/osd_model_dpi.svh
 
 # The generated C++ of the full design is large. Splitting its functions keeps
 # -O1 within minutes, and the run-once code stays at -O0.
@@ -49,7 +49,8 @@ TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 TEST_TARGETS += test-top
 
-.PHONY: tb tb-p64 tb-p8 test-top test-top-p64 test-top-p8 test-acq test-penalty test-tracking
+.PHONY: tb tb-p64 tb-p8 test-top test-top-p64 test-top-p8 test-acq test-penalty test-tracking \
+        test-acq16 test-penalty16 test-tracking16
 
 tb: tb-p64 tb-p8
 
@@ -110,6 +111,15 @@ test-penalty: tb-p64 $(if $(PYTHON),$(PYTHON))
 
 test-tracking: tb-p64
 	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 tracking
+
+test-acq16: tb-p64
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 acquisition16
+
+test-penalty16: tb-p64 $(if $(PYTHON),$(PYTHON))
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 penalty16
+
+test-tracking16: tb-p64
+	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 tracking16
 
 # monitor estimates over 200 bursts at both sizes
 .PHONY: test-monitor
