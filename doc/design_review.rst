@@ -11,7 +11,10 @@ state, full queues, errors and resets in mid-operation, and the budgets of
 the timeline and latency. A second review of the plan added the cases R-1
 to R-3. The acquisition revision (half-symbol trial, periodogram frequency
 search, CMA schedule) was reviewed again before its RTL, which added DR-12
-to DR-15 from the architecture's own review and the cases R-4 to R-10. Each row below gives the failing case, its severity, the fix taken
+to DR-15 from the architecture's own review and the cases R-4 to R-10. The
+DP-16QAM payload path (blind phase search, radius-directed LMS, 16QAM
+LLRs and EVM) was reviewed from its specification sections while its RTL
+was being written, which added R-11 to R-17. Each row below gives the failing case, its severity, the fix taken
 (or the reason for none) and the test or run that covers it. Test names are
 those of the test plan in the verification document. A covering test that
 has not passed yet is listed among the known issues of the README.
@@ -266,3 +269,71 @@ The findings are listed in the following table.
      - The report carries ``pol_skew``, and the latency refers to the
        polarization that was not delayed.
      - top-level test ``half_skew`` (latency check with ``pol_skew``)
+   * - R-11
+     - The decision-directed loop delay is 47 cycles (equalizer 9, carrier
+       recovery and NCO 30, update 8), and PDL raises the low-pass mode gain
+       of the half-symbol-spaced input from 2.0 to 2.66 at 3 dB. At
+       ``dd16_shift`` 9 the loop gain exceeds the stability limit
+       (0.033), so a long DP-16QAM burst diverges and re-seeds. The QPSK
+       reset ``dd_shift`` 9 has the same fault.
+     - high
+     - ``dd16_shift`` resets to 10 (``QAM_CFG`` 0x000F08A9), and the
+       tap-update section states D = 47 and the PDL factor. The QPSK reset
+       is unchanged and listed among the known issues.
+     - ``test-tracking16`` (15 dB); no long-burst run at 3 dB PDL exists
+       yet, listed among the known issues
+   * - R-12
+     - The radius-directed mode gain is 2 c4 times the input's eigenvalue
+       ratio (1.75, and 2.33 at 3 dB PDL), not 2 c4. At ``rde_shift`` 8 the
+       radius loop of a DP-16QAM payload with ``dd_enable`` low is unstable
+       at 3 dB PDL.
+     - high
+     - ``rde_shift`` resets to 9, and the tap-update section gives the
+       margins with the coloured input and the PDL factor.
+     - tap-update unit cases ``qam_rde_only`` (steps only); no stability
+       run at 3 dB PDL, listed among the known issues
+   * - R-13
+     - At P = 8 the search window is capped at two sub-blocks on each side
+       by the one cycle of look-ahead, whatever ``bps_half`` holds, and the
+       reference model acquires far fewer DP-16QAM bursts with short
+       windows.
+     - medium
+     - None in this release. The layout build's DP-16QAM acquisition is
+       listed among the known issues.
+     - ``qam_clean`` and ``qam_mixed`` at P = 8
+   * - R-14
+     - CMA on the preamble settles the signal gain below one in noise (0.95
+       at 14 dB), and every DP-16QAM decision uses fixed levels, so the
+       payload is decided at the wrong scale until decision-directed LMS has
+       converged.
+     - medium
+     - None in this release. The loss (about 0.1 to 0.3 dB at BER 1e-3) is
+       part of the DP-16QAM penalty listed among the known issues.
+     - ``test-penalty16``
+   * - R-15
+     - The SNR bound of the estimate-bounds table cannot be met at the top of
+       either format's Es/N0 range, because the receiver's effective SNR
+       saturates near 17 dB at Es/N0 20 dB in the channel of the bounds.
+     - medium
+     - None. The bounds were stated before measurement and stay. The
+       failing tests are listed among the known issues with the cause that
+       the reference model attributes (ADC floor with the power spread, DGD
+       convergence, dispersion, interpolator).
+     - ``monitor_short``, ``qam_clean``
+   * - R-16
+     - After a re-seed in a DP-16QAM payload the radius-directed stop stays
+       set, so the new seed runs decision-directed LMS straight away, from
+       taps that have lost the DGD shape.
+     - medium
+     - A re-seed clears the stop, and decision-directed sources are taken
+       again only from window cycle max(32, c_r) + ``rde_cycles``, with c_r
+       the cycle of the re-seed.
+     - tap-update unit case ``qam_reseed``
+   * - R-17
+     - With ``bps_half`` (or ``vv_half``) 0 the last sub-block of a burst
+       has an empty window, so up to three payload symbols are derotated by
+       phase 0.
+     - low
+     - None in the RTL. The register field states the minimum of 1 for a
+       searched phase on the last symbols.
+     - none, the setting lies outside the stated range
