@@ -24,6 +24,7 @@ module osd_monitor_dgd
   localparam int ZW = 19;  // CORDIC angle, a quarter turn is 2^16
   localparam int MAG_ITER = 8;
   localparam int ANGLE_ITER = 16;
+  localparam int ITER_PAIRS = ANGLE_ITER / 2;
   localparam int ANGLE_SHIFT = 13;
   localparam int NPAIR = 8;
   localparam int NRUN = 3;
@@ -498,33 +499,64 @@ module osd_monitor_dgd
   logic signed [CW-1:0] mx_2;
   logic signed [CW-1:0] my_2;
   logic signed [ZW-1:0] mz_2;
+  logic signed [CW-1:0] mx_pos;
+  logic signed [CW-1:0] my_pos;
+  logic signed [ZW-1:0] mz_pos;
+  logic signed [CW-1:0] mx_neg;
+  logic signed [CW-1:0] my_neg;
+  logic signed [ZW-1:0] mz_neg;
   logic        [   3:0] iter_1;
   logic        [   3:0] iter_2;
   logic        [CW-1:0] mag    [NRUN];
 
-  assign iter_1 = {step[2:0], 1'b0};
-  assign iter_2 = {step[2:0], 1'b1};
+  // The shifts select on a one-hot copy of the iteration (iter_hot), which is
+  // faster than a barrel shifter that decodes iter_1.
+  function automatic logic [CW-1:0] shift_pick(input logic signed [CW-1:0] value,
+                                               input logic [ITER_PAIRS-1:0] hot, input int odd);
+    logic [CW-1:0] out;
+    out = '0;
+    for (int k = 0; k < ITER_PAIRS; k++) begin
+      out = out | (CW'(value >>> (2 * k + odd)) & {CW{hot[k]}});
+    end
+    return out;
+  endfunction
+
+  logic        [ITER_PAIRS-1:0] iter_hot;
+  logic signed [        CW-1:0] cx_shift;
+  logic signed [        CW-1:0] cy_shift;
+  logic signed [        CW-1:0] mx_shift;
+  logic signed [        CW-1:0] my_shift;
 
   always_comb begin
+    cx_shift = shift_pick(cx, iter_hot, 0);
+    cy_shift = shift_pick(cy, iter_hot, 0);
     if (cy >= 0) begin
-      mx_1 = cx + (cy >>> iter_1);
-      my_1 = cy - (cx >>> iter_1);
+      mx_1 = cx + cy_shift;
+      my_1 = cy - cx_shift;
       mz_1 = cz + ATAN[iter_1];
     end else begin
-      mx_1 = cx - (cy >>> iter_1);
-      my_1 = cy + (cx >>> iter_1);
+      mx_1 = cx - cy_shift;
+      my_1 = cy + cx_shift;
       mz_1 = cz - ATAN[iter_1];
     end
-    if (my_1 >= 0) begin
-      mx_2 = mx_1 + (my_1 >>> iter_2);
-      my_2 = my_1 - (mx_1 >>> iter_2);
-      mz_2 = mz_1 + ATAN[iter_2];
-    end else begin
-      mx_2 = mx_1 - (my_1 >>> iter_2);
-      my_2 = my_1 + (mx_1 >>> iter_2);
-      mz_2 = mz_1 - ATAN[iter_2];
-    end
+    mx_shift = shift_pick(mx_1, iter_hot, 1);
+    my_shift = shift_pick(my_1, iter_hot, 1);
+    mx_pos   = mx_1 + my_shift;
+    my_pos   = my_1 - mx_shift;
+    mz_pos   = mz_1 + ATAN[iter_2];
+    mx_neg   = mx_1 - my_shift;
+    my_neg   = my_1 + mx_shift;
+    mz_neg   = mz_1 - ATAN[iter_2];
   end
+
+  // Both directions of the second iteration are formed alongside the first
+  // add, and the sign of my_1, its last bit, only picks one. This keeps the
+  // two 32-bit adds of a cycle from running in series. The pick is written as
+  // AND-OR because Yosys folds a mux of the two sums back into one
+  // add/subtract steered by the late sign.
+  assign mx_2 = (mx_neg & {CW{my_1[CW-1]}}) | (mx_pos & {CW{~my_1[CW-1]}});
+  assign my_2 = (my_neg & {CW{my_1[CW-1]}}) | (my_pos & {CW{~my_1[CW-1]}});
+  assign mz_2 = (mz_neg & {ZW{my_1[CW-1]}}) | (mz_pos & {ZW{~my_1[CW-1]}});
 
   logic signed [ACC_W-1:0] run_re;
   logic signed [ACC_W-1:0] run_im;
@@ -583,14 +615,20 @@ module osd_monitor_dgd
   always_ff @(posedge clk) begin
     unique case (state)
       DGD_MAG_LOAD: begin
-        cx <= run_re[ACC_W-1] ? -run_re : run_re;
-        cy <= run_re[ACC_W-1] ? -run_im : run_im;
-        cz <= '0;
+        cx       <= run_re[ACC_W-1] ? -run_re : run_re;
+        cy       <= run_re[ACC_W-1] ? -run_im : run_im;
+        cz       <= '0;
+        iter_1   <= 4'd0;
+        iter_2   <= 4'd1;
+        iter_hot <= ITER_PAIRS'(1);
       end
       DGD_MAG, DGD_ANGLE: begin
-        cx <= mx_2;
-        cy <= my_2;
-        cz <= mz_2;
+        cx       <= mx_2;
+        cy       <= my_2;
+        cz       <= mz_2;
+        iter_1   <= iter_1 + 4'd2;
+        iter_2   <= iter_2 + 4'd2;
+        iter_hot <= {iter_hot[ITER_PAIRS-2:0], iter_hot[ITER_PAIRS-1]};
         if (state == DGD_MAG && step == 5'(MAG_ITER / 2 - 1)) begin
           mag[run] <= mx_2;
         end
@@ -631,9 +669,12 @@ module osd_monitor_dgd
         end
       end
       DGD_ANGLE_LOAD: begin
-        cx <= CW'({norm_c, ANGLE_SHIFT'(0)});
-        cy <= CW'({root_a, ANGLE_SHIFT'(0)});
-        cz <= '0;
+        cx       <= CW'({norm_c, ANGLE_SHIFT'(0)});
+        cy       <= CW'({root_a, ANGLE_SHIFT'(0)});
+        cz       <= '0;
+        iter_1   <= 4'd0;
+        iter_2   <= 4'd1;
+        iter_hot <= ITER_PAIRS'(1);
       end
       default: begin
       end
