@@ -381,6 +381,18 @@ following table.
        burst, FREQ_PRIOR on the third, context entry valid with the third
        burst's gain, clock phase and frequency
      - FREQ_PRIOR of each burst, context words
+   * - ``qam_llr``
+     - the bursts of ``qam_clean`` and ``qam_mixed`` with the DP-16QAM
+       bursts at Es/N0 16 dB, where the model receiver makes errors in
+       every burst
+     - as ``qam_clean`` and ``qam_mixed`` without the estimate bounds
+     - BER of the RTL and of the model receiver per burst
+   * - ``monitor_freq``
+     - 40 bursts of 128 cycles at 32-cycle guards, Es/N0 7 to 20 dB, DGD
+       up to half a symbol, PDL up to 3 dB
+     - at least 95% of the bursts reported OK with LOCKED have ``freq_acq``
+       and ``freq`` within their bounds
+     - rms error of both estimates
    * - ``acquisition``
      - 500 bursts of 128 cycles at 32-cycle guards, Es/N0 7 dB, DGD up to
        half a symbol, random ONU, power within +/-7.5 dB

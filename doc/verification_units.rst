@@ -218,6 +218,14 @@ of the previous epoch are injected after the handover of each ``seed``
 burst and of ``trial_zero``, and the previous burst's own errors cross
 each trial load.
 
+Every re-seed load is also checked against the matching rule. The checker
+rebuilds the stored DC response from the last healthy taps of the epoch
+that are at least 30 cycles older than the load, takes the source matrix
+from the burst's confident estimate or its handover seed, and applies the
+row exchange. The phase of each loaded row must lie within 0.03 degrees of
+arg(c conj(P0)), widened by one LSB of the turned matrix and one of each
+tap (about 0.05 degrees in total).
+
 The 16QAM cases are listed in the following table. The bench sends 16QAM
 symbols (levels +/-162 and +/-486) from window cycle 32 of a burst whose
 handover carries ``sb.fmt`` = 1, and its error path returns the nearest

@@ -198,3 +198,166 @@ task automatic test_gain_high();
   figure(text);
   summarize_llr();
 endtask
+
+// ---------------------------------------------------------------------------
+// Frequency estimates against their bounds only
+// ---------------------------------------------------------------------------
+// The channels of monitor_dgd, judged on freq_acq and freq alone.
+task automatic test_monitor_freq();
+  localparam int Count = 40;
+  osd_tb_burst b;
+  longint      start;
+  int          first;
+  int          judged = 0;
+  int          in_bound = 0;
+  real         square_sum   [2] = '{0.0, 0.0};
+
+  max_cycles = cycle_count + longint'(Count) * (128 + GUARD_MIN + 4) + 20000;
+  ch_dgd_max = 0.5;
+  setup_receiver();
+  first = grants.size();
+
+  start = (now() + 100) * NS;
+  for (int i = 0; i < Count; i++) begin
+    longint ws = start / NS - 1;
+    b = new_grant(osd_tb_rand::range(0, NONU - 1), ws, 4, 128);
+    ch_pdl = osd_tb_rand::uniform(0.0, 3.0);
+    add_burst(b, start, osd_tb_rand::uniform(7.0, 20.0), osd_tb_rand::uniform(-7.5, 7.5));
+    expect_status(b, ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+    b.check_ber     = 1'b1;
+    b.max_ber       = 1.0;
+    b.check_latency = 1'b0;
+    send(b);
+    start += (128 + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
+  end
+  ch_pdl = 0.0;
+  wait_done(start / NS - now() + 3000);
+
+  for (int i = first; i < first + Count; i++) begin
+    osd_report_t r;
+    real         estimate       [2];
+    real         truth;
+    bit          outside = 1'b0;
+    b = grants[i];
+    r = b.report;
+    if (!b.reported || mon_status(r) != ST_OK || !mon_locked(r)) continue;
+    judged++;
+    estimate[0] = mon_freq_acq(r);
+    estimate[1] = mon_freq_end(r);
+    truth = b.truth(0);
+    foreach (estimate[k]) begin
+      real error = estimate[k] - truth;
+      square_sum[k] += error * error;
+      if (error > MON_FREQ_TOL || error < -MON_FREQ_TOL) outside = 1'b1;
+    end
+    if (!outside) in_bound++;
+    else
+      $display(
+          "OUTSIDE %s freq_acq %0.5f freq %0.5f true %0.5f",
+          b.name(),
+          estimate[0],
+          estimate[1],
+          truth
+      );
+  end
+
+  figure($sformatf(
+         "bursts=%0d judged=%0d in_bound=%0d required=%0d",
+         Count,
+         judged,
+         in_bound,
+         (MON_WITHIN_PCT * judged) / 100
+         ));
+  if (judged > 0) begin
+    real rms[2];
+    foreach (rms[k]) rms[k] = $sqrt(square_sum[k] / judged);
+    figure($sformatf("rms_error freq_acq=%0.5f freq=%0.5f turns_per_symbol", rms[0], rms[1]));
+  end
+  if (judged == 0) osd_tb_log::error("no burst reported OK with LOCKED, no frequency judged");
+  else if (in_bound < (MON_WITHIN_PCT * judged) / 100)
+    osd_tb_log::error($sformatf(
+                      "%0d of %0d bursts within both frequency bounds, %0d required",
+                      in_bound,
+                      judged,
+                      (MON_WITHIN_PCT * judged) / 100
+                      ));
+  summarize_llr();
+endtask
+
+// ---------------------------------------------------------------------------
+// DP-16QAM LLRs and reports without the estimate bounds
+// ---------------------------------------------------------------------------
+// The bursts of qam_clean and qam_mixed at a lower Es/N0. The model receiver
+// makes errors in every 16QAM burst there, so its BER limit is not zero and
+// the receiver floor does not decide the result.
+localparam real QAM_LLR_ESN0 = 16.0;
+
+function automatic void expect_qam_llr(osd_tb_burst b);
+  expect_clean(b);
+  b.ber_from_model = 1'b1;
+  b.check_monitor  = 1'b1;
+endfunction
+
+task automatic test_qam_llr();
+  localparam int Count = 12;
+  int          lengths     [    6] = '{64, 128, 96, 48, 96, 64};
+  bit          fmt         [Count];
+  longint      w;
+  longint      start;
+  osd_tb_burst b;
+  int          checked = 0;
+  setup_receiver();
+
+  // own scale, then the fixed scale
+  w = now() + 100;
+  foreach (lengths[i]) begin
+    int  offset = osd_tb_rand::range(NS, 6 * NS);
+    real power = osd_tb_rand::uniform(-3.0, 3.0);
+    if (i == 4) begin
+      wait_done(w - now() + 2000);
+      reg_write(LLR_CFG_ADDR, QAM_SCALE_MAN);
+      w = now() + 100;
+    end
+    b = grant_burst(i + 1, w, 8, lengths[i], offset, QAM_LLR_ESN0, power, 1'b1);
+    expect_qam_llr(b);
+    if (i >= 4) b.llr_sum = qam_llr_sum(QAM_SCALE_MAN);
+    send(b);
+    w = next_window(b, 40);
+  end
+  wait_done(w - now() + 2000);
+  reg_write(LLR_CFG_ADDR, 32'h0);
+
+  // both formats in random order at the minimum guard
+  foreach (fmt[i]) fmt[i] = i % 2;
+  for (int i = Count - 1; i > 0; i--) begin
+    int j = osd_tb_rand::range(0, i);
+    bit t = fmt[i];
+    fmt[i] = fmt[j];
+    fmt[j] = t;
+  end
+
+  start = (now() + 100) * NS;
+  foreach (fmt[i]) begin
+    longint ws = start / NS - 1;
+    int     length = osd_tb_rand::range(LEN_MIN, 128);
+    b = new_grant(50 + i, ws, 3, length, fmt[i]);
+    add_burst(b, start, fmt[i] ? QAM_LLR_ESN0 : HIGH_ESN0, osd_tb_rand::uniform(-3.0, 3.0));
+    if (fmt[i]) expect_qam_llr(b);
+    else expect_clean(b);
+    send(b);
+    start += (length + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
+  end
+  wait_done(start / NS - now() + 2000);
+
+  foreach (grants[i]) begin
+    if (grants[i].reported && grants[i].report.flags[FLAG_COLLISION])
+      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()));
+    checked += grants[i].llr_sum_checked;
+  end
+  figure($sformatf("llr_pairs_checked=%0d expected_sum=%0.2f", checked, qam_llr_sum(QAM_SCALE_MAN)
+         ));
+  check_counters(grants.size());
+  check_counter(12'h0A8, 0, "CNT_UNMATCHED");
+  qam_ber_figures();
+  summarize_llr();
+endtask

@@ -949,6 +949,8 @@ task automatic run_test(string name);
     "late_edge":          test_late_edge();
     "ctx_prior":          test_ctx_prior();
     "monitor_dgd":        test_monitor_dgd();
+    "monitor_freq":       test_monitor_freq();
+    "qam_llr":            test_qam_llr();
     "gain_high":          test_gain_high();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase

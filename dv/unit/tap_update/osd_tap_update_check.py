@@ -17,6 +17,12 @@ TRIAL_DECIDE = 22
 TRIAL_CYCLES = 4
 TRIAL_DECIDE_LAT = 7
 RESEED_HOLDOFF = 64
+HEALTH_LAT = 9
+RESEED_LAT = 21
+SINGULAR_MIN = 0x1000
+DIVERGE_MAX = 0xC000
+CORDIC_DEG = 0.03
+ESTIMATE_LEAD = 200
 T_PAYLOAD = 32
 NTAPS = 9
 RING_LOW = 157286
@@ -213,6 +219,84 @@ def check_trials(tally, p, log, loads):
               "trial.decided once, 7 cycles after the last replay output, with the shift "
               "of the smaller sum", stim, "cycle %d, shift %+d (D_0 %d, D_h %d)" %
               (when, expect, d[0], d[1]), "%s" % anywhere)
+
+
+# -----------------------------------------------------------------------------
+# Re-seed row phase
+# -----------------------------------------------------------------------------
+def dc_codes(load):
+    d = []
+    for f in range(4):
+        re, im = int(load["re"][f].sum()), int(load["im"][f].sum())
+        d.append(complex(sat(re // 4, 16), sat(im // 4, 16)))
+    return np.array(d).reshape(2, 2)
+
+
+def healthy(load):
+    d = dc_codes(load)
+    x = d[0, 0] * d[1, 1] - d[0, 1] * d[1, 0]
+    det2 = sat(int(x.real) // 1024, 16) ** 2 + sat(int(x.imag) // 1024, 16) ** 2
+    f = min(int(np.sum(np.abs(d) ** 2)) // 1024, 65535)
+    q = f * SINGULAR_MIN // 65536
+    e = int(np.sum((load["re"] // 16) ** 2) + np.sum((load["im"] // 16) ** 2))
+    return det2 >= f * q and e <= DIVERGE_MAX * 64
+
+
+def check_reseed_phase(tally, group, stim, b, log, in_burst):
+    """Each re-seed row against the stored DC response, as the matching CORDIC turns it."""
+    # An estimate can lead its burst's handover, and its epoch tag wraps, so
+    # only estimates from shortly before the handover on are the burst's own.
+    est = [e for e in log["estimate"]
+           if e[1] == b["epoch"] and e[0] > b["cycle"] - ESTIMATE_LEAD]
+    p = np.array([complex(*v) for v in b["cfg"]["precomp"]])
+    for x in [y for y in in_burst if y["reseed"]]:
+        t = x["cycle"]
+        epoch = [y for y in in_burst if y["cycle"] < t][-1]["epoch"]
+        stored = [y for y in in_burst if y["epoch"] == epoch and
+                  y["cycle"] <= t - RESEED_LAT - HEALTH_LAT and healthy(y)]
+        source = [e for e in est if e[0] < t]
+        if source:
+            a, c = complex(source[-1][2], source[-1][3]), complex(source[-1][4], source[-1][5])
+        elif b["conf"]:
+            a, c = complex(*b["a"]), complex(*b["b"])
+        else:
+            a, c = 16384, 0
+        m = np.array([[a, c], [-np.conj(c), np.conj(a)]])
+
+        # expected exchange and rotation
+        order, turn = [0, 1], [0.0, 0.0]
+        if stored:
+            corr = dc_codes(stored[-1]) @ m.conj().T
+            if abs(corr[0, 1]) ** 2 + abs(corr[1, 0]) ** 2 > \
+                    abs(corr[0, 0]) ** 2 + abs(corr[1, 1]) ** 2:
+                order = [1, 0]
+            turn = [np.angle(corr[i, order[i]] * np.conj(p.sum())) for i in range(2)]
+
+        # loaded rows against the matched rows, each path at its best offset
+        taps = x["re"] + 1j * x["im"]
+        for i in range(2):
+            seen, spread, power = 0j, 0.0, 0.0
+            for col in range(2):
+                fits = []
+                for o in range(-2, 3):
+                    g = np.array([m[order[i], col] * p[k - o] / 16384 if 0 <= k - o < NTAPS
+                                  else 0j for k in range(NTAPS)])
+                    fits.append((np.sum(taps[2 * i + col] * np.conj(g)), g, o))
+                v, g, o = max(fits, key=lambda fit: abs(fit[0]))
+                shifted = np.array([abs(p[k - o]) if 0 <= k - o < NTAPS else 0.0
+                                    for k in range(NTAPS)])
+                seen += v
+                spread += np.sum(np.sqrt(2) * (1 + shifted / 16384) * np.abs(g))
+                power += np.sum(np.abs(g) ** 2)
+
+            # floor of the turned row and of the taps, one LSB each
+            limit = CORDIC_DEG + np.degrees(np.arcsin(min(1.0, spread / max(power, 1e-9))))
+            error = np.degrees(np.angle(seen * np.exp(-1j * turn[i])))
+            tally(group, abs(error) <= limit,
+                  "re-seed row %d phase %s" % (i, "matched to the stored response" if stored
+                                               else "as the source"),
+                  "%s, re-seed at %d" % (stim, t), "within %.3f deg of %.3f deg" %
+                  (limit, np.degrees(turn[i])), "%.4f deg off" % error)
 
 
 # -----------------------------------------------------------------------------
@@ -767,6 +851,7 @@ def main():
 
         in_burst = [x for x in loads if ld["cycle"] <= x["cycle"] < b["until"]]
         j = b["jones"]
+        check_reseed_phase(tally, group, stim, b, log, in_burst)
 
         # decision-directed mode flag
         if b["cfg"]["dd"]:
@@ -855,15 +940,10 @@ def main():
                 last_seed = x["cycle"]
             if group == "singular" and reseeds:
                 x = reseeds[0]
-                before = [y for y in in_burst if y["cycle"] < x["cycle"]][-1]
-                g_before = cursor(before) @ jones_at(j, before["cycle"])
                 g_after = cursor(x) @ jones_at(j, x["cycle"])
                 straight = crosstalk_db(g_after)[1]
                 tally(group, straight <= -15, "re-seed keeps the output order", stim,
                       "straight crosstalk <= -15 dB", "%.1f dB" % straight)
-                turn = np.degrees(abs(np.angle(g_after[0, 0] * np.conj(g_before[0, 0]))))
-                tally(group, turn <= 5.0, "re-seed keeps the phase of output X", stim,
-                      "<= 5 deg", "%.2f deg" % turn)
 
     check_trials(tally, p, log, loads)
     check_gradients(tally, p, log, loads, grad_lat, accepted)
