@@ -132,6 +132,8 @@ def draw(args):
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
+    # A row whose line is gone leaves the table, so new ids follow the largest
+    last_id = max((int(row["id"][1:]) for row in existing), default=0)
     with open(TABLE, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         if not existing:
@@ -139,7 +141,7 @@ def draw(args):
         for index, (unit, path, number, kind, text) in enumerate(drawn):
             operator, new = mutate(text)
             writer.writerow({
-                "id": "M%02d" % (len(existing) + index + 1), "unit": unit,
+                "id": "M%02d" % (last_id + index + 1), "unit": unit,
                 "file": path, "line": number, "kind": kind,
                 "operator": operator, "old": text.strip(), "new": new.strip(),
                 "test": tests.get(unit, tests.get("default", "")),
