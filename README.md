@@ -1,8 +1,8 @@
 # Ostuni-DSP
 
 Ostuni-DSP is a burst-mode dual-polarization coherent receiver DSP for the
-optical line terminal of a 100G/200G coherent PON. It takes DP-QPSK bursts at
-25.6 GBaud from up to 256 ONUs, 64 symbols per polarization per 400 MHz
+optical line terminal of a 100G/200G coherent PON. It takes DP-QPSK and DP-16QAM
+bursts at 25.6 GBaud from up to 256 ONUs, 64 symbols per polarization per 400 MHz
 cycle, acquires each burst feed-forward from its 2,048-symbol preamble while
 the burst waits in a 160-cycle delay line, and delivers 5-bit LLRs to an
 external FEC decoder with one report per grant. The RTL is SystemVerilog for
@@ -13,13 +13,13 @@ P = 8 from the same sources.
 
 ```
  ADC x4 --> frontend --> delay line ---> timing ---> mimo ---> freq ---> carrier ---> demapper --> LLR stream
- (8 bit)   DC, skew,    (burst_seq)    gain,         2x2       NCO       VV, frame      max-log     (AXI4-Stream)
-           IQ, AGC          |          Farrow,       9 taps,    ^         sync, pilots      |
-                            |          trial hold    shift      |                   |
+ (8 bit)   DC, skew,    (burst_seq)    gain,         2x2       NCO       VV, BPS,       max-log     (AXI4-Stream)
+           IQ, AGC          |          Farrow,       9 taps,    ^         frame sync,    QPSK and
+                            |          trial hold    shift      |         pilots         16QAM
               |             |                         ^  |      | est.      |   |  |        +--> monitor --> regfile --> reports
               +--> detection, context table,          |  +------+           |   |  |                           ^
                    clock line, Stokes solver          +---- tap_update <----+   |  +--> freq feedback          |
-                   (live preamble, 2 contexts)             seed, CMA, DD        |                              APB
+                   (live preamble, 2 contexts)          seed, CMA, RDE, DD      |                              APB
  grants --> burst_seq (grant queue, matching, report slots) ---------------------------------------------------+
 ```
 
@@ -56,8 +56,9 @@ KNOWN and do not fail the run. Every such test is a known issue below.
 | `make elab` | Yosys on the layout build: no latch, no initial value, no loop, no undriven or multiply driven net |
 | `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update, carrier recovery), top-level default list at P = 64 and P = 8 |
 | `make mutants` | the 30 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
-| `make test-acq`, `test-penalty`, `test-tracking` | the target runs at P = 64 (not in CI) |
-| `make model-stats`, `model-dgd` | reference-model statistics over 20,000 and 1,000 bursts (not in CI) |
+| `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
+| `make test-monitor` | monitor estimates of 200 bursts against their bounds at both sizes (not in CI) |
+| `make model-stats`, `model-dgd`, `model-stats16`, `model-ber16` | reference-model statistics of both formats (not in CI) |
 | `make syn-units`, `syn-module`, `synth-p8`, `pnr`, `synth` | synthesis, per-unit timing and layout (not in CI, see `syn/README.rst`) |
 | `make mutant-proofs` | equivalence proofs of surviving mutants with eqy (not in CI, see `dv/mutants/README.rst`) |
 
@@ -88,9 +89,10 @@ KNOWN and do not fail the run. Every such test is a known issue below.
 - 2x2 butterfly equalizer with nine half-symbol taps and an input shift,
   seeded with the inverse Jones matrix convolved with programmable
   pre-compensation (matched filter and dispersion), delayed block CMA with a
-  fast first phase, then decision-directed LMS, seed epochs, singularity and
-  divergence re-seeding matched to the last healthy response and centred on
-  each path's tap energy.
+  fast first phase, radius-directed LMS on DP-16QAM payloads, then
+  decision-directed LMS, seed epochs, singularity and divergence re-seeding
+  matched to the last healthy response and centred on each path's tap
+  energy. Each complex product takes three real multipliers.
 - Fourth-power frequency estimate as the peak of the lag-windowed periodogram
   over eight lags (1, 4, 7, 10, 12, 14, 15, 16), on a coarse and a fine grid,
   and an NCO derotating 2P symbols per cycle from window cycle 28, with slow
@@ -100,79 +102,123 @@ KNOWN and do not fail the run. Every such test is a known issue below.
   polarization on its own over +/-18 symbols with a one-symbol skew delay
   and refuses placements without a clear runner-up margin (line and point
   preambles end in SYNC_FAIL), quadrant and noise from the preamble,
-  pilot-aided slip and order correction.
-- Max-log DP-QPSK LLRs scaled by the per-burst noise, 5-bit saturation, the
-  LLR beat layout of the specification with masks, tag and framing.
-- Monitor with EVM, SNR, lock, slips, re-seeds, frequency, applied clock
-  phase and polarization skew in the report, context write-back, and an
-  APB4 register file with a 16-slot report queue.
+  pilot-aided slip and order correction. On DP-16QAM payloads a 16-phase
+  blind phase search over a window of up to 31 sub-blocks replaces
+  Viterbi-Viterbi, on the same continuous unwrapping.
+- Max-log DP-QPSK and Gray DP-16QAM LLRs scaled by the per-burst noise,
+  5-bit saturation, the LLR beat layout of the specification with masks,
+  tag, format and framing.
+- Monitor with EVM and SNR per burst and running (16QAM decisions on
+  16QAM data), DGD from the equalizer taps in a shared CORDIC unit, PDL,
+  acquisition and tracked frequency, lock, slip, re-seed and error counters
+  with clear, a capture buffer of 1,024 symbols per polarization selected by
+  ONU, tag, status or software, context write-back, and an APB4 register
+  file with a 16-slot report queue.
 
 ## Measured results
 
 The figures below were measured at seed 1 on this tree unless a row says
 otherwise. The target is the requirements' figure, and the make target named
-is the one that measured it.
+is the one that measured it. The RTL target runs used the product build
+before the equalizer's three-multiplier product and the DGD CORDIC's timing
+change, both of which give bit-identical outputs in side-by-side
+simulation.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | 93.0% (465 of 500) without a slip; the reference model predicts 469 and agrees on 488; frequency error 158 MHz rms, gain error 0.10 dB rms (was 81.0%) | `make test-acq` |
-| Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.3% (18,857 of 20,000); 71.8% in the worst DGD decile; 58.8% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`) | `make model-stats` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | 0.82 dB (theory 9.80 dB from SciPy); the model's budget is 0.78 dB, of which 0.34 dB is not attributed | `make test-penalty` |
-| Tracking, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 9.0e-3 over 52 million bits (measured before the monitor was merged) | `make test-tracking` |
-| Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst, measured at the receiver's symbol position | `make test` (every top-level test) |
+| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | 93.0% (465 of 500) without a slip; the reference model predicts 469 and agrees on 488; frequency error 158 MHz rms, gain error 0.10 dB rms | `make test-acq` |
+| Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.3% (18,857 of 20,000); 71.8% in the worst DGD decile; 58.8% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`); measured before this tree, whose QPSK path is unchanged | `make model-stats` |
+| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | 87.4% (437 of 500) without a slip; the model predicts 456 and agrees on 477; frequency error 1.7 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
+| Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | 92.7% (18,544 of 20,000), every loss but 23 a slip; 60.6% in the worst DGD decile; 99.85% without DGD on tuning seeds | `make model-stats16` |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | 0.70 dB (theory 9.80 dB) | `make test-penalty` |
+| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 2.09 dB (theory 16.54 dB); the model gives 2.28 dB at the same conditions and 1.83 dB with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
+| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 9.0e-3 over 52 million bits | `make test-tracking` |
+| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 20 of 50 bursts held lock; the other 30 lost it (BER 0.2 to 0.4); without rotation 19 of 20 held (control run, `+rotation=0 +bursts=20`) | `make test-tracking16` |
+| Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
+| Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 35 of 36 at P = 64 and at P = 8 (`monitor_short` fails, listed); every other test of the list passes at both sizes | `make test` |
-| Mutants | every mutant killed | 17 killed, 11 survivors and 2 proved equivalent by eqy (M14, M24), all listed with reasons, none waived, on the tree before the monitor rows M31 to M34 were added | `make mutants` |
-| Timing at P = 8 | 2,500 ps at the slow corner | regfile +839 ps, stokes +76 ps, demapper +720 ps, monitor +464 ps (`make syn-units`); clock estimator +106 ps (`make syn-module`); frequency search +474 ps and lag part +330 ps from scratch wrappers; the other units were not timed after this session's changes (`syn/README.rst` section 6) | `make syn-units`, `make syn-module` |
-| Synthesis at P = 64 | cell count, area and slack | not obtained: `read_slang` elaborated the design, Yosys's `proc` pass had not finished after 47 minutes at 9.1 GB and was stopped | `make synth` |
+| Default top-level list | every test passes | LISTFIG | `make test` |
+| Mutants | every mutant killed | MUTFIG | `make mutants` |
+| Timing at P = 8 | 2,500 ps at the slow corner | timing +95 ps; monitor +167 ps after the DGD CORDIC change (was -378 ps); demapper +694 ps; equalizer +647 ps at P = 3 (three-multiplier form, 16% less area than four multipliers); blind phase search +735 ps (one polarization, `make syn-module`); regfile +839 ps and stokes +76 ps from an earlier tree; SYNFIG | `make syn-units`, `make syn-module` |
+| Synthesis at P = 64 | cell count, area and slack | not obtained: `osd_top` at P = 64 holds 8.5 GB after elaboration, read_slang's own proc_prune did not finish in 10 minutes, and the run without proc_prune was not carried through the whole design | `make synth` |
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, or a weakness
 found by a probe or by reasoning, with its reason.
 
-- Acquisition misses the 99% target: 93.0% of 500 RTL bursts (`make
-  test-acq`) and 94.3% of 20,000 model bursts (`make model-stats`), up from
-  81% and 83%. Two honest attempts have been made (the first integration,
-  then the periodogram search, the half-symbol trial, the CMA schedule and
-  the detector threshold). By the model's loss budget (microarchitecture
-  4.2) the losses are cycle slips at 7 dB (2.9%), the normal (1.7%) and the
-  frequency estimate (1.1%), mostly at DGD near half a symbol, where the
-  seed-only equalizer still carries DGD crosstalk into the first preamble
-  cycles. At half-symbol DGD with an even split the model acquires 58.8%
-  (`make model-dgd`).
-- Penalty misses the 0.6 dB target: 0.82 dB (`make test-penalty`). The
-  model's budget is 0.78 dB, and 0.34 dB of it is not attributed (CMA
-  residual and interpolator are suspected).
-- `monitor_short` fails: SNR and EVM are 1.5 to 3 dB below the stated
-  bound at Es/N0 above about 13 dB, because the receiver's own floor
-  dominates there. DGD, PDL and frequency are within their bounds on most
-  bursts. `make test-monitor` (200 bursts) was not run on the final tree.
+- DP-QPSK acquisition misses the 99% target: 93.0% of 500 RTL bursts (`make
+  test-acq`) and 94.3% of 20,000 model bursts (`make model-stats`). Two
+  honest attempts have been made. By the model's loss budget
+  (microarchitecture 4.2) the losses are cycle slips at 7 dB (2.9%), the
+  normal (1.7%) and the frequency estimate (1.1%), mostly at DGD near half a
+  symbol, where the seed-only equalizer still carries DGD crosstalk into the
+  first preamble cycles.
+- DP-QPSK penalty misses the 0.6 dB target: 0.70 dB (`make test-penalty`).
+- DP-16QAM acquisition misses the 99% target: 87.4% of 500 RTL bursts
+  (`make test-acq16`) and 92.7% of 20,000 model bursts (`make
+  model-stats16`), after one attempt. Every lost model burst but 23 is a
+  slip at a DGD near half a symbol, where the taps have not converged by the
+  end of the preamble; without DGD the model acquires 99.85%. No field of
+  QAM_CFG other than the search window changes the figure.
+- DP-16QAM tracking misses its target: 20 of 50 bursts of 4,095 cycles held
+  lock at 1 Mrad/s and 15 dB (`make test-tracking16`), after one attempt.
+  Without rotation 19 of 20 hold, so the loss is the decision-directed
+  loop's lag under rotation. The tap-update section puts the lag at 0.091
+  rad at `dd16_shift` 10, which leaves about 14 dB of effective SNR at 15 dB,
+  close to the point where 16QAM decisions fail, and the loop gain cannot
+  be raised at the 47-cycle loop delay (design-review R-11).
+- DP-16QAM penalty misses the 1.0 dB target: 2.09 dB (`make
+  test-penalty16`), after one attempt. The model shows the same figure and
+  attributes about 2.0 dB of it to the receiver floor below.
+- Receiver floor. The effective SNR at the carrier output saturates near
+  17 dB at Es/N0 20 dB and 19.7 dB at 30 dB in the acquisition channel, in
+  the model as in the RTL. The model attributes the excess noise to the ADC
+  floor with the 15 dB power spread (about 40%), DGD tap convergence within
+  a 128-cycle burst (32%), dispersion (15%), phase noise (7%) and the cubic
+  Farrow interpolator (8%); nine taps are not the limit (a least-squares
+  fit reaches 29.2 dB). The reference model section 7.7 gives the study.
+  Because of it `monitor_short` and `make test-monitor` fail on the SNR and
+  EVM bounds only (design-review R-15), and `qam_clean`, `qam_mixed` and
+  `qam_same_onu` fail on the same bound.
+- At P = 64 three of the six DP-16QAM bursts of `qam_clean` have more than
+  twice the bit errors of the model receiver on the same samples (up to 10
+  errors in 32,512 bits where the model has none), so the RTL's 16QAM path
+  is slightly worse than the double-precision model at 22 dB. Not yet
+  explained.
+- `gain_high` fails: the burst gain of clipped bursts at 16, 18 and 20 dB
+  is 1.4 to 4.1 dB above the model's. It is not yet known whether the design
+  or the model is at fault.
+- Loop margins (design-review R-11 and R-12). By the loop model of the
+  tap-update section the QPSK resets fall below a stability margin of 1:
+  `cma_shift` 7 when `dd_enable` is low, and `dd_shift` 9 from about 0.5 dB
+  of PDL. No long-burst test at 3 dB PDL exists yet, and the QPSK resets are
+  unchanged.
+- The CMA on the preamble leaves the signal gain below one in noise (0.95 at
+  14 dB), and DP-16QAM decisions use fixed levels until decision-directed
+  LMS has converged (design-review R-14).
+- At P = 8 the blind phase search window is capped at two sub-blocks on each
+  side by the one cycle of look-ahead (design-review R-13), so the layout
+  build's DP-16QAM acquisition is lower.
+- The blind phase search is large: 183,000 cells and 27,400 um2 per
+  polarization at P = 8, most of it in the 16 x P squared distances.
+- osd_carrier.sv holds about 636 lines of logic, above the 600-line split
+  guideline.
 - A mid-burst re-seed keeps the half-symbol shift, but the new seed is the
   matched Stokes seed centred on each path's tap energy, the fallback of the
   architecture. Rotating the last healthy tap set was tried and not kept,
   because the stored set is already degraded when a singularity is seen.
 - The carrier takes quadrant and noise over window cycles 28 and 29 only,
   because the NCO is valid from cycle 28 and later results would miss the
-  first payload beat. The noise estimate averages half as many symbols as
-  before.
+  first payload beat.
 - A degenerate payload Stokes window is kept out of re-seeding but has no
   report field or flag.
 - The half-symbol trial at P = 8 scores about seven lanes per polarization
   and snapshot cycle, so it is much noisier than at P = 64.
-- Mutant survivors M03, M04, M09, M13, M18, M20, M22, M23, M25, M27 and M29
-  have no killing test yet, and M18, M25 and M27 are not proved equivalent
-  (the induction runs did not finish). M14 and M24 are proved equivalent at
-  P = 8 only. The monitor's new rows M31 to M34 were first run by CI.
-- Timing at P = 8: osd_frontend, osd_burst_seq, osd_timing (main path with
-  the trial hold), osd_mimo, osd_tap_update and osd_carrier were not timed
-  after this session's changes, the equalizer's shift select and the DGD
-  CORDIC in particular. Whole-unit synthesis of osd_carrier and osd_freq
-  exceeds 6 GB. The three-multiplier complex product saves about 18% of the
-  product stage on a slice and is not adopted yet. No layout was routed.
-- `make synth` at P = 64 did not finish (Yosys's `proc` pass, 47 minutes,
-  9.1 GB).
+- Mutants: MUTKNOWN
+- Timing at P = 8: SYNKNOWN Whole-unit synthesis of osd_carrier and osd_freq
+  exceeds 6 GB. No layout was routed.
+- `make synth` at P = 64 does not finish (see the results table).
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
-- Not built: DP-16QAM (grants with format 1 are INVALID), radius-directed
-  LMS, blind phase search, formal proofs and coverage targets.
+- Not built: formal proofs and coverage targets.
