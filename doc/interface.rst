@@ -1063,6 +1063,13 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
 
 Counters wrap at 2^32.
 
+The fields of QAM_CFG act on DP-16QAM bursts only. They are the step sizes
+and the hand-off of the tap update and the window half-width of the blind
+phase search (the Receiver Microarchitecture Specification, sections 7.7
+and 7.8). ``bps_half``, like ``vv_half`` of CAR_CFG, must be at least 1, or
+the last symbols of a burst whose end is not aligned to a sub-block are
+derotated by a phase of zero.
+
 A lane's DESKEW value d moves the lane in time: front-end sample k of the
 lane is the lane's input interpolated at sample position k + d. A lane whose
 ADC samples at time k + s instead of k is therefore aligned by d = -s.
