@@ -55,7 +55,7 @@ KNOWN and do not fail the run. Every such test is a known issue below.
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the product build (P = 64) and the layout build (P = 8), waivers with reasons in `rtl/lint/osd_waivers.vlt` |
 | `make elab` | Yosys on the layout build: no latch, no initial value, no loop, no undriven or multiply driven net |
 | `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update, carrier recovery), top-level default list at P = 64 and P = 8 |
-| `make mutants` | the 30 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
+| `make mutants` | the 41 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
 | `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
 | `make test-monitor` | monitor estimates of 200 bursts against their bounds at both sizes (not in CI) |
 | `make model-stats`, `model-dgd`, `model-stats16`, `model-ber16` | reference-model statistics of both formats (not in CI) |
@@ -137,9 +137,9 @@ simulation.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | LISTFIG | `make test` |
-| Mutants | every mutant killed | MUTFIG | `make mutants` |
-| Timing at P = 8 | 2,500 ps at the slow corner | timing +95 ps; monitor +167 ps after the DGD CORDIC change (was -378 ps); demapper +694 ps; equalizer +647 ps at P = 3 (three-multiplier form, 16% less area than four multipliers); blind phase search +735 ps (one polarization, `make syn-module`); regfile +839 ps and stokes +76 ps from an earlier tree; SYNFIG | `make syn-units`, `make syn-module` |
+| Default top-level list | every test passes | 40 of 45 at P = 64 and at P = 8; `monitor_short`, `qam_clean`, `qam_mixed`, `qam_same_onu` (SNR bound) and `gain_high` fail and are listed | `make test` |
+| Mutants | every mutant killed | 29 of 41 rows killed; M14, M23, M24 and M27 proved equivalent at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons; M25, M29, M36, M38, M39 and M40 survive and are listed | `make mutants` |
+| Timing at P = 8 | 2,500 ps at the slow corner | timing +95 ps; monitor +167 ps after the DGD CORDIC change (was -378 ps); demapper +694 ps; equalizer +647 ps at P = 3 (three-multiplier form, 16% less area than four multipliers); blind phase search +735 ps (one polarization, `make syn-module`); sequencer +417 ps, front end +370 ps; regfile +839 ps and stokes +76 ps from an earlier tree; the frequency search, tap update, carrier recovery and the equalizer at P = 8 were not timed as whole units | `make syn-units`, `make syn-module` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: `osd_top` at P = 64 holds 8.5 GB after elaboration, read_slang's own proc_prune did not finish in 10 minutes, and the run without proc_prune was not carried through the whole design | `make synth` |
 
 ## Known issues
@@ -187,8 +187,9 @@ found by a probe or by reasoning, with its reason.
   is slightly worse than the double-precision model at 22 dB. Not yet
   explained.
 - `gain_high` fails: the burst gain of clipped bursts at 16, 18 and 20 dB
-  is 1.4 to 4.1 dB above the model's. It is not yet known whether the design
-  or the model is at fault.
+  is 1.4 to 4.1 dB above the model's, and at P = 64 the 20 dB burst leaves
+  one cycle late at its true symbol centre (clock phase 0.47 symbol). It is
+  not yet known whether the design or the model is at fault.
 - Loop margins (design-review R-11 and R-12). By the loop model of the
   tap-update section the QPSK resets fall below a stability margin of 1:
   `cma_shift` 7 when `dd_enable` is low, and `dd_shift` 9 from about 0.5 dB
@@ -215,9 +216,17 @@ found by a probe or by reasoning, with its reason.
   report field or flag.
 - The half-symbol trial at P = 8 scores about seven lanes per polarization
   and snapshot cycle, so it is much noisier than at P = 64.
-- Mutants: MUTKNOWN
-- Timing at P = 8: SYNKNOWN Whole-unit synthesis of osd_carrier and osd_freq
-  exceeds 6 GB. No layout was routed.
+- Mutants M25, M29, M36, M38, M39 and M40 survive without a proof. M36 and
+  M38 are equivalent by argument, M25, M39 and M40 are loop passes one
+  element past their arrays, which simulation drops, and M29's only
+  catching test (`gain_high`) fails on the design. The miter proof of
+  osd_car_bps stopped on its unreset datapath registers. M14, M23, M24 and
+  M27 are proved equivalent at P = 8 only. M04 and M18 are waived
+  (`dv/mutants/waivers.txt`).
+- Timing at P = 8: osd_freq, osd_tap_update, osd_carrier and osd_mimo have
+  no whole-unit timing on this tree (their runs were queued and had not
+  finished, and earlier runs of osd_carrier and osd_freq exceeded 6 GB).
+  No layout was routed.
 - `make synth` at P = 64 does not finish (see the results table).
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
