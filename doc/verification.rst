@@ -604,16 +604,12 @@ is counted from the FIGURE lines and the logs.
 7.1 DP-16QAM tests
 ------------------
 
-The DP-16QAM tests were run at seed 1 on the design of commit 7ba557b, which
-holds the shared DP-16QAM definitions (mapping, LLR layout, EVM decisions
-and QAM_CFG) but not yet the DP-16QAM logic, so every DP-16QAM grant is
-reported INVALID with code 2. The default list was run by
-``dv/tb/run_tests.sh -j 3 -s 1`` on ``build/tb_p8`` and on ``build/tb_p64``.
-The target tests were not run at P = 64. At P = 8 they ran once each, as a
-check of the test itself, with 20 bursts (``acquisition16``), 3 bursts of
-512 cycles (``tracking16``) and the full list of points (``penalty16``).
-``registers`` expects the QAM_CFG reset value 0x000F08A9, which the design
-does not have yet. The results are given in the following table.
+The DP-16QAM tests were run at seed 1 on the design with the DP-16QAM logic,
+the default list by ``.ci/run`` from a clean clone (``make test``) and the
+target tests by ``dv/tb/run_tests.sh -s 1 build/tb_p64`` on the product
+build taken just before the equalizer's three-multiplier product and the
+DGD CORDIC's timing change, both bit-identical in side-by-side simulation.
+The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -622,28 +618,29 @@ does not have yet. The results are given in the following table.
      - P = 64
      - P = 8
    * - ``qam_clean``
-     - FAIL, every DP-16QAM grant INVALID with code 2
-     - FAIL, every DP-16QAM grant INVALID with code 2
-   * - ``qam_mixed``
-     - FAIL, as at P = 8
-     - FAIL, the six DP-16QAM grants INVALID, the six DP-QPSK bursts OK
-       without bit errors
-   * - ``qam_same_onu``
-     - FAIL, as at P = 8
-     - FAIL, both DP-16QAM grants INVALID, the context entry holds the
-       DP-QPSK burst's gain (4 dB off the third burst's)
-   * - ``acquisition16``, ``penalty16``, ``tracking16``
+     - FAIL, every burst OK and LOCKED with latency 224, SNR 17.9 to
+       18.5 dB against the bound of 20.5 dB at 22 dB, and three bursts with
+       more than twice the model receiver's bit errors
+     - FAIL, no bit error, SNR below the bound as at P = 64
+   * - ``qam_mixed``, ``qam_same_onu``
+     - FAIL, bit errors as the model receiver's, SNR below the bound
+     - FAIL, SNR below the bound
+   * - ``qam_llr``
+     - PASS, 22,977 LLR level pairs, BER at most about 1.3 times the model
+       receiver's
+     - PASS, 2,940 LLR level pairs
+   * - ``acquisition16``
+     - FAIL, 437 of 500 (87.4%) locked without a slip, the model predicts
+       456 and agrees on 477
      - not run
-     - FAIL, every DP-16QAM grant INVALID
-   * - ``registers``
-     - PASS, run before the test took the new reset value
-     - FAIL, QAM_CFG reads 0x00060898 after reset
-   * - ``monitor_short``
-     - FAIL, 10 of 20 bursts within every bound, as before
-     - FAIL, 9 of 19 bursts within every bound, as before
-   * - all others (34)
-     - PASS
-     - PASS
+   * - ``penalty16``
+     - FAIL, 2.09 dB at BER 1e-3 (BER 7.8e-3, 3.7e-3, 1.8e-3, 7.3e-4 and
+       4.6e-4 at 16 to 20 dB)
+     - not run
+   * - ``tracking16``
+     - FAIL, 20 of 50 bursts held lock at 1 Mrad/s and 15 dB; a control run
+       without rotation (``+rotation=0 +bursts=20``) held 19 of 20
+     - not run
 
 7.2 Earlier results
 -------------------
