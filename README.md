@@ -37,8 +37,11 @@ P = 8 from the same sources.
 ## Build and test
 
 A run of `.ci/run` from a clean clone with an empty HOME reached the end of
-lint, elab and test in about 22 minutes on a shared 8-core machine. Its
-mutant stage, now 34 rows, was not timed to its end. The test command is
+lint, elab and test in about 28 minutes on a shared 8-core machine, most of
+it the two top-level testbench builds. Its mutant stage (41 rows, two at a
+time, with the compiler cache) took about 52 minutes more (the whole run 80 minutes), so the whole run
+is far above the ten minutes the requirements aim at. The committed script
+runs three mutants at a time. The test command is
 
 ```
 make lint test elab mutants
