@@ -933,7 +933,7 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
    * - 0x068
      - QAM_CFG
      - RW
-     - 000F08A9
+     - 000F0899
      - 3:0 rde_shift, 7:4 dd16_shift, 15:8 rde_cycles, 19:16 bps_half
    * - 0x080
      - CNT_GRANT

@@ -29,7 +29,7 @@ Each complex product of tap c + jd (16 bits per part) and sample a + jb
 
   re = c (a + b) - b (c + d),   im = c (a + b) + a (d - c),
 
-with the sums c + d and d - c taken once per tap in the tap registers and
+with the sums c + d and d - c taken once per tap in the use bank and
 a + b once per sample in the input register. Every part is exact, and the 36
 complex products of an output are summed exactly. The sum S (1.0 = 2^22)
 gives the output as
@@ -74,13 +74,23 @@ the window's shift.
 Taps
 ~~~~
 
-Taps are held in a load bank and a use bank. A set presented with
-``taps.load`` in the cycle in which input cycle n is on ``in`` is used for
-output cycle n and every later cycle, until the next load. A load takes
-effect without a gap, and loads may come in consecutive cycles. The whole
-set (4 x 9 complex taps) is always replaced at once, so no output cycle mixes
-two sets. The output ``sb.epoch`` is ``taps.epoch`` of the set that produced
-the cycle. Until the first load after reset the taps are zero.
+A set presented with ``taps.load`` in cycle t is written into the use bank
+at the end of that cycle, with c + d and d - c of every tap, and the
+products of cycle t + 1 use it. Those products belong to the input cycle
+that was on ``in`` in cycle t - 2. An input cycle on ``in`` in cycle u is
+therefore filtered with the newest set loaded in cycles up to and
+including u + 2, and its output leaves in cycle u + 9, so a load in cycle t
+first changes the output in cycle t + 7. A load takes effect without a gap,
+and loads may come in consecutive cycles. The whole set (4 x 9 complex
+taps) is always replaced at once, so no output cycle mixes two sets. The
+output ``sb.epoch`` is ``taps.epoch`` of the set that produced the cycle,
+stamped beside the products. Until the first load after reset the taps are
+zero and the stamped epoch is 0.
+
+The tap path is kept to one register so that the adaptive loops of the tap
+update close in as few cycles as possible (7.7.4). The tap update holds
+``taps.re``, ``taps.im`` and ``taps.epoch`` between loads, but the use bank
+takes them only with ``taps.load``.
 
 Pipeline
 ~~~~~~~~
@@ -100,10 +110,10 @@ stages are listed in the following table.
        next cycle's first four (window of 2P + 9), shift chosen and the
        2P + 7 samples of that shift selected
    * - 3
-     - selected span, epoch and shift stamped
+     - selected span, shift stamped
    * - 4
      - 16 x 13 and 17 x 12 products, three per complex product, taps of the
-       use bank (c, c + d, d - c)
+       use bank (c, c + d, d - c), epoch of the use bank stamped
    * - 5
      - complex parts, then both inputs of each tap (two levels)
    * - 6
@@ -134,7 +144,8 @@ The checker ``osd_mimo_sva`` holds the properties in the following table.
    * - ``a_sb_latency``
      - the sideband, epoch and shift aside, leaves with its data
    * - ``a_epoch_stamp``
-     - the output epoch is that of the taps presented with the input cycle
+     - the output epoch is that of the newest set loaded up to two cycles
+       after the input cycle was on ``in``
    * - ``a_trial_shift``
      - a trial cycle leaves with the shift it came in with
    * - ``a_idle_shift``
@@ -147,6 +158,18 @@ The checker ``osd_mimo_sva`` holds the properties in the following table.
 
 Verification notes
 ~~~~~~~~~~~~~~~~~~
+
+The one-register tap path replaced a load, a next and a use bank, under
+which a set applied to the input cycle on ``in`` in its load cycle. A
+scratch testbench ran the two versions side by side, with the former fed
+each tap load two cycles earlier, at P = 8 for 50,000 cycles and at P = 64
+for 5,000 cycles, with random samples, taps (full-scale values included),
+loads, sidebands, decisions and resets. It found no mismatch in data, valid
+or sideband, epoch included, and the same run with a one- or three-cycle
+offset mismatched in about every fifth cycle. The checker ``osd_mimo_sva``
+with ``a_epoch_stamp`` in its new form held over the P = 8 run, except
+``a_window_first_shift``, which the random decisions of that testbench
+violate on both versions.
 
 The three-multiplier product and the span register replaced a
 four-multiplier product fed directly by the shift selection, with a register

@@ -115,11 +115,11 @@ The trial seed is built from ``trial.a``, ``trial.b`` and
 ``trial.confident`` by the same rule and arithmetic. It is loaded
 ``TRIAL_SEED_LAT`` = 3 cycles after ``trial.seed_valid`` with the
 incremented epoch, one cycle sooner than a handover seed because the trial
-port is not registered ahead of the products. The signs of -conj(b) and
-conj(a) are applied to the pre-compensation operand, which is kept negated
-in a register, so no negation stands in front of a multiplier. The negated
-copy saturates -32768 to 32767, so a ``precomp`` part of -32768 gives a
-seed one LSB of M off the formula in the second row.
+port enters the seed builder without an input register. The signs of
+-conj(b) and conj(a) are applied to the pre-compensation operand, which is
+kept negated in a register, so no negation stands in front of a multiplier.
+The negated copy saturates -32768 to 32767, so a ``precomp`` part of -32768
+gives a seed one LSB of M off the formula in the second row.
 
 One seed is built at a time, and a request in the same cycle is served in
 the order trial, handover, re-seed. The others are dropped, which cannot
@@ -341,7 +341,7 @@ with ``mu = 2^(2 - shift)`` for the CMA and radius-directed sources and
 ``mu = 2^(3 - shift)`` for the decision-directed sources.
 
 Averaging over the NG lanes makes the gain per cycle the same at every P.
-A source accepted at the port in cycle t changes the taps in cycle t + 8,
+A source accepted at the port in cycle t changes the taps in cycle t + 7,
 and a step is written only if its epoch still equals the current epoch
 then. A seed load in the same cycle wins and the step is dropped.
 
@@ -366,7 +366,7 @@ every re-seed load.
 Pipeline
 ^^^^^^^^
 
-The 8 cycles are the shortest that the stage rule of the design allows, as
+The 7 cycles are the shortest that the stage rule of the design allows, as
 the following table shows. The sample RAM is read in cycle 2, so the word
 arrives with the error.
 
@@ -386,15 +386,20 @@ arrives with the error.
    * - 5, 6
      - lane tree, two levels each
    * - 7
-     - last level, step scaling and saturation
-   * - 8
-     - tap accumulator
+     - last level, step scaling, tap accumulator
 
-The saturation limits of stage 7 are looked up from the step in stage 6,
-so stage 7 holds one adder level and one compare. In stage 2 abs(y)^2 is
-summed from the squares, and the three differences R2 - abs(y)^2 and the
-ring and clamp compares are then formed side by side on that sum, so the
-stage holds two adder levels and a multiplexer.
+Stage 7 holds two adder levels, the last lane level and the accumulator
+add, with the step's barrel shifter between them. The saturation limits of
+the increment are looked up from the step in stage 6 and compared with the
+lane sum beside the accumulator add. An increment beyond the range of sat25
+needs no value of its own, because it drives every 24-bit accumulator past
+its limit in the same direction, so the accumulator is then set to that
+limit. The result equals ``sat24(A + D)`` of the formula above in every
+case.
+
+In stage 2 abs(y)^2 is summed from the squares, and the three differences
+R2 - abs(y)^2 and the ring and clamp compares are then formed side by side
+on that sum, so the stage holds two adder levels and a multiplexer.
 
 7.7.4 Loop gain, delay and tracking lag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,20 +458,24 @@ SNR only lower the effective gain.
 Delay
 ^^^^^
 
-The loop delay runs from a tap change through the equalizer (9 cycles), the
-error path and the 8 cycles of this unit. The CMA and radius-directed errors
-are formed here from ``eq``, so D = 17 and the stability limit of g is
-0.0897. A decision-directed error passes the NCO (5 cycles) and returns from
-carrier recovery 25 cycles after the carrier's own input (carrier recovery,
-section 7.8.10), so D = 9 + 5 + 25 + 8 = 47 and the limit is 0.0331. Both
-formats have the same delays.
+The loop delay runs from a tap change through the equalizer, the error path
+and the 7 cycles of this unit. A tap set loaded in cycle t first changes the
+equalizer output in cycle t + 7 (7.6). The CMA and radius-directed errors
+are formed here from ``eq``, so D = 7 + 7 = 14 and the stability limit of g
+is 0.108. A decision-directed error passes the NCO (5 cycles) and returns
+from carrier recovery 25 cycles after the carrier's own input (carrier
+recovery, section 7.8.10), so D = 7 + 5 + 25 + 7 = 44 and the limit is
+0.0353. Both formats have the same delays. These are the shortest delays
+that the stage rule allows for the error paths as they are, because the
+equalizer keeps its tap set in one register ahead of its products and this
+unit has no stage without a multiplier or two adder levels.
 
 The fast CMA step is used for window cycles below ``cma_fast_cycles``. With
 ``cma_fast_cycles`` at most D, every fast gradient is taken on the seed taps
 and lands before the first corrected cycle reaches the equalizer output, so
 the fast phase is one open-loop correction of ``cma_fast_cycles * mu`` and
 not a closed loop. Up to window cycle D the gradients of all cycles are
-taken on the seed taps, which adds 8 x 2^-4 + 9 x 2^-5 = 0.78 for a unit
+taken on the seed taps, which adds 8 x 2^-4 + 6 x 2^-5 = 0.69 for a unit
 gain mode with the values below.
 
 Margins at the reset values
@@ -476,7 +485,7 @@ A rotation of the state of polarization at 1 Mrad/s on the Poincare sphere
 is 0.5 Mrad/s in Jones space, or w = 1.25e-3 rad per 2.5 ns cycle. The
 figures at the reset values (``cma_fast_shift`` = 6, ``cma_fast_cycles`` =
 8, ``cma_shift`` = 7, ``dd_shift`` = 9, ``rde_shift`` = 9, ``dd16_shift`` =
-10) are given in the following table. The value of g is that of the
+9) are given in the following table. The value of g is that of the
 largest mode gain of the loop, and the margin is the stability limit over
 that g. The lag uses the rotation gain without PDL.
 
@@ -496,63 +505,68 @@ that g. The lag uses the rotation gain without PDL.
    * - CMA, window cycles 8 to 31
      - ``cma_shift`` = 7
      - 2^-5
-     - 17
+     - 14
      - radius
      - 0.109
-     - 0.82
+     - 0.99
      - 0.146
-     - 0.62
+     - 0.74
      - 0.023
    * - Decision-directed, QPSK
      - ``dd_shift`` = 9
      - 2^-6
-     - 47
+     - 44
      - low-pass
      - 0.031
-     - 1.06
+     - 1.13
      - 0.042
-     - 0.80
+     - 0.85
      - 0.046
    * - Radius-directed, window cycles 32 on
      - ``rde_shift`` = 9
      - 2^-7
-     - 17
+     - 14
      - radius
      - 0.036
-     - 2.49
+     - 3.00
      - 0.048
-     - 1.87
+     - 2.26
      - 0.091
    * - Decision-directed, 16QAM
-     - ``dd16_shift`` = 10
-     - 2^-7
-     - 47
+     - ``dd16_shift`` = 9
+     - 2^-6
+     - 44
      - low-pass
-     - 0.016
-     - 2.12
-     - 0.021
-     - 1.59
-     - 0.091
+     - 0.031
+     - 1.13
+     - 0.042
+     - 0.85
+     - 0.046
 
-The 16QAM loops are stable at every PDL up to 3 dB. The time constant of a
-rotation is 73 cycles (183 ns) under both 16QAM errors, and the lag of
-0.091 rad leaves a crosstalk of -20.8 dB, which at Es/N0 = 15 dB lowers the
-effective SNR of a 16QAM payload to about 14.0 dB. ``rde_shift`` must not be
-set below 9, because at 8 the radius mode reaches g = 0.096 at 3 dB PDL
-(root 1.0028). ``dd16_shift`` must not be set below 10, because at 9 the
-low-pass mode reaches g = 0.042 at 3 dB PDL, as in the QPSK row.
+On a 16QAM payload the decision-directed loop carries the burst, and its
+step is chosen for the tracking target. At ``dd16_shift`` = 9 the time
+constant of a rotation is 37 cycles (91 ns), and the lag of 0.046 rad leaves
+a crosstalk of -26.8 dB, which at Es/N0 = 15 dB lowers the effective SNR
+to about 14.7 dB. At ``dd16_shift`` = 10 the lag doubles to 0.091 rad (-20.8
+dB, an effective SNR of about 14.0 dB at 15 dB), which is too close to the
+point where 16QAM decisions fail under rotation. The radius-directed loop is
+stable at every PDL up to 3 dB, and ``rde_shift`` = 8 is as well (margins
+1.50 and 1.13), while 7 is not.
 
-Two QPSK reset values fall below a margin of 1. At ``cma_shift`` = 7 the
-CMA radius mode is above the limit without any PDL. With ``dd_enable``
-high the CMA loop is closed only from window cycle 17 to 31, but with
-``dd_enable`` low the CMA runs over the whole QPSK burst and the radius
-mode grows tenfold about every 285 cycles, or every 116 cycles at 3 dB
-PDL. ``cma_shift`` = 8 gives margins of 1.64 and 1.23 and must be used
-whenever ``dd_enable`` is low. At ``dd_shift`` = 9 the QPSK
-decision-directed loop falls below a margin of 1 from about 0.5 dB PDL. At
-3 dB PDL its low-pass mode grows tenfold about every 670 cycles, so a long
-DP-QPSK burst can diverge and re-seed. ``dd_shift`` = 10 gives the margins
-of the 16QAM decision-directed row.
+Three reset values fall below a margin of 1, as the table shows. At
+``cma_shift`` = 7 the CMA radius mode sits just above the limit without any
+PDL (root 1.0005). With ``dd_enable`` high the CMA loop is closed only from
+window cycle 14 to 31, but with ``dd_enable`` low the CMA runs over the
+whole QPSK burst and the radius mode grows tenfold about every 4,700
+cycles, or every 160 cycles at 3 dB PDL. ``cma_shift`` = 8 gives margins of
+1.98 and 1.49 and must be used whenever ``dd_enable`` is low.
+
+Both decision-directed loops at a shift of 9 fall below a margin of 1 from
+about 1.1 dB PDL. At 3 dB PDL their low-pass mode grows tenfold about every
+880 cycles by the loop model, so a long burst can diverge. The divergence
+check and the re-seed of 7.7.5 and 7.7.6 are the backstop. A shift of 10
+gives margins of 2.26 and 1.70 at twice the lag, for links with high PDL
+and little rotation.
 
 The CMA lag of 0.023 rad leaves a crosstalk of -32.8 dB and the QPSK
 decision-directed lag of 0.046 rad -26.8 dB, with time constants of 18 and
@@ -699,7 +713,7 @@ table.
      - Meaning
    * - ``a_no_stale_write``
      - a tap write that keeps the epoch comes from an accepted error or
-       equalizer cycle 8 cycles earlier that carried that same epoch
+       equalizer cycle 7 cycles earlier that carried that same epoch
    * - ``a_seed_after_handover``
      - ``hov.valid`` is followed 4 cycles later by a load with the next epoch
    * - ``a_epoch_with_load``

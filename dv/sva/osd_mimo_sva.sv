@@ -22,7 +22,10 @@ module osd_mimo_sva
   localparam int WIN_TO_OUT = LAT_MIMO - WIN_STAGE;
   localparam int HIST = WIN_TO_OUT + TRIAL_HOLD;
 
-  // epoch of the taps that meet the input cycle now on the port
+  // a set loaded in cycle t serves the input cycle on the port in t - 2
+  localparam int TAP_AHEAD = 2;
+
+  // epoch of the newest set loaded up to now
   logic               loaded;
   logic [EPOCH_W-1:0] last_epoch;
   logic [EPOCH_W-1:0] epoch_now;
@@ -73,7 +76,7 @@ module osd_mimo_sva
   a_epoch_stamp :
   assert property (@(posedge clk) disable iff (rst)
     out_valid && settled[LAT_MIMO] |-> out_sb.epoch == $past(
-      epoch_now, LAT_MIMO
+      epoch_now, LAT_MIMO - TAP_AHEAD
   ));
 
   // ---------------------------------------------------------------------------

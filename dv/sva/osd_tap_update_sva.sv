@@ -27,7 +27,7 @@ module osd_tap_update_sva #(
 
   import osd_pkg::*;
 
-  localparam int GRAD_LAT = 8;  // source at the port to tap write
+  localparam int GRAD_LAT = 7;  // source at the port to tap write
   localparam int SEED_LAT = 4;  // handover to seed load
   localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_SEED;  // trial seed to decision
 

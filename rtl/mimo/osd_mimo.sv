@@ -42,46 +42,28 @@ module osd_mimo #(
   // ---------------------------------------------------------------------------
   // Tap registers
   // ---------------------------------------------------------------------------
-  // The load bank takes a new set in the cycle of taps.load, the next bank
-  // follows one cycle later and the use bank one more. Taps presented with
-  // input cycle n therefore meet cycle n exactly in the product stage, which
-  // sits three cycles behind the input port.
-  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_load_re;
-  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_load_im;
-  logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_next_re;
-  logic signed [TAP_SUM_W-1:0]                       tap_next_sum   [NFILT][NTAPS];
-  logic signed [TAP_SUM_W-1:0]                       tap_next_diff  [NFILT][NTAPS];
+  // The use bank takes a new set straight from the tap bus, so a set loaded
+  // in cycle t meets the products of cycle t + 1. Those belong to the input
+  // cycle that was on the port in cycle t - 2.
   logic signed [    NFILT-1:0][NTAPS-1:0][TAP_W-1:0] tap_use_re;
-  logic signed [TAP_SUM_W-1:0]                       tap_use_sum    [NFILT][NTAPS];
-  logic signed [TAP_SUM_W-1:0]                       tap_use_diff   [NFILT][NTAPS];
-  logic        [  EPOCH_W-1:0]                       tap_load_epoch;
+  logic signed [TAP_SUM_W-1:0]                       tap_use_sum   [NFILT][NTAPS];
+  logic signed [TAP_SUM_W-1:0]                       tap_use_diff  [NFILT][NTAPS];
   logic        [  EPOCH_W-1:0]                       tap_use_epoch;
   logic                                              tap_loaded;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      tap_loaded     <= 1'b0;
-      tap_load_epoch <= '0;
-      tap_use_epoch  <= '0;
-    end else begin
-      if (taps.load) begin
-        tap_loaded     <= 1'b1;
-        tap_load_epoch <= taps.epoch;
-      end
-      tap_use_epoch <= tap_load_epoch;
+      tap_loaded    <= 1'b0;
+      tap_use_epoch <= '0;
+    end else if (taps.load) begin
+      tap_loaded    <= 1'b1;
+      tap_use_epoch <= taps.epoch;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (taps.load) begin
-      tap_load_re <= taps.re;
-      tap_load_im <= taps.im;
-    end
-  end
-
-  // The next and use banks hold c, c + d and d - c of every tap c + jd, the
-  // operands of the three-multiplier product. Taps stay zero until the first
-  // load, so nothing undefined reaches the output.
+  // The use bank holds c, c + d and d - c of every tap c + jd, the operands
+  // of the three-multiplier product. Taps stay zero until the first load, so
+  // nothing undefined reaches the output.
   function automatic logic signed [TAP_SUM_W-1:0] tap_sum(logic signed [TAP_W-1:0] re,
                                                           logic signed [TAP_W-1:0] im);
     return TAP_SUM_W'(re) + TAP_SUM_W'(im);
@@ -93,25 +75,32 @@ module osd_mimo #(
   endfunction
 
   always_ff @(posedge clk) begin
-    tap_next_re <= tap_loaded ? tap_load_re : '0;
-    for (int f = 0; f < NFILT; f++) begin
-      for (int k = 0; k < NTAPS; k++) begin
-        tap_next_sum[f][k]  <= tap_loaded ? tap_sum(tap_load_re[f][k], tap_load_im[f][k]) : '0;
-        tap_next_diff[f][k] <= tap_loaded ? tap_diff(tap_load_re[f][k], tap_load_im[f][k]) : '0;
+    if (taps.load) begin
+      tap_use_re <= taps.re;
+      for (int f = 0; f < NFILT; f++) begin
+        for (int k = 0; k < NTAPS; k++) begin
+          tap_use_sum[f][k]  <= tap_sum(taps.re[f][k], taps.im[f][k]);
+          tap_use_diff[f][k] <= tap_diff(taps.re[f][k], taps.im[f][k]);
+        end
+      end
+    end else if (!tap_loaded) begin
+      tap_use_re <= '0;
+      for (int f = 0; f < NFILT; f++) begin
+        for (int k = 0; k < NTAPS; k++) begin
+          tap_use_sum[f][k]  <= '0;
+          tap_use_diff[f][k] <= '0;
+        end
       end
     end
-
-    tap_use_re   <= tap_next_re;
-    tap_use_sum  <= tap_next_sum;
-    tap_use_diff <= tap_next_diff;
   end
 
   // ---------------------------------------------------------------------------
   // Valid and sideband
   // ---------------------------------------------------------------------------
-  // Stage 2 is the window stage, where the shift is chosen and the epoch of
-  // the taps that the cycle's products will use is stamped on the sideband.
-  localparam int STAMP_STAGE = 2;
+  // The shift is stamped in the window stage, where it is chosen, and the
+  // epoch one stage later, beside the products that use the set.
+  localparam int SHIFT_STAGE = 2;
+  localparam int EPOCH_STAGE = 3;
 
   typedef logic signed [1:0] shift_t;
 
@@ -119,6 +108,7 @@ module osd_mimo #(
 
   logic    [LAT_MIMO-1:0] valid_pipe;
   osd_sb_t                sb_pipe    [LAT_MIMO];
+  osd_sb_t                sb_shifted;
   osd_sb_t                sb_stamped;
 
   always_ff @(posedge clk) begin
@@ -130,15 +120,22 @@ module osd_mimo #(
   end
 
   always_comb begin
-    sb_stamped       = sb_pipe[STAMP_STAGE-1];
+    sb_shifted       = sb_pipe[SHIFT_STAGE-1];
+    sb_shifted.shift = shift_sel;
+    sb_stamped       = sb_pipe[EPOCH_STAGE-1];
     sb_stamped.epoch = tap_use_epoch;
-    sb_stamped.shift = shift_sel;
   end
 
   always_ff @(posedge clk) begin
     sb_pipe[0] <= in.sb;
     for (int s = 1; s < LAT_MIMO; s++) begin
-      sb_pipe[s] <= (s == STAMP_STAGE) ? sb_stamped : sb_pipe[s-1];
+      if (s == SHIFT_STAGE) begin
+        sb_pipe[s] <= sb_shifted;
+      end else if (s == EPOCH_STAGE) begin
+        sb_pipe[s] <= sb_stamped;
+      end else begin
+        sb_pipe[s] <= sb_pipe[s-1];
+      end
     end
   end
 

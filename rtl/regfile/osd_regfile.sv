@@ -73,7 +73,7 @@ module osd_regfile
   localparam logic [31:0] RST_TAP_LIMITS = 32'hC000_1000;
   localparam logic [31:0] RST_CAR_CFG = 32'h0408_4000;
   localparam logic [31:0] RST_PRECOMP_MID = 32'h0000_2000;
-  localparam logic [31:0] RST_QAM_CFG = 32'h000F_08A9;
+  localparam logic [31:0] RST_QAM_CFG = 32'h000F_0899;
 
   // The Stokes window holds 30 P vectors, and the confidence ratios of the
   // smaller window spread wider, so the layout build resets to its own limits.

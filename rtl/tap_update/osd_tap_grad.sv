@@ -25,7 +25,9 @@ module osd_tap_grad #(
     output logic delta_valid,
     output logic delta_dd,
     output logic [osd_pkg::EPOCH_W-1:0] delta_epoch,
-    output logic signed [osd_pkg::NFILT-1:0][osd_pkg::NTAPS-1:0][1:0][DELTA_W-1:0] delta
+    output logic signed [osd_pkg::NFILT-1:0][osd_pkg::NTAPS-1:0][1:0][DELTA_W-1:0] delta,
+    output logic [osd_pkg::NFILT-1:0][osd_pkg::NTAPS-1:0][1:0] delta_over,
+    output logic [osd_pkg::NFILT-1:0][osd_pkg::NTAPS-1:0][1:0] delta_under
 );
 
   import osd_pkg::*;
@@ -50,7 +52,7 @@ module osd_tap_grad #(
   localparam int LSH_CMA = 9 - LOG_NG;  // 2**(2 - shift) per cycle
   localparam int LSH_DD = 10 - LOG_NG;  // 2**(3 - dd_shift) per cycle
   localparam int WIDE_W = SUM_W + LSH_DD;
-  localparam int NSTG = 7;
+  localparam int NSTG = 6;
 
   // the lane tree below assumes 8 or 16 gradient lanes
   if (NG != 8 && NG != 16) begin : g_lane_check
@@ -68,7 +70,6 @@ module osd_tap_grad #(
   typedef logic signed [T6_W-1:0] t6_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [THR_W-1:0] thr_t;
-  typedef logic signed [DELTA_W-1:0] delta_t;
 
   // ---------------------------------------------------------------------------
   // Control pipeline, stage s holds the token of source cycle s
@@ -255,8 +256,8 @@ module osd_tap_grad #(
   // ---------------------------------------------------------------------------
   // Saturation limits of the token's step, ahead of the last level
   // ---------------------------------------------------------------------------
-  // The limits are compared with the lane sum while the barrel shifter runs,
-  // so the last stage holds one add and one compare.
+  // The limits are compared with the lane sum while the barrel shifter and
+  // the accumulator add run, so the last stage holds two adder levels.
   localparam longint DMAX = (64'sd1 <<< (DELTA_W - 1)) - 1;
   localparam longint DMIN = -(64'sd1 <<< (DELTA_W - 1));
   localparam longint TMAX = (64'sd1 <<< (THR_W - 1)) - 1;
@@ -301,9 +302,11 @@ module osd_tap_grad #(
   end
 
   // ---------------------------------------------------------------------------
-  // Last level, step scaling, floor, saturated to the increment width
+  // Last level, step scaling and floor, beside the accumulator add
   // ---------------------------------------------------------------------------
-  delta_t [NFILT-1:0][NTAPS-1:0][1:0] step;
+  // The increment leaves unregistered. Its saturation is reported by the two
+  // flags alone, because a saturated increment drives every accumulator
+  // value past its own limit in the same direction.
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
@@ -320,21 +323,13 @@ module osd_tap_grad #(
           end else begin
             wide = WIDE_W'(total) <<< LSH_CMA;
           end
-          wide = wide >>> shift_6;
-          if (THR_W'(total) > hi_6) begin
-            step[f][k][c] = delta_t'(DMAX);
-          end else if (THR_W'(total) < lo_6) begin
-            step[f][k][c] = delta_t'(DMIN);
-          end else begin
-            step[f][k][c] = wide[DELTA_W-1:0];
-          end
+          wide                 = wide >>> shift_6;
+          delta[f][k][c]       = wide[DELTA_W-1:0];
+          delta_over[f][k][c]  = THR_W'(total) > hi_6;
+          delta_under[f][k][c] = THR_W'(total) < lo_6;
         end
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    delta <= step;
   end
 
   assign delta_valid = valid_q[NSTG];

@@ -212,9 +212,29 @@ module osd_tap_match (
   cw_t  [1:0]      cy_n;
   sw_t  [1:0]      su_n;
   sw_t  [1:0]      sv_n;
-  logic [3:0]      iter;
+  logic [5:0]      pair_q;
 
-  assign iter = {step[2:0] - 3'(ST_CORDIC), 1'b0};
+  // One-hot index of the iteration pair, registered so that no decode of the
+  // step counter sits ahead of the shifters.
+  always_ff @(posedge clk) begin
+    if (rst || step == ST_QUAD) begin
+      pair_q <= 6'b000001;
+    end else begin
+      pair_q <= {pair_q[4:0], 1'b0};
+    end
+  end
+
+  // v >>> 2j, or v >>> (2j + 1) with odd set, for the one-hot pair j
+  function automatic cw_t shift_pair(cw_t value, logic [5:0] pair, logic odd);
+    cw_t result;
+    result = '0;
+    for (int j = 0; j < 6; j++) begin
+      if (pair[j]) begin
+        result = result | (value >>> (2 * j + int'(odd)));
+      end
+    end
+    return result;
+  endfunction
 
   // Quadrant fold, then two iterations per cycle. The slave vector repeats the
   // master's rotations, so it ends at exp(-j angle) without an angle table.
@@ -251,26 +271,26 @@ module osd_tap_match (
         end
       end else begin
         if (cy[i] >= 0) begin
-          x1 = cx[i] + (cy[i] >>> iter);
-          y1 = cy[i] - (cx[i] >>> iter);
-          u1 = su[i] + (sv[i] >>> iter);
-          v1 = sv[i] - (su[i] >>> iter);
+          x1 = cx[i] + shift_pair(cy[i], pair_q, 1'b0);
+          y1 = cy[i] - shift_pair(cx[i], pair_q, 1'b0);
+          u1 = su[i] + sw_t'(shift_pair(cw_t'(sv[i]), pair_q, 1'b0));
+          v1 = sv[i] - sw_t'(shift_pair(cw_t'(su[i]), pair_q, 1'b0));
         end else begin
-          x1 = cx[i] - (cy[i] >>> iter);
-          y1 = cy[i] + (cx[i] >>> iter);
-          u1 = su[i] - (sv[i] >>> iter);
-          v1 = sv[i] + (su[i] >>> iter);
+          x1 = cx[i] - shift_pair(cy[i], pair_q, 1'b0);
+          y1 = cy[i] + shift_pair(cx[i], pair_q, 1'b0);
+          u1 = su[i] - sw_t'(shift_pair(cw_t'(sv[i]), pair_q, 1'b0));
+          v1 = sv[i] + sw_t'(shift_pair(cw_t'(su[i]), pair_q, 1'b0));
         end
         if (y1 >= 0) begin
-          cx_n[i] = x1 + (y1 >>> (iter + 4'd1));
-          cy_n[i] = y1 - (x1 >>> (iter + 4'd1));
-          su_n[i] = u1 + (v1 >>> (iter + 4'd1));
-          sv_n[i] = v1 - (u1 >>> (iter + 4'd1));
+          cx_n[i] = x1 + shift_pair(y1, pair_q, 1'b1);
+          cy_n[i] = y1 - shift_pair(x1, pair_q, 1'b1);
+          su_n[i] = u1 + sw_t'(shift_pair(cw_t'(v1), pair_q, 1'b1));
+          sv_n[i] = v1 - sw_t'(shift_pair(cw_t'(u1), pair_q, 1'b1));
         end else begin
-          cx_n[i] = x1 - (y1 >>> (iter + 4'd1));
-          cy_n[i] = y1 + (x1 >>> (iter + 4'd1));
-          su_n[i] = u1 - (v1 >>> (iter + 4'd1));
-          sv_n[i] = v1 + (u1 >>> (iter + 4'd1));
+          cx_n[i] = x1 - shift_pair(y1, pair_q, 1'b1);
+          cy_n[i] = y1 + shift_pair(x1, pair_q, 1'b1);
+          su_n[i] = u1 - sw_t'(shift_pair(cw_t'(v1), pair_q, 1'b1));
+          sv_n[i] = v1 + sw_t'(shift_pair(cw_t'(u1), pair_q, 1'b1));
         end
       end
     end

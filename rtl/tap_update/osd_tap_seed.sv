@@ -72,40 +72,51 @@ module osd_tap_seed #(
   end
 
   // ---------------------------------------------------------------------------
-  // Element products, row f / 2 and column f % 2 of the matrix
+  // Operands, row f / 2 and column f % 2 of the matrix
   // ---------------------------------------------------------------------------
-  // Filter f takes the precomp moved by its offset in taps.
-  logic                             valid_1;
-  logic [      1:0]                 kind_1;
-  pr_t  [NFILT-1:0][NTAPS-1:0][3:0] prod_1;
+  // Filter f takes the precomp moved by its offset in taps. The operands are
+  // chosen and registered ahead of the products, so the source priority and
+  // the trial port stay off the multiplier paths.
+  logic                               valid_1;
+  logic   [      1:0]                 kind_1;
+  jones_t [      1:0][      1:0][1:0] m_1;
+  tap_t   [NFILT-1:0][NTAPS-1:0][3:0] op;
+  tap_t   [NFILT-1:0][NTAPS-1:0][3:0] op_1;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int f = 0; f < NFILT; f++) begin
       for (int k = 0; k < NTAPS; k++) begin
         tap_t [1:0] plain;
         tap_t [1:0] negated;
-        tap_t p_re_for_re;
-        tap_t p_im_for_re;
-        tap_t p_re_for_im;
-        tap_t p_im_for_im;
         plain       = pick(pre, k, off[f]);
         negated     = pick(pre_neg_q, k, off[f]);
-        p_re_for_re = plain[0];
-        p_im_for_re = plain[1];
-        p_re_for_im = plain[0];
-        p_im_for_im = plain[1];
-        if (su2 && f == 2) begin
-          p_re_for_re = negated[0];
-          p_im_for_re = negated[1];
-        end
-        if (su2 && f == 3) begin
-          p_re_for_im = negated[0];
-          p_im_for_im = negated[1];
-        end
-        prod_1[f][k][0] <= PR_W'(m[f/2][f%2][0] * p_re_for_re);
-        prod_1[f][k][1] <= PR_W'(m[f/2][f%2][1] * p_im_for_im);
-        prod_1[f][k][2] <= PR_W'(m[f/2][f%2][0] * p_im_for_re);
-        prod_1[f][k][3] <= PR_W'(m[f/2][f%2][1] * p_re_for_im);
+        op[f][k][0] = (su2 && f == 2) ? negated[0] : plain[0];
+        op[f][k][1] = (su2 && f == 3) ? negated[1] : plain[1];
+        op[f][k][2] = (su2 && f == 2) ? negated[1] : plain[1];
+        op[f][k][3] = (su2 && f == 3) ? negated[0] : plain[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    m_1  <= m;
+    op_1 <= op;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Element products
+  // ---------------------------------------------------------------------------
+  logic                             valid_2;
+  logic [      1:0]                 kind_2;
+  pr_t  [NFILT-1:0][NTAPS-1:0][3:0] prod_2;
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NFILT; f++) begin
+      for (int k = 0; k < NTAPS; k++) begin
+        prod_2[f][k][0] <= PR_W'(m_1[f/2][f%2][0] * op_1[f][k][0]);
+        prod_2[f][k][1] <= PR_W'(m_1[f/2][f%2][1] * op_1[f][k][1]);
+        prod_2[f][k][2] <= PR_W'(m_1[f/2][f%2][0] * op_1[f][k][2]);
+        prod_2[f][k][3] <= PR_W'(m_1[f/2][f%2][1] * op_1[f][k][3]);
       end
     end
   end
@@ -113,6 +124,8 @@ module osd_tap_seed #(
   // ---------------------------------------------------------------------------
   // Complex sums to the accumulator format, floor and saturation
   // ---------------------------------------------------------------------------
+  // The sums leave unregistered and are loaded straight into the tap
+  // accumulators, so the operand register costs no cycle of seed latency.
   acc_t [NFILT-1:0][NTAPS-1:0][1:0] tap;
 
   always_comb begin
@@ -121,9 +134,9 @@ module osd_tap_seed #(
         for (int c = 0; c < 2; c++) begin
           logic signed [CX_W-1:0] sum;
           if (c == 0) begin
-            sum = CX_W'(prod_1[f][k][0]) - CX_W'(prod_1[f][k][1]);
+            sum = CX_W'(prod_2[f][k][0]) - CX_W'(prod_2[f][k][1]);
           end else begin
-            sum = CX_W'(prod_1[f][k][2]) + CX_W'(prod_1[f][k][3]);
+            sum = CX_W'(prod_2[f][k][2]) + CX_W'(prod_2[f][k][3]);
           end
           if (sum > ACC_MAX) begin
             tap[f][k][c] = ACC_W'((1 << (ACC_W - 1)) - 1);
@@ -137,22 +150,23 @@ module osd_tap_seed #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    seed <= tap;
-  end
+  assign seed = tap;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid_1   <= 1'b0;
-      kind_1    <= '0;
-      done      <= 1'b0;
-      done_kind <= '0;
+      valid_1 <= 1'b0;
+      kind_1  <= '0;
+      valid_2 <= 1'b0;
+      kind_2  <= '0;
     end else begin
-      valid_1   <= start;
-      kind_1    <= start_kind;
-      done      <= valid_1;
-      done_kind <= kind_1;
+      valid_1 <= start;
+      kind_1  <= start_kind;
+      valid_2 <= valid_1;
+      kind_2  <= kind_1;
     end
   end
+
+  assign done      = valid_2;
+  assign done_kind = kind_2;
 
 endmodule

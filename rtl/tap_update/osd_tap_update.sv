@@ -245,6 +245,8 @@ module osd_tap_update #(
   logic                                                   delta_dd;
   logic        [EPOCH_W-1:0]                              delta_epoch;
   logic signed [  NFILT-1:0][NTAPS-1:0][1:0][DELTA_W-1:0] delta;
+  logic        [  NFILT-1:0][NTAPS-1:0][1:0]              delta_over;
+  logic        [  NFILT-1:0][NTAPS-1:0][1:0]              delta_under;
 
   osd_tap_regress #(
       .P(P)
@@ -286,7 +288,9 @@ module osd_tap_update #(
       .delta_valid(delta_valid),
       .delta_dd   (delta_dd),
       .delta_epoch(delta_epoch),
-      .delta      (delta)
+      .delta      (delta),
+      .delta_over (delta_over),
+      .delta_under(delta_under)
   );
 
   // ---------------------------------------------------------------------------
@@ -511,7 +515,11 @@ module osd_tap_update #(
         for (int c = 0; c < 2; c++) begin
           logic signed [ACC_W+1:0] sum;
           sum = (ACC_W + 2)'(acc_q[f][k][c]) + (ACC_W + 2)'(delta_s[f][k][c]);
-          if (sum > ACC_MAX) begin
+          if (delta_over[f][k][c]) begin
+            acc_step[f][k][c] = ACC_MAX[ACC_W-1:0];
+          end else if (delta_under[f][k][c]) begin
+            acc_step[f][k][c] = ACC_MIN[ACC_W-1:0];
+          end else if (sum > ACC_MAX) begin
             acc_step[f][k][c] = ACC_MAX[ACC_W-1:0];
           end else if (sum < ACC_MIN) begin
             acc_step[f][k][c] = ACC_MIN[ACC_W-1:0];
