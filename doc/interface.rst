@@ -703,7 +703,7 @@ Specification, section 3).
      - at acquisition
    * - ``dgd``
      - equalizer taps (9.3)
-     - tap set in use when window cycle W - 2 enters the equalizer
+     - tap set on the tap bus when window cycle W - 2 enters the equalizer
 
 EVM is ``sqrt(sum |z - d|^2 / n)`` over the n measured symbols z with their
 decisions d, and

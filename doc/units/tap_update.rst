@@ -671,7 +671,10 @@ formed, the rows are exchanged when
 matched row of M times ``exp(j arg(c_i,matched * conj(P0)))``, where P0 is
 the sum of the nine ``precomp`` taps. The phase is taken by a 12-iteration
 CORDIC whose slave vector follows the master's rotations, so no angle table
-is needed (accuracy about 0.03 degrees). The result keeps the order and the
+is needed (accuracy about 0.03 degrees). Each c_ij is kept as a
+16-bit value, floor(c_ij / 2^13) saturated, before the order test and the
+phase, so the phase of a matched row also carries up to sqrt(2) / abs(c)
+radians of quantization, with abs(c) in those units (0.10 degrees at 780). The result keeps the order and the
 phase of each equalizer output, so carrier recovery and the pilots see no
 exchange. Without a stored response M is loaded as it is.
 

@@ -17,7 +17,7 @@ MODEL_HDRS    := $(MODEL_DIR)/osd_model.h
 # Testbench builds link this archive and include osd_model_dpi.svh
 MODEL_LIB     := $(MODEL_BUILD)/libosd_model.a
 
-.PHONY: model-lib model-stats model-stats16 model-ber16 model-dgd model-selftest
+.PHONY: model-lib model-stats model-stats16 model-ber16 model-penalty16 model-dgd model-selftest
 
 model-lib: $(MODEL_LIB)
 
@@ -40,7 +40,7 @@ model-stats: $(MODEL_BUILD)/osd_stats
 	$(MODEL_BUILD)/osd_stats -n 20000 -j $(MODEL_THREADS) -s 1
 
 # QAM_CFG of the 16QAM runs, the register reset value
-MODEL_QAM_CFG ?= 0x000F08A9
+MODEL_QAM_CFG ?= 0x000F0899
 
 # 20,000 DP-16QAM bursts at the 16QAM acquisition point, same channel conditions
 model-stats16: $(MODEL_BUILD)/osd_stats
@@ -58,6 +58,19 @@ model-ber16: $(MODEL_BUILD)/osd_stats
 	done
 	cat $(MODEL_BUILD)/ber16.txt
 	python3 $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/ber16.txt 1.0 qam16
+
+# DP-16QAM penalty at the top-level penalty test's channel (nominal power, DGD up to 0.25, 128 cycles)
+MODEL_PEN16_ESN0 ?= 16 17 18 19 20
+MODEL_PEN16_OPTS ?= -q -n 300 -l 128 -w 0 -d 0.25 -s 1 -L 500e3 --qam-cfg $(MODEL_QAM_CFG)
+
+model-penalty16: $(MODEL_BUILD)/osd_stats
+	rm -f $(MODEL_BUILD)/penalty16.txt
+	for e in $(MODEL_PEN16_ESN0); do \
+	  $(MODEL_BUILD)/osd_stats $(MODEL_PEN16_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
+	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/penalty16.txt; \
+	done
+	cat $(MODEL_BUILD)/penalty16.txt
+	python3 $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty16.txt 1.0 qam16
 
 # 1,000 bursts at half a symbol of DGD, power split evenly between the principal states
 model-dgd: $(MODEL_BUILD)/osd_stats

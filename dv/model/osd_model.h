@@ -16,7 +16,7 @@ typedef double complex osd_cplx;
 #define OSD_CLOCK_HZ       400.0e6
 #define OSD_PRE_CYCLES     32
 #define OSD_PILOT_PERIOD   64
-#define OSD_QAM_CFG_RESET  0x000F08A9u
+#define OSD_QAM_CFG_RESET  0x000F0899u
 #define OSD_ERR_TRAIL      30       // cycles from an equalizer output to its error at the tap update
 #define OSD_NTAPS          9
 #define OSD_ROLLOFF        0.5
@@ -233,6 +233,13 @@ typedef struct {
   int    rde_cycles;
   int    bps_half;       // sub-blocks of 4 symbols
   int    dd_enable;
+
+  // payload schedule studies, off in normal runs
+  int    rde_fast_shift;  // radius-directed step of the first payload cycles
+  int    rde_fast_cycles;
+  int    cma_keep_cycles; // CMA error in place of the radius-directed one
+  int    rde_keep;        // radius-directed error beside the decision-directed one, 1 every cycle, 2 alternating
+  int    rde_delay;       // loop delay of the radius-directed error, cma_delay when 0
 
   // study switches, off in normal runs
   int    interp_sinc;     // 32-tap windowed sinc in place of the cubic Farrow

@@ -39,8 +39,8 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->sync_min = 16384.0 / 65536.0;
   cfg->vv_half = 8;
   cfg->slip_pilots = 4;
-  cfg->cma_delay = 17;
-  cfg->dd_delay = 46;
+  cfg->cma_delay = 14;
+  cfg->dd_delay = 44;
   cfg->cma_shift = 7;
   cfg->cma_fast_shift = 6;
   cfg->cma_fast_cycles = 8;
@@ -526,19 +526,25 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     }
 
     // radius-directed LMS on 16QAM payloads until the first decision-directed error reaches the tap update
-    int rde_live = !(dd_first_cycle_taken >= 0 && c >= dd_first_cycle_taken + OSD_ERR_TRAIL);
-    if (qam && c >= OSD_PRE_CYCLES && rde_live && c + cfg->cma_delay < pending_len && !cfg->adapt_off &&
+    int rde_live = cfg->rde_keep || !(dd_first_cycle_taken >= 0 && c >= dd_first_cycle_taken + OSD_ERR_TRAIL);
+    if (cfg->rde_keep == 2 && (c & 1)) rde_live = 0;
+    const int rde_delay = cfg->rde_delay > 0 ? cfg->rde_delay : cfg->cma_delay;
+    if (qam && c >= OSD_PRE_CYCLES && rde_live && c + rde_delay < pending_len && !cfg->adapt_off &&
         c * p + (cfg->ng - 1) * stride < c_det + length * p) {
-      double mu = ldexp(1.0, 2 - cfg->rde_shift) / cfg->ng;
+      int payload_cycle = c - OSD_PRE_CYCLES;
+      int fast = payload_cycle < cfg->rde_fast_cycles;
+      int cma_kept = payload_cycle < cfg->cma_keep_cycles;
+      int step_shift = cma_kept ? cfg->cma_shift : (fast ? cfg->rde_fast_shift : cfg->rde_shift);
+      double mu = ldexp(1.0, 2 - step_shift) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
         int n = c * p + g * stride;
         for (int r = 0; r < 2; r++) {
           double power = creal(yo[r][n] * conj(yo[r][n]));
-          double ring = power < 0.6 ? 0.2 : (power < 1.4 ? 1.0 : 1.8);
+          double ring = cma_kept ? 1.0 : (power < 0.6 ? 0.2 : (power < 1.4 ? 1.0 : 1.8));
           osd_cplx e = yo[r][n] * fmax(ring - power, -2.0);
           for (int q = 0; q < 2; q++)
             for (int k = 0; k < OSD_NTAPS; k++)
-              pending[c + cfg->cma_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff + shift]);
+              pending[c + rde_delay][2 * r + q][k] += mu * e * conj(z[q][2 * n + 4 - k + zoff + shift]);
         }
       }
     }
@@ -769,7 +775,8 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
 
             // decision-directed error of the lane that produced the symbol
             int last_lane_in = wc * p + (cfg->ng - 1) * stride < burst_end[pol];
-            if (res->sync_ok && cfg->dd_enable && wc >= dd_first_cycle && last_lane_in && lane % stride == 0 &&
+            int dd_turn = !(qam && cfg->rde_keep == 2) || (wc & 1);
+            if (res->sync_ok && cfg->dd_enable && dd_turn && wc >= dd_first_cycle && last_lane_in && lane % stride == 0 &&
                 lane / stride < cfg->ng) {
               int row = swap ? 1 - pol : pol;
               osd_cplx e = (dec - u) * cexp(I * (ph + 2.0 * M_PI * nco_ph[i]));

@@ -63,6 +63,14 @@ typedef struct {
   int      interp_sinc;
   int      adapt_off;
   int      ls_bound;
+  int      dd_off;
+  double   rotation;
+  int      rde_fast_shift;
+  int      rde_fast_cycles;
+  int      cma_keep_cycles;
+  int      rde_keep;
+  int      dd_delay;
+  int      rde_delay;
   int      verbose;
 } settings_t;
 
@@ -104,6 +112,7 @@ static void run_one(int index, record_t *rec) {
   b.channel_key = osd_rng_next(&rng);
   b.floor_rms = cfg.floor_rms;
   b.mode = cfg.mode;
+  b.rot_rad_s = cfg.rotation;
   if (cfg.even_split) {
     double phi = 2.0 * M_PI * osd_rng_uniform(&rng);
     b.psp_set = 1;
@@ -157,6 +166,13 @@ static void run_one(int index, record_t *rec) {
   if (cfg.dd16_shift >= 0) rx.dd16_shift = cfg.dd16_shift;
   if (cfg.rde_cycles >= 0) rx.rde_cycles = cfg.rde_cycles;
   if (cfg.bps_half >= 0) rx.bps_half = cfg.bps_half;
+  rx.dd_enable = !cfg.dd_off;
+  rx.rde_fast_shift = cfg.rde_fast_shift;
+  rx.rde_fast_cycles = cfg.rde_fast_cycles;
+  rx.cma_keep_cycles = cfg.cma_keep_cycles;
+  rx.rde_keep = cfg.rde_keep;
+  if (cfg.dd_delay > 0) rx.dd_delay = cfg.dd_delay;
+  rx.rde_delay = cfg.rde_delay;
   rx.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
   osd_rx_run_analog(&rx, cfg.length, lanes, first, len, &b, &rec->rx);
   rec->dgd = b.dgd_sym;
@@ -388,6 +404,9 @@ static void usage(void) {
           "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
           "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
           "          [--rde-cycles n] [--bps-half n]\n"
+          "  payload studies: [--rotation rad_per_s] [--no-dd] radius-directed error to the end,\n"
+          "          [--rde-fast shift,cycles] [--cma-keep cycles] [--rde-keep 1|2] [--rde-delay cycles]\n"
+          "          [--dd-delay cycles]\n"
           "  floor study: [--no-round] [--no-clip] ADC without rounding or clipping,\n"
           "          [--sinc] 32-tap windowed-sinc interpolator, [--no-adapt] taps stay at the seed,\n"
           "          [--ls-bound] least-squares 9-tap bound (no offset or phase noise)\n"
@@ -472,6 +491,13 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "--sinc")) cfg.interp_sinc = 1;
     else if (!strcmp(a, "--no-adapt")) cfg.adapt_off = 1;
     else if (!strcmp(a, "--ls-bound")) cfg.ls_bound = 1;
+    else if (!strcmp(a, "--no-dd")) cfg.dd_off = 1;
+    else if (!strcmp(a, "--rotation")) cfg.rotation = atof(v), i++;
+    else if (!strcmp(a, "--rde-fast")) bad = parse_pair(v, &cfg.rde_fast_shift, &cfg.rde_fast_cycles), i++;
+    else if (!strcmp(a, "--cma-keep")) cfg.cma_keep_cycles = atoi(v), i++;
+    else if (!strcmp(a, "--rde-keep")) cfg.rde_keep = atoi(v), i++;
+    else if (!strcmp(a, "--dd-delay")) cfg.dd_delay = atoi(v), i++;
+    else if (!strcmp(a, "--rde-delay")) cfg.rde_delay = atoi(v), i++;
     else if (!strcmp(a, "--dump")) cfg.dump = v, i++;
     else if (!strcmp(a, "--replay")) cfg.replay = v, i++;
     else if (!strcmp(a, "--lags")) {
