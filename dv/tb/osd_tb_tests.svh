@@ -952,6 +952,7 @@ task automatic run_test(string name);
     "monitor_freq":       test_monitor_freq();
     "qam_llr":            test_qam_llr();
     "gain_high":          test_gain_high();
+    "gain_strong":        test_gain_strong();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

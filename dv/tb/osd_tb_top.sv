@@ -493,6 +493,7 @@ module osd_tb_top #(
   `include "osd_tb_half.svh"
   `include "osd_tb_qam.svh"
   `include "osd_tb_directed.svh"
+  `include "osd_tb_mutdirected.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
