@@ -171,12 +171,86 @@ window is longer than ``T_NCO_VALID`` cycles.
 3. Tap update
 =============
 
-The bench models the equalizer at the input shift of each window. The
-shift of a window is the last ``trial.shift`` that the unit decided before
-the window's cycle 0 reached the model, and every equalizer output carries
-it in ``sb.shift``. Replay outputs carry the epoch of the trial load, and
-the handover seed of the same burst is loaded with the last of them. The
-additions to the earlier cases are listed in the following table.
+3.1 Bench
+---------
+
+The bench closes the loop around ``osd_tap_update`` with a model of the
+equalizer and a behavioural error path. The equalizer model filters the
+input cycle that was on ``in`` in cycle u with the newest tap set loaded up
+to and including cycle u + 2, at the input shift of its window, and
+presents the result on ``eq`` in cycle u + ``LAT_MIMO`` with the epoch of
+that set. A load therefore reaches the output 7 cycles later, as in the
+equalizer's section. The shift of a window is the last ``trial.shift``
+that the unit decided before the window's cycle 0 reached the model. Replay
+outputs carry the epoch of the trial load. The error path returns the
+nearest QPSK or 16QAM point minus the equalizer output 29 cycles after
+``eq``, or a chosen fault error. Each burst has its own random unitary
+channel, seed matrix, controls and burst format, and the bench logs every
+port, the controls by field name and every tap load. Controls that a case
+does not set take ``cma_shift`` 8, ``dd_shift`` 9, no fast CMA cycles and
+the QAM_CFG reset values (``rde_shift`` 9, ``dd16_shift`` 9,
+``rde_cycles`` 8).
+
+The bench can also mark window cycles of a burst. At a stale mark m the
+equalizer output of window cycle m + 1 leaves with the epoch before the
+current one, and the free error slots of window cycles m - 1 to m + 1 get
+errors of that older epoch with ``err.cycle`` = m, which would pass every
+window-cycle bound. At a re-seed mark the bench sets ``diverge_max`` to 1
+for 12 cycles from the equalizer output of that window cycle, so the unit
+re-seeds once at a chosen point of the burst.
+
+3.2 Checks
+----------
+
+The checker takes the accepted source of every cycle from a table of
+source rows in priority order, with the burst format of the last handover
+load, the radius-directed stop, the bound B and the controls of the cycle.
+Each row names its port, its condition, its error and the step field of
+each range of window cycles, so a change of the schedule is a change of
+one row. The checks that apply to every case are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Expected
+   * - hold
+     - taps and epoch change only with ``taps.load``, and
+       ``evt.tap_reseed`` only comes with a load
+   * - epoch
+     - the epoch advances by one at each handover load (handover + 4), trial
+       load (seed + 3) and re-seed, and at no other load
+   * - source
+     - every tap write that keeps the epoch has an accepted source
+       ``TAP_GRAD_LAT`` cycles earlier with that epoch
+   * - step
+     - every write bit-exact against the 24-bit accumulators, tracked from
+       each seed or trial load with the increment of its source, and every
+       nonzero step written
+   * - seed
+     - handover and trial taps equal to ``floor(M precomp / 2^14)``
+   * - re-seed phase
+     - each loaded row within 0.03 degrees of the matching rule, widened by
+       one LSB of the turned matrix and of each tap and by sqrt(2) / abs(c)
+       radians for the 16-bit correlation c of the matched row
+   * - ``tap_dd``
+     - rises with the first decision-directed write of a burst and falls
+       with the next handover load
+
+The increments are built from the logged equalizer lanes or errors and the
+logged input samples. After a re-seed the bits below the tap LSB are not
+visible, so the checker keeps both ends of their range and accepts a tap
+within it. The stored DC response of the matching rule is rebuilt from the
+last healthy taps of the epoch that are at least 30 cycles older than the
+re-seed load, or 31 cycles under a re-seed mark, because the checker does
+not see the lowered ``diverge_max``.
+
+3.3 Cases
+---------
+
+Each case is one burst. The cases in the following table run DP-QPSK
+unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -184,15 +258,46 @@ additions to the earlier cases are listed in the following table.
    * - Case
      - Stimulus
      - Expected
+   * - ``seed``
+     - four 48-cycle bursts back to back, random unitary or low-confidence
+       seeds, random ``precomp`` (full scale in the first), errors of the
+       previous epoch in window cycles 1 to 11
+     - exact seed taps, no write before the first current source +
+       ``TAP_GRAD_LAT``
+   * - ``cma_seed``, ``cma_fast``
+     - seed tilted by 0.25 rad, CMA over the burst with ``dd_enable`` low,
+       ``cma_shift`` 8 and 7
+     - crosstalk at most -25 dB at the burst end and 15 dB lower after five
+       time constants, tap energy below 4
+   * - ``cma_identity``
+     - identity seed, 1200 cycles of CMA
+     - crosstalk at most -15 dB, rho at least 0.5
+   * - ``dd_switch``
+     - errors from window cycle 32
+     - ``tap_dd`` with the first error write, crosstalk at most -20 dB
+   * - ``dd_silent``
+     - reset 30 cycles before the handover, errors of epoch 0 after the
+       reset, no errors of the burst
+     - first load after the reset is the seed with epoch 1, no write after
+       the preamble
+   * - ``track``
+     - exact seed, 1 Mrad/s on the sphere, 1500 cycles
+     - crosstalk at most -17 dB over the second half
+   * - ``singular``, ``singular_off``
+     - errors that pull output Y onto X, ``reseed_enable`` high and low, one
+       confident payload estimate with the rows exchanged
+     - a re-seed at least 64 cycles after the last load that keeps the
+       output order, and none with ``reseed_enable`` low
+   * - ``diverge``
+     - errors of twice the output
+     - a re-seed at least 64 cycles after the last load
    * - ``trial_plus``, ``trial_zero``
-     - ``trial.seed_valid`` 11 cycles before the handover while the errors
-       of the previous burst are still in flight, then four replay outputs
-       on ``eq`` with ``sb.trial`` set, whose radius spread favours shift h
-       or shift 0
-     - trial taps on ``taps.load`` 3 cycles after the seed with the next
-       epoch and the exact seed taps, no write until the handover load,
-       ``trial.decided`` once, 5 cycles after the last replay output (seed +
-       20), with the shift of the smaller sum
+     - ``trial.seed_valid`` 7 to 9 cycles before the handover while the
+       errors of the previous burst are in flight, then four replay outputs
+       whose radius spread favours shift h or shift 0
+     - trial taps 3 cycles after the seed with the next epoch, no write
+       until the handover load, ``trial.decided`` once, 7 cycles after the
+       last replay output (seed + 22), with the shift of the smaller sum
    * - ``trial_tie``
      - both halves with the same data
      - shift 0
@@ -202,44 +307,23 @@ additions to the earlier cases are listed in the following table.
      - shift h, identity trial seed
    * - ``cma_sched``
      - ``cma_fast_shift`` 5 for 8 window cycles, then ``cma_shift`` 8
-     - every step bit-exact with the step of its window cycle
+     - every step with the step field of its window cycle
    * - ``reseed_shift``
      - trial decided at shift +1, singular taps, re-seed enabled
-     - a re-seed in a window at shift +1, and every later step at that
-       shift within the range left by the re-seed
+     - a re-seed in a window at shift +1
 
-Every tap write of every case is checked bit-exactly. The checker tracks
-the 24-bit accumulators from each seed or trial load and applies the
-increment of the accepted source ``TAP_GRAD_LAT`` cycles earlier, built
-from the logged equalizer lanes or errors and the logged input samples.
-After a re-seed the bits below the tap LSB are not visible, so the checker
-keeps both ends of their range and accepts a tap within it. Stale errors
-of the previous epoch are injected after the handover of each ``seed``
-burst and of ``trial_zero``, and the previous burst's own errors cross
-each trial load.
+3.4 DP-16QAM hand-offs
+----------------------
 
-Every re-seed load is also checked against the matching rule. The checker
-rebuilds the stored DC response from the last healthy taps of the epoch
-that are at least 30 cycles older than the load, takes the source matrix
-from the burst's confident estimate or its handover seed, and applies the
-row exchange. The phase of each loaded row must lie within 0.03 degrees of
-arg(c conj(P0)), widened by one LSB of the turned matrix and one of each
-tap (about 0.05 degrees in total).
-
-The 16QAM cases are listed in the following table. The bench sends 16QAM
-symbols (levels +/-162 and +/-486) from window cycle 32 of a burst whose
-handover carries ``sb.fmt`` = 1, and its error path returns the nearest
-16QAM point. The checker picks the accepted source of every cycle from the
-source table of the unit's section, with the format of the last handover
-load, the radius-directed stop and the controls of the cycle. The
-radius-directed error and its ring are computed from the logged lanes, so
-every step of these bursts is also checked bit-exactly. Stale errors carry
-the epoch before the current one and a window cycle past the gate, and they
-fill every free error slot from equalizer window cycle 9 until the burst's
-own errors arrive. From window cycle 40 + ``rde_cycles`` on, the error of
-every window cycle n with n mod 16 = 5 is left out and its slot gets a
-stale error, so those equalizer cycles show whether the radius-directed
-source has stopped.
+A 16QAM burst carries ``sb.fmt`` = 1 on its handover and 16QAM symbols
+(levels +/-162 and +/-486) from window cycle 32, and its errors are taken
+from the nearest 16QAM point. Stale errors carry the epoch before the
+current one and a window cycle past the bound, and they fill every free
+error slot from equalizer window cycle 9 until the burst's own errors
+arrive. From window cycle 40 + ``rde_cycles`` on, the error of every window
+cycle n with n mod 16 = 5 is left out and its slot gets a stale error, so
+those equalizer cycles show whether the radius-directed source has stopped.
+The cases are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -248,16 +332,14 @@ source has stopped.
      - Stimulus
      - Expected
    * - ``qam_handoff``
-     - tilted seed, ``rde_shift`` 8, ``dd16_shift`` 9, ``rde_cycles`` 8,
-       errors of every cycle from 32 returned 29 cycles after ``eq``
+     - tilted seed, ``rde_shift`` 8, ``dd16_shift`` 9, ``rde_cycles`` 8
      - CMA below window cycle 32, radius-directed from 32, the errors of
        cycles 32 to 39 refused, the first error taken from cycle 40 and no
-       radius-directed step after it (no write 8 cycles after a left-out
-       error), ``tap_dd`` with its write, all three rings met, crosstalk at
+       radius-directed step after it, all three rings met, crosstalk at
        most -20 dB at the burst end
    * - ``qam_gap``
      - ``rde_shift`` 7, ``dd16_shift`` 10, ``rde_cycles`` 20, no errors
-       below cycle 52, so stale errors run up to the second hand-off
+       below cycle 52
      - as ``qam_handoff``, with the first error taken from cycle 52
    * - ``qam_rde_only``
      - ``dd_enable`` low, errors returned
@@ -266,36 +348,90 @@ source has stopped.
    * - ``qpsk_after_qam``
      - QPSK burst right behind ``qam_rde_only``
      - errors taken from window cycle 32, no radius-directed step
+   * - ``qam_reseed``
+     - ``rde_shift`` 9, ``dd16_shift`` 10, ``rde_cycles`` 16, errors that
+       pull output Y onto X until the re-seed, re-seed enabled
+     - one re-seed after the first error taken, radius-directed steps from
+       the first output on the new taps, the errors below the new bound
+       refused, the first error taken at max(32, c_r) + ``rde_cycles``
+   * - ``qam_reseed_long``
+     - as ``qam_reseed`` with ``rde_cycles`` 200 and 450 cycles
+     - radius-directed steps up to the last output, no error taken after
+       the load, ``tap_dd`` held high
+   * - ``track16``
+     - exact seed, 1 Mrad/s on the sphere, 1500 cycles, the reset values
+       of TAP_CFG and QAM_CFG
+     - crosstalk at most -20 dB over the second half, sources CMA at 6
+       from 0 and at 7 from 8, radius-directed at 9 from 32 and 16QAM
+       decisions at 9 from 40
 
-A re-seed restarts the hand-off from the window cycle c_r of the last active
-equalizer output of the burst up to the re-seed load. The checker clears the
-radius-directed stop at that load and refuses 16QAM errors below
-max(32, c_r) + ``rde_cycles``. Both re-seed cases return errors that pull
-output Y onto X until the taps turn singular, and the nearest 16QAM point
-after the re-seed. The errors of the seven equalizer cycles from the load
-are left out, and their slots get stale errors of the epoch before the load
-with a window cycle 4 past the new gate. The gaps of every sixteenth cycle
-start 8 cycles past the new gate. The cases are listed in the following
-table.
+In both re-seed cases the errors of the seven equalizer cycles from the
+load are left out, and their slots get stale errors of the epoch before the
+load with a window cycle 4 past the new bound. The loop model of the unit's
+section puts the lag of ``track16`` at 0.046 rad, or -26.8 dB, and the case
+applies the -20 dB limit of the other 16QAM cases.
+
+3.5 Switch points
+-----------------
+
+The switch-point cases state for every seed of the burst (handover and each
+re-seed) the runs of source kind and step that must follow, each with its
+first window cycle. The runs seen are taken from the accepted sources of
+the seed's epoch up to the next load, and a run is expected only where the
+port delivered a cycle of that epoch at or past its first window cycle. The
+first step of every run must be written, and every step is also checked
+bit-exactly as in 3.2. A re-seed inside the preamble cannot occur, because
+the 64-cycle hold-off from the handover load puts the earliest re-seed load
+near window cycle 67 on ``eq``. The re-seed marks therefore cover the
+payload phases only. The cases are listed in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Stimulus
-     - Expected
-   * - ``qam_reseed``
-     - tilted seed, ``rde_shift`` 9, ``dd16_shift`` 10, ``rde_cycles`` 16,
-       re-seed enabled, one confident payload estimate
-     - one re-seed after the first error taken, radius-directed steps from
-       the first output on the new taps, new errors on both sides of the
-       gate with those below it refused, the first error taken at the gate,
-       and no radius-directed step after it
-   * - ``qam_reseed_long``
-     - as ``qam_reseed`` with ``rde_cycles`` 200 and 450 cycles, so the new
-       gate lies past the last window cycle
-     - radius-directed steps up to the last output of the burst, no error
-       taken after the load, ``tap_dd`` held high
+     - Runs
+   * - ``qpsk_marks``
+     - ``cma_fast_shift`` 5 for 12 cycles, ``cma_shift`` 8, ``dd_shift``
+       9, stale marks at 12 and 32, re-seed mark at 100
+     - CMA at 5 from 0 and at 8 from 12, decision-directed from 32, and
+       after the re-seed decision-directed from the first output on the
+       new taps
+   * - ``qam_marks``
+     - ``cma_fast_shift`` 6 for 8 cycles, ``rde_shift`` 9, ``dd16_shift``
+       10, ``rde_cycles`` 60, stale marks at 8 and 32, re-seed marks at 60
+       (radius-directed phase) and 200 (16QAM decision-directed phase)
+     - CMA at 6 and 8, radius-directed from 32, and after each re-seed
+       radius-directed from the first output on the new taps and 16QAM
+       decisions from max(32, c_r) + 60
+   * - ``qpsk_before_16``
+     - QPSK with ``rde_shift`` and ``dd16_shift`` 0 and ``rde_cycles`` 255,
+       stale marks at 8 and 32
+     - CMA at 6 and 8, decision-directed from 32
+   * - ``qam_max``
+     - every step field 15, ``cma_fast_cycles`` 15, ``rde_cycles`` 255,
+       stale marks at 15 and 32
+     - CMA at 15 from 0, radius-directed at 15 from 32, 16QAM decisions at
+       15 from 287
+   * - ``qam_min``
+     - ``cma_fast_shift`` 0 for 1 cycle, ``cma_shift`` 1, ``rde_shift`` and
+       ``dd16_shift`` 0, ``rde_cycles`` 0, stale marks at 1 and 32
+     - CMA at 0 and 1, radius-directed at 0 from 32 up to the first error
+       taken, 16QAM decisions at 0 from 32
+   * - ``qam_nofast``
+     - ``cma_fast_cycles`` 0, ``cma_shift`` 7, ``rde_cycles`` 40, re-seed
+       mark at 150 (16QAM decision-directed phase)
+     - CMA at 7 from 0, radius-directed from 32, 16QAM decisions from 72,
+       and after the re-seed as in ``qam_marks`` with 40
+   * - ``qpsk_after_16``
+     - QPSK right behind ``qam_nofast``, ``cma_fast_shift`` 5 for 4 cycles
+     - CMA at 5 and 8, decision-directed from 32, no radius-directed step
+
+The extreme fields of ``qam_max`` and ``qam_min`` leave steps that are lost
+to the accumulator floor or saturate it, and both are checked bit-exactly.
+A stale error at window cycle 32 is refused by its epoch alone in the QPSK
+cases and in ``qam_min``, whose ``rde_cycles`` of 0 opens the 16QAM errors
+at window cycle 32.
 
 4. Carrier recovery
 ===================
@@ -413,17 +549,16 @@ Each target builds both sizes into ``build/unit_<unit>/p8`` and
 ``build/unit_<unit>/p64`` and runs the checker. The RTL folder is taken from
 ``FRQ_SRC``, ``TAP_SRC`` and ``CAR_SRC`` (``rtl`` by default), so a copy of
 a unit's RTL can be run with the same bench. ``TAP_GRAD_LAT`` gives the tap
-update's cycles from an accepted source to its tap write (8 by default).
+update's cycles from an accepted source to its tap write (7 by default).
 
 6. Results
 ==========
 
-The results below were measured at seed 1. Carrier recovery and the tap
-update ran on copies of the unit RTL of the current specification, which
-includes the 16QAM paths of both units and the gate that a re-seed sets for
-16QAM errors. The frequency estimator row is the
-earlier result and was not run again with these additions. The results are
-given in the following table.
+The results below were measured with the default seed of every bench (1).
+The tap update ran on the RTL of the current specification, with the update
+in 7 cycles and the QAM_CFG reset 0x000F0899. The frequency estimator and
+carrier recovery rows are earlier results, not run again, because the RTL
+of those units is unchanged. The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -438,38 +573,56 @@ given in the following table.
      - 2335 passed, 0 failed
      - 1039 passed, 0 failed
    * - ``test-unit-tap-update``
-     - 362 passed, 0 failed
-     - 359 passed, 0 failed
+     - 524 passed, 0 failed
+     - 512 passed, 0 failed
 
-On the QPSK-only design of the two units every QPSK group still passes,
-and only the 16QAM groups fail. The counts are given in the following
-table.
+The tap update was also run at P = 8 with ``TAP_SEED`` 1 to 12, on this
+RTL and on the RTL of the previous rule (update in 8 cycles, run with
+``TAP_GRAD_LAT`` 8), and every check passed on every seed. The matched
+re-seed phases of that sweep are given in the following table, in degrees
+off the matching rule.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - P = 8
-     - P = 64
-   * - ``test-unit-carrier``
-     - 2262 passed, 73 failed
-     - 973 passed, 66 failed
-   * - ``test-unit-tap-update``
-     - 309 passed, 8 failed
-     - 306 passed, 8 failed
+   * - RTL
+     - Row
+     - Rows
+     - Mean
+     - Worst
+   * - update in 7 cycles
+     - 0
+     - 185
+     - +0.005
+     - +0.047
+   * - update in 7 cycles
+     - 1
+     - 185
+     - -0.010
+     - -0.059
+   * - update in 8 cycles
+     - 0
+     - 179
+     - +0.004
+     - +0.043
+   * - update in 8 cycles
+     - 1
+     - 179
+     - -0.009
+     - -0.056
 
-The carrier recovery failures are the search phase, the phase against the
-channel, ``err``, ``ffb``, slip pulses and the hard decisions of the 16QAM
-bursts. The
-tap update failures are the steps of the radius-directed and 16QAM
-decision-directed sources and ``tap_dd``, which rises with the first error
-of window cycle 32. These counts were taken before the re-seed cases were
-added and were not measured again.
+Both versions place the second row about 0.01 degrees low on average. The
+worst rows come from barely healthy stored responses, whose matched
+correlation is small, so the cut of c to 16 bits dominates their error.
+Without the sqrt(2) / abs(c) term, 4 rows of this RTL and 2 of the previous
+one fall outside the tolerance. At P = 64 the runs at ``TAP_SEED`` 2, 3
+and 4 passed every check (517, 521 and 521 checks). The count depends on
+the seed because the number of re-seeds in the fault cases does.
 
-On the tap update of the earlier rule, in which a re-seed keeps the
-radius-directed stop and the gate at 32 + ``rde_cycles``, every group but
-the two re-seed cases passes. The run gives 357 passed and 5 failed at
-P = 8 and 354 passed and 5 failed at P = 64. The failures are the
-radius-directed steps missing after the load, the steps of errors taken
-below the new gate, and in ``qam_reseed_long`` tap writes without an
-accepted source.
+The same logs checked with ``TAP_GRAD_LAT`` 8 fail 134 checks at P = 8 and
+132 at P = 64, so the bench resolves the update latency. On the QPSK-only
+design of carrier recovery every QPSK group passes and only the 16QAM
+groups fail, with 2262 passed and 73 failed at P = 8 and 973 passed and 66
+failed at P = 64. Those failures are the search phase, the phase against
+the channel, ``err``, ``ffb``, slip pulses and the hard decisions of the
+16QAM bursts.

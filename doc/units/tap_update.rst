@@ -666,17 +666,17 @@ handover.
 
 When a healthy DC response H is stored, the source M is matched to it before
 loading. The correlations ``c_ij = sum over b of H[i][b] conj(M[j][b])`` are
-formed, the rows are exchanged when
-``|c_01|^2 + |c_10|^2 > |c_00|^2 + |c_11|^2``, and row i of the result is the
-matched row of M times ``exp(j arg(c_i,matched * conj(P0)))``, where P0 is
-the sum of the nine ``precomp`` taps. The phase is taken by a 12-iteration
-CORDIC whose slave vector follows the master's rotations, so no angle table
-is needed (accuracy about 0.03 degrees). Each c_ij is kept as a
-16-bit value, floor(c_ij / 2^13) saturated, before the order test and the
-phase, so the phase of a matched row also carries up to sqrt(2) / abs(c)
-radians of quantization, with abs(c) in those units (0.10 degrees at 780). The result keeps the order and the
-phase of each equalizer output, so carrier recovery and the pilots see no
-exchange. Without a stored response M is loaded as it is.
+formed, the rows are exchanged when ``|c_01|^2 + |c_10|^2 > |c_00|^2 +
+|c_11|^2``, and row i of the result is the matched row of M times ``exp(j
+arg(c_i,matched * conj(P0)))``, where P0 is the sum of the nine ``precomp``
+taps. The phase is taken by a 12-iteration CORDIC whose slave vector follows
+the master's rotations, so no angle table is needed (accuracy about 0.03
+degrees). Each c_ij is kept as a 16-bit value, floor(c_ij / 2^13) saturated,
+before the order test and the phase, so the phase of a matched row also
+carries up to sqrt(2) / abs(c) radians of quantization, with abs(c) in those
+units (0.05 degrees at 1,560). The result keeps the order and the phase of
+each equalizer output, so carrier recovery and the pilots see no exchange.
+Without a stored response M is loaded as it is.
 
 The seed is built as in 7.7.2 from the matched M, except that filter f
 takes the pre-compensation moved by the stored energy offset o_f of that

@@ -10,7 +10,7 @@ from collections import defaultdict
 import numpy as np
 
 SEED_LAT = 4
-GRAD_LAT = 8
+GRAD_LAT = 7
 LAT_MIMO = 9
 TRIAL_SEED_LAT = 3
 TRIAL_DECIDE = 22
@@ -22,13 +22,13 @@ RESEED_LAT = 21
 SINGULAR_MIN = 0x1000
 DIVERGE_MAX = 0xC000
 CORDIC_DEG = 0.03
+CORR_CUT = 13
 ESTIMATE_LEAD = 200
 T_PAYLOAD = 32
 NTAPS = 9
 RING_LOW = 157286
 RING_HIGH = 367002
 RING_R2 = (52429, 262144, 471859)
-DD_KINDS = ("dd", "dd16")
 QAM_GROUPS = ("qam_handoff", "qam_gap", "qam_rde_only")
 RESEED_GROUPS = ("qam_reseed", "qam_reseed_long")
 
@@ -109,8 +109,8 @@ def parse(path):
         elif f[0] == "x":
             v = [int(x) for x in f[1:]]
             log["x"].append(v)
-        elif f[0] in ("fast", "qam"):
-            log[f[0]].append([int(x) for x in f[1:]])
+        elif f[0] == "reg":
+            log["reg"].append((int(f[1]), {f[k]: int(f[k + 1]) for k in range(2, len(f), 2)}))
         elif f[0] == "decided":
             log["decided"].append((int(f[1]), int(f[2])))
         elif f[0] == "replay":
@@ -124,8 +124,10 @@ def parse(path):
                                                   for k in range(NTAPS)]))
         elif f[0] == "tapdd":
             log["tapdd"].append((int(f[1]), int(f[2])))
-        elif f[0] in ("hold", "reseed_alone", "reset", "stale"):
+        elif f[0] in ("hold", "reseed_alone", "reset", "stale", "stale_eq"):
             log[f[0]].append(int(f[1]))
+        elif f[0] == "pulse":
+            log["pulse"].append((int(f[1]), int(f[2])))
         elif f[0] == "estimate":
             log["estimate"].append([int(x) for x in f[1:]])
         elif f[0] == "end":
@@ -252,8 +254,13 @@ def check_reseed_phase(tally, group, stim, b, log, in_burst):
     for x in [y for y in in_burst if y["reseed"]]:
         t = x["cycle"]
         epoch = [y for y in in_burst if y["cycle"] < t][-1]["epoch"]
+        # Under a divergence pulse the taps that started the re-seed look healthy
+        # to this checker, so the stored response is taken one cycle earlier.
+        latest = t - RESEED_LAT - HEALTH_LAT
+        if [v for v in log["pulse"] if v[0] < t <= v[1] + HEALTH_LAT + RESEED_LAT]:
+            latest -= 1
         stored = [y for y in in_burst if y["epoch"] == epoch and
-                  y["cycle"] <= t - RESEED_LAT - HEALTH_LAT and healthy(y)]
+                  y["cycle"] <= latest and healthy(y)]
         source = [e for e in est if e[0] < t]
         if source:
             a, c = complex(source[-1][2], source[-1][3]), complex(source[-1][4], source[-1][5])
@@ -263,14 +270,18 @@ def check_reseed_phase(tally, group, stim, b, log, in_burst):
             a, c = 16384, 0
         m = np.array([[a, c], [-np.conj(c), np.conj(a)]])
 
-        # expected exchange and rotation
-        order, turn = [0, 1], [0.0, 0.0]
+        # expected exchange and rotation, the order test on the 16-bit correlations
+        order, turn, kept = [0, 1], [0.0, 0.0], [np.inf, np.inf]
         if stored:
             corr = dc_codes(stored[-1]) @ m.conj().T
-            if abs(corr[0, 1]) ** 2 + abs(corr[1, 0]) ** 2 > \
-                    abs(corr[0, 0]) ** 2 + abs(corr[1, 1]) ** 2:
+            cut = np.vectorize(lambda z: complex(sat(int(np.floor(z.real)) >> CORR_CUT, 16),
+                                                 sat(int(np.floor(z.imag)) >> CORR_CUT, 16)))
+            short = cut(corr)
+            if abs(short[0, 1]) ** 2 + abs(short[1, 0]) ** 2 > \
+                    abs(short[0, 0]) ** 2 + abs(short[1, 1]) ** 2:
                 order = [1, 0]
             turn = [np.angle(corr[i, order[i]] * np.conj(p.sum())) for i in range(2)]
+            kept = [abs(short[i, order[i]]) for i in range(2)]
 
         # loaded rows against the matched rows, each path at its best offset
         taps = x["re"] + 1j * x["im"]
@@ -289,8 +300,9 @@ def check_reseed_phase(tally, group, stim, b, log, in_burst):
                 spread += np.sum(np.sqrt(2) * (1 + shifted / 16384) * np.abs(g))
                 power += np.sum(np.abs(g) ** 2)
 
-            # floor of the turned row and of the taps, one LSB each
+            # floor of the turned row and of the taps, one LSB each, and the cut of c
             limit = CORDIC_DEG + np.degrees(np.arcsin(min(1.0, spread / max(power, 1e-9))))
+            limit += np.degrees(min(np.pi, np.sqrt(2) / max(kept[i], 1e-9)))
             error = np.degrees(np.angle(seen * np.exp(-1j * turn[i])))
             tally(group, abs(error) <= limit,
                   "re-seed row %d phase %s" % (i, "matched to the stored response" if stored
@@ -326,10 +338,95 @@ def reseed_window_cycle(eq_list, t_from, t_load):
     return seen[-1] if seen else None
 
 
+# -----------------------------------------------------------------------------
+# Source schedule
+# -----------------------------------------------------------------------------
+class Source:
+    """One row of the source table. Phases give the step field by window cycle."""
+
+    def __init__(self, kind, port, error, lbase, when, phases, stops=False):
+        self.kind = kind
+        self.port = port
+        self.error = error
+        self.lbase = lbase
+        self.when = when
+        self.phases = phases
+        self.stops = stops
+
+    def shift(self, state, n):
+        for end, field in self.phases:
+            if end is None or n < end(state):
+                return state.reg[field]
+        raise ValueError("no phase of %s covers window cycle %d" % (self.kind, n))
+
+
+# rows in priority order, the first whose condition holds is accepted
+SCHEDULE = (
+    Source("dd", "err", "err", 10,
+           lambda s, n: s.fmt == 0,
+           [(None, "dd_shift")], stops=True),
+    Source("dd16", "err", "err", 10,
+           lambda s, n: s.fmt == 1 and n >= s.base + s.reg["rde_cycles"],
+           [(None, "dd16_shift")], stops=True),
+    Source("cma", "eq", "cma", 9,
+           lambda s, n: n < T_PAYLOAD or (s.fmt == 0 and not s.reg["dd_enable"]),
+           [(lambda s: s.reg["cma_fast_cycles"], "cma_fast_shift"), (None, "cma_shift")]),
+    Source("rde", "eq", "rde", 9,
+           lambda s, n: s.fmt == 1 and n >= T_PAYLOAD and not s.stop,
+           [(None, "rde_shift")]),
+)
+ROWS = {row.kind: row for row in SCHEDULE}
+DD_KINDS = tuple(row.kind for row in SCHEDULE if row.port == "err")
+
+
+class Accepted(tuple):
+    """Kind and epoch of an accepted source, with its step shift and window cycle."""
+
+    def __new__(cls, kind, epoch, shift, n):
+        obj = super().__new__(cls, (kind, epoch))
+        obj.shift = shift
+        obj.n = n
+        return obj
+
+
+class State:
+    """Hand-off state of the unit: format, radius-directed stop and bound B."""
+
+    def __init__(self):
+        self.clear()
+        self.reg = {}
+
+    def clear(self):
+        self.epoch, self.fmt, self.stop, self.handed = None, 0, False, False
+        self.base, self.hov_load = T_PAYLOAD, None
+
+    def handover(self, t, fmt):
+        self.handed, self.fmt, self.stop = True, fmt, False
+        self.base, self.hov_load = T_PAYLOAD, t
+
+    def reseed(self, c_r):
+        self.base = max(T_PAYLOAD, c_r if c_r is not None else 0)
+        self.stop = False
+
+    def pick(self, e, v):
+        """Row accepted for error line e and equalizer line v, or None."""
+        for row in SCHEDULE:
+            if row.port == "err":
+                if e is None or not self.reg["dd_enable"] or e[1] != self.epoch:
+                    continue
+                n = e[2]
+            else:
+                if v is None or v[1] != self.epoch or v[3]:
+                    continue
+                n = v[2]
+            if row.when(self, n):
+                return row, n
+        return None, None
+
+
 def source_model(log, loads):
-    """Kind and epoch of the source accepted in each cycle, by the table of sources."""
-    cfgs = [(c["cycle"], c) for c in log["cfg"]]
-    qams = [(q[0], q) for q in log["qam"]]
+    """Kind, epoch and step of the source accepted in each cycle."""
+    regs = log["reg"]
     hov_loads = {h["cycle"] + SEED_LAT for h in log["hov"]}
     load_at = {ld["cycle"]: ld for ld in loads}
     eq = {v[0]: v for v in log["eq"]}
@@ -339,44 +436,30 @@ def source_model(log, loads):
     accepted = {}
     if not times:
         return accepted
-    epoch, fmt, stop, handed = None, 0, False, False
-    # the gate of 16QAM errors is base + rde_cycles, base moving with each re-seed
-    base, hov_load = T_PAYLOAD, None
+    state = State()
     for t in range(min(times), max(times) + 1):
         while resets and resets[0] <= t:
             resets.pop(0)
-            epoch, fmt, stop, handed = None, 0, False, False
-            base, hov_load = T_PAYLOAD, None
-        ld = load_at.get(t)
-        if ld is not None and (epoch is None or ld["epoch"] != epoch):
-            epoch = ld["epoch"]
-            if t in hov_loads:
-                handed = True
-                fmt = last_before(qams, t)[1][1]
-                stop = False
-                base, hov_load = T_PAYLOAD, t
-            elif ld["reseed"] and hov_load is not None:
-                c_r = reseed_window_cycle(log["eq"], hov_load, t)
-                base = max(T_PAYLOAD, c_r if c_r is not None else 0)
-                stop = False
-        if not handed:
+            state.clear()
+        current = last_before(regs, t)
+        if current is None:
             continue
-        c = last_before(cfgs, t)[1]
-        rde_cycles = last_before(qams, t)[1][4]
-        kind = None
-        e = err.get(t)
-        v = eq.get(t)
-        if e is not None and c["dd"] and e[1] == epoch and \
-                (fmt == 0 or e[2] >= base + rde_cycles):
-            kind = "dd16" if fmt else "dd"
-            stop = True
-        elif v is not None and v[1] == epoch and not v[3]:
-            if v[2] < T_PAYLOAD or (fmt == 0 and not c["dd"]):
-                kind = "cma"
-            elif fmt == 1 and not stop:
-                kind = "rde"
-        if kind is not None:
-            accepted[t] = (kind, epoch)
+        state.reg = current[1]
+        ld = load_at.get(t)
+        if ld is not None and (state.epoch is None or ld["epoch"] != state.epoch):
+            state.epoch = ld["epoch"]
+            if t in hov_loads:
+                state.handover(t, state.reg["fmt"])
+            elif ld["reseed"] and state.hov_load is not None:
+                state.reseed(reseed_window_cycle(log["eq"], state.hov_load, t))
+        if not state.handed:
+            continue
+        row, n = state.pick(err.get(t), eq.get(t))
+        if row is None:
+            continue
+        if row.stops:
+            state.stop = True
+        accepted[t] = Accepted(row.kind, state.epoch, row.shift(state, n), n)
     return accepted
 
 
@@ -408,15 +491,10 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
     err_data = {v[0]: v for v in log["err_data"]}
     hovs = log["hov"]
     cfgs = log["cfg"]
-    fasts = log["fast"]
-    qam_list = [(q[0], q) for q in log["qam"]]
     trial_loads = {ts["cycle"] + TRIAL_SEED_LAT: ts for ts in log["trialseed"]}
     hov_loads = {h["cycle"] + SEED_LAT: (h, cfgs[k]) for k, h in enumerate(hovs)}
     resets = sorted(log["reset"])
     load_at = {ld["cycle"]: ld for ld in loads}
-
-    cfg_list = [(c["cycle"], c) for c in cfgs]
-    fast_list = [(f[0], f) for f in fasts]
 
     def samples(t_in, shift, pol):
         """Truncated samples of input cycle t_in, index -5 .. 2P + 4."""
@@ -430,11 +508,10 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
                 out[s + dt * ns] = (v[base + s] // 16, v[base + ns + s] // 16)
         return out
 
-    def increment(t_src, kind):
-        c = last_before(cfg_list, t_src)[1]
-        fast = last_before(fast_list, t_src)[1]
-        qam = last_before(qam_list, t_src)[1]
-        if kind in DD_KINDS:
+    def increment(t_src, source):
+        row = ROWS[source[0]]
+        lsh = row.lbase - log2ng - source.shift
+        if row.error == "err":
             v = err_data[t_src]
             epoch, wcycle = v[1], v[2]
             e = np.array(v[3:3 + 4 * ng]).reshape(ng, 4)
@@ -446,7 +523,6 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
                 if t in eq_data and eq_data[t][1] == epoch and eq_data[t][2] == wcycle:
                     shift = eq_data[t][4]
                     break
-            lsh = 10 - log2ng - (qam[3] if kind == "dd16" else c["dds"])
             t_in = None
             for t in range(t_src - 1, t_src - 80, -1):
                 if t in xs and xs[t][1] == 1 and xs[t][2] == wcycle:
@@ -458,18 +534,13 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
             lanes = np.array(v[5:5 + 4 * ng]).reshape(ng, 4)
             errs = []
             for col in (0, 2):
-                row = []
+                errs_of_pol = []
                 for g in range(ng):
                     yr, yi = int(lanes[g, col]), int(lanes[g, col + 1])
-                    r2 = RING_R2[ring_of(yr * yr + yi * yi)] if kind == "rde" else 2 ** 18
-                    row.append(radius_error(yr, yi, r2))
-                errs.append(row)
+                    r2 = RING_R2[ring_of(yr * yr + yi * yi)] if row.error == "rde" else 2 ** 18
+                    errs_of_pol.append(radius_error(yr, yi, r2))
+                errs.append(errs_of_pol)
             ex, ey = errs
-            if kind == "rde":
-                mu = qam[2]
-            else:
-                mu = fast[1] if wcycle < fast[2] else c["cma"]
-            lsh = 9 - log2ng - mu
             t_in = t_src - LAT_MIMO
         if t_in is None or t_in not in xs:
             return None
@@ -558,10 +629,9 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
         # source accepted in this cycle
         if not handed or epoch is None or t not in accepted:
             continue
-        kind = accepted[t][0]
-        d = increment(t, kind)
+        d = increment(t, accepted[t])
         if d is not None:
-            pending[t + grad_lat].append((epoch, d, (kind, t)))
+            pending[t + grad_lat].append((epoch, d, (accepted[t][0], t)))
 
     tally("gradient", sum(checked.values()) > 0, "gradient steps checked", "all bursts",
           "> 0", sum(checked.values()))
@@ -587,8 +657,7 @@ def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
     eq = {v[0]: v for v in log["eq_data"]}
     err = {v[0]: v for v in log["err"]}
     kinds = [accepted[t][0] for t in span]
-    qam = last_before([(q[0], q) for q in log["qam"]], b["cycle"])[1]
-    first_dd = T_PAYLOAD + qam[4]
+    first_dd = T_PAYLOAD + b["reg"]["rde_cycles"]
     rde = [t for t in span if accepted[t][0] == "rde"]
     dd = [t for t in span if accepted[t][0] in DD_KINDS]
     writes = {x["cycle"] for x in in_burst}
@@ -620,7 +689,7 @@ def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
                 v[1] == epoch and not v[3] and t not in accepted]
         tally(group, len(gaps) > 0 and not [t for t in gaps if t + grad_lat in writes],
               "no radius-directed step after the first error", stim,
-              "no write 8 cycles after an uncovered equalizer cycle",
+              "no write %d cycles after an uncovered equalizer cycle" % grad_lat,
               "%d such cycles, written %s" % (len(gaps), [t for t in gaps
                                                          if t + grad_lat in writes][:3]))
         tally(group, bool(dd) and dd[0] + grad_lat in writes and
@@ -657,9 +726,71 @@ def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
               stim, "within 40 cycles", near)
 
 
+def check_schedule(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat, want):
+    """Runs of kind and step of each seed's epoch against the switch points of the case.
+
+    want(seed, base, first) gives the runs (kind, shift, first window cycle) expected after
+    the handover load (seed 0) or a re-seed load, with base the bound B it sets and
+    first the window cycle of the first equalizer output of the seed's epoch. A run
+    is expected only where the port delivered a cycle of that epoch at or past its
+    first window cycle before the next load."""
+    seeds = [ld] + [x for x in in_burst if x["reseed"]]
+    writes = {y["cycle"] for y in in_burst}
+    for k, x in enumerate(seeds):
+        until = seeds[k + 1]["cycle"] if k + 1 < len(seeds) else b["until"]
+        span = sorted(t for t, a in accepted.items()
+                      if x["cycle"] <= t < until and a[1] == x["epoch"])
+        runs = []
+        for t in span:
+            a = accepted[t]
+            if not runs or runs[-1][:2] != (a[0], a.shift):
+                runs.append((a[0], a.shift, a.n))
+        if k == 0:
+            base = T_PAYLOAD
+        else:
+            c_r = reseed_window_cycle(log["eq"], ld["cycle"], x["cycle"])
+            base = max(T_PAYLOAD, c_r if c_r is not None else 0)
+        reached = {"eq": max([v[2] for v in log["eq"] if x["cycle"] <= v[0] < until and
+                              v[1] == x["epoch"] and not v[3]] or [-1]),
+                   "err": max([v[2] for v in log["err"] if x["cycle"] <= v[0] < until and
+                               v[1] == x["epoch"]] or [-1])}
+        first = min([v[2] for v in log["eq"] if x["cycle"] <= v[0] < until and
+                     v[1] == x["epoch"]] or [-1])
+        expected = [r for r in want(k, base, first) if r[2] <= reached[ROWS[r[0]].port]]
+        print("FIGURE %s seed %d at %d, B %d, runs %s" % (group, k, x["cycle"], base, runs))
+        tally(group, runs == expected, "sources and steps %s" %
+              ("from the handover" if k == 0 else "after re-seed %d (B = %d)" % (k, base)),
+              "%s, load at %d" % (stim, x["cycle"]), expected, runs)
+
+        # the first step of every later run is written
+        edges = [t for i, t in enumerate(span) if i > 0 and
+                 (accepted[span[i - 1]][0], accepted[span[i - 1]].shift) !=
+                 (accepted[t][0], accepted[t].shift)]
+        lost = [t for t in edges if t + grad_lat not in writes]
+        tally(group, not lost, "first step of each run written",
+              "%s, load at %d" % (stim, x["cycle"]),
+              "writes %d cycles after %s" % (grad_lat, edges), lost)
+
+
+def check_marks(tally, group, stim, b, log, accepted, in_burst, grad_lat):
+    """Stale equalizer cycles and forced re-seeds that the bench placed."""
+    writes = {x["cycle"] for x in in_burst}
+    for t in [t for t in log["stale_eq"] if b["cycle"] < t < b["until"]]:
+        tally(group, (t + grad_lat in writes) == (t in accepted),
+              "equalizer cycle of an older epoch refused", "%s, stale output at %d" % (stim, t),
+              "write at %d only for a current error" % (t + grad_lat),
+              "write" if t + grad_lat in writes else "none")
+    reseeds = [x["cycle"] for x in in_burst if x["reseed"]]
+    for start, end in [v for v in log["pulse"] if b["cycle"] < v[0] < b["until"]]:
+        loads = [t for t in reseeds if start < t <= end + HEALTH_LAT + RESEED_LAT]
+        tally(group, len(loads) == 1, "re-seed forced by a divergence pulse",
+              "%s, diverge_max 1 from %d to %d" % (stim, start, end), "one re-seed load",
+              loads)
+
+
 def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat):
     """Sources of a 16QAM burst around its first re-seed in decision-directed mode."""
-    rde_cycles = last_before([(q[0], q) for q in log["qam"]], b["cycle"])[1][4]
+    rde_cycles = b["reg"]["rde_cycles"]
     reseeds = [x for x in in_burst if x["reseed"]]
     tally(group, bool(reseeds), "re-seed in the payload", stim, ">= 1", 0)
     if not reseeds:
@@ -736,7 +867,7 @@ def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_la
                 not v[3] and t not in accepted]
         tally(group, len(gaps) > 0 and not [t for t in gaps if t + grad_lat in writes],
               "radius-directed stop set again by the first error", stim,
-              "no write 8 cycles after an uncovered equalizer cycle",
+              "no write %d cycles after an uncovered equalizer cycle" % grad_lat,
               "%d such cycles, written %s" % (len(gaps), [t for t in gaps
                                                          if t + grad_lat in writes][:3]))
 
@@ -746,6 +877,53 @@ def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_la
              v[2] >= gate]
     tally(group, bool(stale), "stale errors past the gate before the first new error taken",
           stim, "> 0", len(stale))
+
+
+# -----------------------------------------------------------------------------
+# Switch points of the schedule cases
+# -----------------------------------------------------------------------------
+def preamble_runs(kind, fast_cycles, fast_shift, shift):
+    runs = [(kind, fast_shift, 0)] if fast_cycles > 0 else []
+    if fast_cycles < T_PAYLOAD and (not runs or fast_shift != shift):
+        runs.append((kind, shift, fast_cycles))
+    return runs
+
+
+def want_qpsk(reg):
+    def want(k, base, first):
+        runs = []
+        if k == 0:
+            runs = preamble_runs("cma", reg["cma_fast_cycles"], reg["cma_fast_shift"],
+                                 reg["cma_shift"])
+            first = T_PAYLOAD
+        return runs + [("dd", reg["dd_shift"], first)] if reg["dd_enable"] else runs
+    return want
+
+
+def want_qam(reg):
+    def want(k, base, first):
+        runs = []
+        if k == 0:
+            runs = preamble_runs("cma", reg["cma_fast_cycles"], reg["cma_fast_shift"],
+                                 reg["cma_shift"])
+            first = T_PAYLOAD
+        runs.append(("rde", reg["rde_shift"], first))
+        if reg["dd_enable"]:
+            runs.append(("dd16", reg["dd16_shift"], base + reg["rde_cycles"]))
+        return runs
+    return want
+
+
+SCHEDULE_CASES = {
+    "qpsk_marks": want_qpsk,
+    "qam_marks": want_qam,
+    "qpsk_before_16": want_qpsk,
+    "qam_max": want_qam,
+    "qam_min": want_qam,
+    "qam_nofast": want_qam,
+    "track16": want_qam,
+    "qpsk_after_16": want_qpsk,
+}
 
 
 def main():
@@ -766,7 +944,8 @@ def main():
     bursts = []
     for k, h in enumerate(hovs):
         nxt = hovs[k + 1]["cycle"] if k + 1 < len(hovs) else end
-        bursts.append(dict(h, cfg=cfgs[k], jones=log["jones"][k], until=nxt))
+        bursts.append(dict(h, cfg=cfgs[k], reg=log["reg"][k][1], jones=log["jones"][k],
+                           until=nxt))
 
     def cfg_at(t):
         cur = None
@@ -859,7 +1038,8 @@ def main():
                          if x["epoch"] == ld["epoch"] and x["cycle"] != ld["cycle"] and
                          accepted.get(x["cycle"] - grad_lat, ("", -1))[0] in DD_KINDS]
             rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < b["until"]]
-            if group in ("dd_switch", "track", "qam_handoff", "qam_gap", "qpsk_after_qam") + \
+            if group in ("dd_switch", "track", "track16", "qam_handoff", "qam_gap",
+                         "qpsk_after_qam") + \
                     RESEED_GROUPS:
                 tally(group, bool(dd_writes) and bool(rises) and rises[0] == dd_writes[0],
                       "tap_dd rises with the first decision-directed write", stim,
@@ -880,13 +1060,13 @@ def main():
         def xt(x):
             return crosstalk_db(cursor(x) @ jones_at(j, x["cycle"]))
 
-        if group in ("cma_seed", "cma_fast", "dd_switch", "cma_identity", "track") + \
+        if group in ("cma_seed", "cma_fast", "dd_switch", "cma_identity", "track", "track16") + \
                 QAM_GROUPS:
             first_db = xt(in_burst[0])[0]
             last = in_burst[-1]
             last_db = xt(last)[0]
             limit = {"cma_seed": -25, "cma_fast": -25, "dd_switch": -20, "cma_identity": -15,
-                     "track": -17, "qam_handoff": -20, "qam_gap": -20,
+                     "track": -17, "track16": -20, "qam_handoff": -20, "qam_gap": -20,
                      "qam_rde_only": -20}[group]
             print("FIGURE %s crosstalk seed %.1f dB, end %.1f dB, energy %.2f" % (
                 group, first_db, last_db, energy(last)))
@@ -903,18 +1083,23 @@ def main():
             if group == "cma_identity":
                 tally(group, rho(last) >= 0.5, "separating solution (rho)", stim, ">= 0.5",
                       "%.3f" % rho(last))
-            if group == "track":
+            if group in ("track", "track16"):
                 half = [x for x in in_burst if x["cycle"] > (in_burst[0]["cycle"] +
                                                              in_burst[-1]["cycle"]) / 2]
                 worst = max(xt(x)[0] for x in half)
-                print("FIGURE track worst crosstalk in the second half %.1f dB" % worst)
+                print("FIGURE %s worst crosstalk in the second half %.1f dB" % (group, worst))
                 tally(group, worst <= limit, "crosstalk while tracking 1 Mrad/s", stim,
-                      "<= %d dB, lag 0.08 rad gives -21.9 dB" % limit, "%.1f dB" % worst)
+                      "<= %d dB" % limit, "%.1f dB" % worst)
             reseeds = [x for x in in_burst if x["reseed"]]
             tally(group, not reseeds, "no re-seed", stim, 0, len(reseeds))
 
         if group in QAM_GROUPS + ("qpsk_after_qam",):
             check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
+
+        check_marks(tally, group, stim, b, log, accepted, in_burst, grad_lat)
+        if group in SCHEDULE_CASES:
+            check_schedule(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat,
+                           SCHEDULE_CASES[group](b["reg"]))
 
         if group in RESEED_GROUPS:
             check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)

@@ -15,10 +15,14 @@ module osd_tap_update_tb #(
   localparam int QAM_INNER = 162;
   localparam int QAM_OUTER = 486;
   localparam int RING = 128;
-  localparam int NBURST = 28;
+  localparam int NBURST = 48;
   localparam int QAM_LONG_RDE = 200;
   localparam int QAM_LONG_LENGTH = 450;
   localparam int HIST = 4;
+  localparam int MARKS = 4;
+  localparam int PULSE_CYCLES = 12;
+  // cycles by which the equalizer's tap set leads the input cycle it filters
+  localparam int TAP_LEAD = 2;
   localparam real PI = 3.14159265358979323846;
 
   // ---------------------------------------------------------------------------
@@ -104,6 +108,8 @@ module osd_tap_update_tb #(
     int    rde_shift;
     int    dd16_shift;
     int    rde_cycles;
+    int    reseed_at[MARKS];
+    int    stale_at[MARKS];
   } burst_t;
 
   burst_t  plan       [NBURST];
@@ -196,9 +202,13 @@ module osd_tap_update_tb #(
     b.fast_shift      = 8;
     b.fast_cycles     = 0;
     b.fmt             = 0;
-    b.rde_shift       = 8;
+    b.rde_shift       = 9;
     b.dd16_shift      = 9;
     b.rde_cycles      = 8;
+    for (int k = 0; k < MARKS; k++) begin
+      b.reseed_at[k] = -1;
+      b.stale_at[k]  = -1;
+    end
     return b;
   endfunction
 
@@ -237,6 +247,27 @@ module osd_tap_update_tb #(
       m_im[r][1] = -j0_im[r][0] * s + j0_im[r][1] * c;
     end
   endtask
+
+  // controls as the unit reads them, by field name
+  task automatic log_controls(input int fmt);
+    $fwrite(log_file, "reg %0d fmt %0d", cycle, fmt);
+    $fwrite(log_file, " dd_enable %0d reseed_enable %0d", int'(cfg.cfg.dd_enable),
+            int'(cfg.cfg.reseed_enable));
+    $fwrite(log_file, " cma_shift %0d dd_shift %0d", int'(cfg.cfg.cma_shift),
+            int'(cfg.cfg.dd_shift));
+    $fwrite(log_file, " cma_fast_shift %0d cma_fast_cycles %0d", int'(cfg.cfg.cma_fast_shift),
+            int'(cfg.cfg.cma_fast_cycles));
+    $fwrite(log_file, " rde_shift %0d dd16_shift %0d rde_cycles %0d", int'(cfg.cfg.rde_shift),
+            int'(cfg.cfg.dd16_shift), int'(cfg.cfg.rde_cycles));
+    $fwrite(log_file, "\n");
+  endtask
+
+  function automatic int marked(int marks[MARKS], int n, int offset);
+    for (int k = 0; k < MARKS; k++) begin
+      if (marks[k] >= 0 && n == marks[k] + offset) return 1;
+    end
+    return 0;
+  endfunction
 
   // lanes that the half-symbol decision takes from a replay output
   function automatic int decision_lane(int snap, int l);
@@ -283,7 +314,7 @@ module osd_tap_update_tb #(
     for (int k = 0; k < 4; k++) begin
       plan[nburst] = make_burst("seed", t, 48, (k == 2) ? 2 : 3, 0.0, 4, 1);
       plan[nburst].precomp_random = 1;
-      // at P = 8 the first decision-directed step lands one cycle before the next seed
+      // at P = 8 the first decision-directed steps land around the next seed load
       plan[nburst].err_delay = 25;
       t += 48 + win_extra + guard_gap - 9;
       nburst++;
@@ -387,6 +418,7 @@ module osd_tap_update_tb #(
     // 16QAM hand-offs, stale errors across both, then a burst right behind
     plan[nburst] = make_burst("qam_handoff", t, 300, 1, 0.2, 5, 1);
     plan[nburst].fmt = 1;
+    plan[nburst].rde_shift = 8;
     t += 300 + win_extra + guard_gap;
     nburst++;
     plan[nburst] = make_burst("qam_gap", t, 300, 1, 0.2, 6, 1);
@@ -427,6 +459,108 @@ module osd_tap_update_tb #(
     plan[nburst].estimate = 1;
     t += QAM_LONG_LENGTH + win_extra + guard_gap + 40;
     nburst++;
+
+    // every switch point with stale cycles, forced re-seeds in the later phases
+    plan[nburst] = make_burst("qpsk_marks", t, 300, 1, 0.2, 1, 1);
+    plan[nburst].fast_shift = 5;
+    plan[nburst].fast_cycles = 12;
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    plan[nburst].reseed_at[0] = 100;
+    plan[nburst].stale_at[0] = 12;
+    plan[nburst].stale_at[1] = T_PAYLOAD;
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("qam_marks", t, 400, 1, 0.2, 1, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].fast_shift = 6;
+    plan[nburst].fast_cycles = 8;
+    plan[nburst].rde_shift = 9;
+    plan[nburst].dd16_shift = 10;
+    plan[nburst].rde_cycles = 60;
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    plan[nburst].reseed_at[0] = 60;
+    plan[nburst].reseed_at[1] = 200;
+    plan[nburst].stale_at[0] = 8;
+    plan[nburst].stale_at[1] = T_PAYLOAD;
+    t += 400 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // QPSK ahead of the 16QAM schedule cases, 16QAM controls at their extremes
+    plan[nburst] = make_burst("qpsk_before_16", t, 200, 1, 0.2, 1, 1);
+    plan[nburst].fast_shift = 6;
+    plan[nburst].fast_cycles = 8;
+    plan[nburst].rde_shift = 0;
+    plan[nburst].dd16_shift = 0;
+    plan[nburst].rde_cycles = 255;
+    plan[nburst].stale_at[0] = 8;
+    plan[nburst].stale_at[1] = T_PAYLOAD;
+    t += 200 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // largest fields, hand-off at the last rde_cycles
+    plan[nburst] = make_burst("qam_max", t, 400, 1, 0.2, 1, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].cma_shift = 15;
+    plan[nburst].fast_shift = 15;
+    plan[nburst].fast_cycles = 15;
+    plan[nburst].rde_shift = 15;
+    plan[nburst].dd16_shift = 15;
+    plan[nburst].rde_cycles = 255;
+    plan[nburst].stale_at[0] = 15;
+    plan[nburst].stale_at[1] = T_PAYLOAD;
+    t += 400 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // smallest fields, errors taken from window cycle 32
+    plan[nburst] = make_burst("qam_min", t, 120, 1, 0.2, 1, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].cma_shift = 1;
+    plan[nburst].fast_shift = 0;
+    plan[nburst].fast_cycles = 1;
+    plan[nburst].rde_shift = 0;
+    plan[nburst].dd16_shift = 0;
+    plan[nburst].rde_cycles = 0;
+    plan[nburst].stale_at[0] = 1;
+    plan[nburst].stale_at[1] = T_PAYLOAD;
+    t += 120 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // no fast cycles, re-seed in the 16QAM decision-directed phase
+    plan[nburst] = make_burst("qam_nofast", t, 350, 1, 0.2, 1, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].cma_shift = 7;
+    plan[nburst].fast_shift = 5;
+    plan[nburst].fast_cycles = 0;
+    plan[nburst].rde_shift = 9;
+    plan[nburst].dd16_shift = 10;
+    plan[nburst].rde_cycles = 40;
+    plan[nburst].reseed_enable = 1;
+    plan[nburst].estimate = 1;
+    plan[nburst].reseed_at[0] = 150;
+    plan[nburst].stale_at[0] = T_PAYLOAD;
+    t += 350 + win_extra + guard_gap;
+    nburst++;
+
+    // 16QAM at the reset controls of both registers, 1 Mrad/s on the sphere
+    plan[nburst] = make_burst("track16", t, 1500, 0, 0.0, 1, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].rate = 1.25e-3;
+    plan[nburst].cma_shift = 7;
+    plan[nburst].fast_shift = 6;
+    plan[nburst].fast_cycles = 8;
+    t += 1500 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // QPSK right behind a 16QAM burst
+    plan[nburst] = make_burst("qpsk_after_16", t, 200, 1, 0.2, 1, 1);
+    plan[nburst].fast_shift = 5;
+    plan[nburst].fast_cycles = 4;
+    plan[nburst].stale_at[0] = 4;
+    plan[nburst].stale_at[1] = T_PAYLOAD;
+    t += 200 + win_extra + guard_gap + 40;
+    nburst++;
   end
 
   // ---------------------------------------------------------------------------
@@ -444,6 +578,7 @@ module osd_tap_update_tb #(
     int    last_eq_cycle;
     int    gap_from;
     int    stale_cycle;
+    int    pulse_until;
     real   m_re          [    2][    2];
     real   m_im          [    2][    2];
     real   s_re          [    2][    2];
@@ -480,7 +615,7 @@ module osd_tap_update_tb #(
     cfg.cfg.singular_min  = 16'h1000;
     cfg.cfg.diverge_max   = 16'hC000;
     cfg.cfg.trial_enable  = 1'b1;
-    cfg.cfg.rde_shift     = 4'd8;
+    cfg.cfg.rde_shift     = 4'd9;
     cfg.cfg.dd16_shift    = 4'd9;
     cfg.cfg.rde_cycles    = 8'd8;
     hov.valid             = 1'b0;
@@ -533,6 +668,7 @@ module osd_tap_update_tb #(
     last_eq_cycle    = 0;
     gap_from         = T_PAYLOAD + 16;
     stale_cycle      = T_PAYLOAD + 12;
+    pulse_until      = -1;
     for (int pol = 0; pol < 2; pol++) begin
       sym_re[pol][P] = QPSK;
       sym_im[pol][P] = QPSK;
@@ -694,9 +830,6 @@ module osd_tap_update_tb #(
           cfg.cfg.rde_shift       = 4'(plan[b].rde_shift);
           cfg.cfg.dd16_shift      = 4'(plan[b].dd16_shift);
           cfg.cfg.rde_cycles      = 8'(plan[b].rde_cycles);
-          $fwrite(log_file, "qam %0d %0d %0d %0d %0d\n", cycle, plan[b].fmt, plan[b].rde_shift,
-                  plan[b].dd16_shift, plan[b].rde_cycles);
-          $fwrite(log_file, "fast %0d %0d %0d\n", cycle, plan[b].fast_shift, plan[b].fast_cycles);
           for (int k = 0; k < NTAPS; k++) begin
             if (plan[b].precomp_random) begin
               // -32768 is left out, because the second seed row is one LSB off the
@@ -725,6 +858,7 @@ module osd_tap_update_tb #(
                     (cfg.cfg.precomp[k][1])));
           end
           $fwrite(log_file, "\n");
+          log_controls(int'(hov.sb.fmt));
           $fwrite(log_file, "jones %0d %f %f %f %f %f %f %f %f %f\n", rot_start, j0_re[0][0],
                   j0_im[0][0], j0_re[0][1], j0_im[0][1], j0_re[1][0], j0_im[1][0], j0_re[1][1],
                   j0_im[1][1], rate);
@@ -841,12 +975,12 @@ module osd_tap_update_tb #(
       end else if (in_sb[1].active) stage_shift = window_shift;
       else stage_shift = 0;
 
-      // equalizer model: the window stage cycle with the taps seen when it
-      // entered, out LAT_MIMO cycles after it entered
+      // equalizer model: the window stage cycle with the taps seen TAP_LEAD
+      // cycles after it entered, out LAT_MIMO cycles after it entered
       begin
         int src_slot;
         int dst;
-        src_slot = (cycle - 2) % RING;
+        src_slot = (cycle - 2 + TAP_LEAD) % RING;
         dst = (cycle - 2 + LAT_MIMO) % RING;
         eq_valid_q[dst] = 1;
         eq_sb_q[dst]    = in_sb[1];
@@ -900,7 +1034,7 @@ module osd_tap_update_tb #(
         eq.sb.trial = 1'b1;
         eq.sb.cycle = CYC_W'(k % 2);
         eq.sb.shift = 2'(k < 2 ? 0 : plan[trial_burst].trial_h);
-        eq.sb.epoch = EPOCH_W'(tap_epoch[(cycle-LAT_MIMO)%RING]);
+        eq.sb.epoch = EPOCH_W'(tap_epoch[(cycle-LAT_MIMO+TAP_LEAD)%RING]);
         $fwrite(log_file, "replay %0d %0d %0d %0d", cycle, k % 2, int'($signed(eq.sb.shift)),
                 int'(eq.sb.epoch));
         for (int l = 0; l < P; l++) begin
@@ -914,6 +1048,23 @@ module osd_tap_update_tb #(
           for (int l = 0; l < P; l++) $fwrite(log_file, " %0d", replay_im[k][r][l]);
         end
         $fwrite(log_file, "\n");
+      end
+      // an older epoch on the output right after a switch point, and a
+      // short divergence threshold of 1 to force a re-seed at a chosen cycle
+      if (cycle == pulse_until) begin
+        cfg.cfg.diverge_max = 16'hC000;
+        pulse_until = -1;
+      end
+      if (eq.valid && eq.sb.active && !eq.sb.trial && active_burst >= 0) begin
+        if (marked(plan[active_burst].stale_at, int'(eq.sb.cycle), 1)) begin
+          eq.sb.epoch = EPOCH_W'((int'(eq.sb.epoch) + 15) % 16);
+          $fwrite(log_file, "stale_eq %0d\n", cycle);
+        end
+        if (marked(plan[active_burst].reseed_at, int'(eq.sb.cycle), 0)) begin
+          cfg.cfg.diverge_max = 16'd1;
+          pulse_until = cycle + PULSE_CYCLES;
+          $fwrite(log_file, "pulse %0d %0d\n", cycle, pulse_until);
+        end
       end
       if (eq.valid && eq.sb.active) begin
         $fwrite(log_file, "eq %0d %0d %0d %0d", cycle, int'(eq.sb.epoch), int'(eq.sb.cycle),
@@ -988,6 +1139,24 @@ module osd_tap_update_tb #(
           for (int r = 0; r < 2; r++) begin
             err_re_q[slot][r][g] = 2000;
             err_im_q[slot][r][g] = -2000;
+          end
+        end
+      end
+
+      // stale errors named for the switch point, in free slots around it
+      if (active_burst >= 0 && eq.valid && eq.sb.active && !err_valid_q[slot]) begin
+        for (int d = -1; d <= 1; d++) begin
+          if (marked(plan[active_burst].stale_at, int'(eq.sb.cycle), d)) begin
+            err_valid_q[slot] = 1;
+            err_epoch_q[slot] = (int'(taps.epoch) + 15) % 16;
+            err_cycle_q[slot] = int'(eq.sb.cycle) - d;
+            for (int g = 0; g < NG; g++) begin
+              for (int r = 0; r < 2; r++) begin
+                err_re_q[slot][r][g] = 1700;
+                err_im_q[slot][r][g] = -900;
+              end
+            end
+            $fwrite(log_file, "stale %0d\n", cycle);
           end
         end
       end

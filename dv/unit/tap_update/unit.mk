@@ -6,7 +6,7 @@ TAP_DIR     := dv/unit/tap_update
 TAP_BUILD   := build/unit_tap_update
 TAP_SEED    ?= 1
 TAP_SRC     ?= rtl
-TAP_GRAD_LAT ?= 8
+TAP_GRAD_LAT ?= 7
 TAP_COMMON  := $(TAP_SRC)/common/osd_pkg.sv $(sort $(wildcard $(TAP_SRC)/common/*_if.sv)) \
                $(TAP_SRC)/common/osd_ram_1p.sv $(TAP_SRC)/common/osd_ram_1r1w.sv
 TAP_RTL     := $(sort $(wildcard $(TAP_SRC)/tap_update/*.sv))
