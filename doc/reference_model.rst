@@ -286,7 +286,8 @@ following table.
      - from 32 until the first decision-directed error reaches the tap
        update, 30 cycles after its own window cycle
      - e = y max(R2 - abs(y)^2, -2), R2 = 0.2, 1.0 or 1.8 for abs(y)^2
-       below 0.6, below 1.4 or above, step 2^(2 - ``rde_shift``)
+       below 0.6, below 1.4 or above, step 2^(2 - ``rde_shift``), loop
+       delay of the CMA
    * - Decision-directed LMS
      - from 32 + ``rde_cycles``
      - nearest 16QAM point at data positions, nearest QPSK point elsewhere,
@@ -310,7 +311,9 @@ cycle 32 and slips a quarter turn in nearly every burst. The search result
 keeps the Viterbi-Viterbi reference (QPSK points at 45 degrees), so the
 unwrapping, the quadrant, the pilot slip check and the frequency feedback
 run on unchanged. Hard decisions at data positions give four bits, pilots
-two, and the loss rules of 6.5 apply to both formats.
+two, and the loss rules of 6.5 apply to both formats. With ``dd_enable``
+low no decision-directed error is taken, and the radius-directed error runs
+to the end of the burst.
 
 6.3 Settings
 ------------
@@ -331,8 +334,10 @@ specification, except for the settings in the following table.
      - true tau
      - stands for a previous burst of the same ONU
    * - CMA and DD loop delays
-     - 17 and 46 cycles
-     - equalizer (9), NCO (5), carrier error (24) and tap update (8)
+     - 14 and 44 cycles
+     - counted as in the tap update section, equalizer (7) and tap update
+       (7) for the CMA and radius-directed errors, with NCO (5) and carrier
+       recovery (25) in addition for decision-directed errors
    * - ``conf_min``, ``power_min``
      - 0xC800, 0x6000 at P = 64, 0x999A, 0x6800 at P = 8
      - reset values of ``STK_CFG`` in each build
@@ -347,9 +352,9 @@ specification, except for the settings in the following table.
      - 1, 7 and 28
      - frequency unit section
    * - ``QAM_CFG``
-     - 0x000F08A9 (``rde_shift`` 9, ``dd16_shift`` 10, ``rde_cycles`` 8,
+     - 0x000F0899 (``rde_shift`` 9, ``dd16_shift`` 9, ``rde_cycles`` 8,
        ``bps_half`` 15), unless set with ``osd_model_set_qam_cfg``
-     - register reset value, chosen in 7.8
+     - register reset value, chosen in 7.8 and 7.9
 
 6.4 Acquisition criterion
 -------------------------
@@ -418,7 +423,8 @@ listed in the following table.
 The frequency search can be set with ``--lags``, ``--weights``,
 ``--coarse``, ``--fine``, ``--window`` and ``--nco``, and the CMA schedule
 with ``-a`` (``cma_fast_shift``), ``-b`` (``cma_fast_cycles``), ``-A``,
-``-B`` and ``-W`` (CMA loop delay). ``--dump`` writes the per-cycle lag sums
+``-B`` and ``-W`` (CMA loop delay, which the radius-directed error
+shares). ``--dump`` writes the per-cycle lag sums
 of every burst, and ``--replay`` runs the frequency search alone on such a
 file, which is how the search was swept.
 
@@ -446,6 +452,25 @@ counterpart in the hardware.
    * - ``--ls-bound``
      - prints the least-squares bound of 7.7, valid without offset and
        phase noise only
+   * - ``--rotation``
+     - polarization rotation in rad/s on the Poincare sphere, about a
+       random axis per burst
+   * - ``--no-dd``
+     - ``dd_enable`` low, so a DP-16QAM payload keeps the radius-directed
+       error to its end
+   * - ``--rde-fast``
+     - radius-directed step and number of cycles of a fast phase from
+       window cycle 32
+   * - ``--cma-keep``
+     - CMA error (R2 = 1.0) at the ``cma_shift`` step in place of the
+       radius-directed error for the given number of payload cycles
+   * - ``--rde-keep``
+     - radius-directed error beside the decision-directed one to the end of
+       the burst, on every cycle (1) or with the radius-directed error on
+       even and the decision-directed errors on odd window cycles (2)
+   * - ``--rde-delay``, ``--dd-delay``
+     - loop delay of the radius-directed error, and of the
+       decision-directed error
 
 7. Targets and results
 ======================
@@ -485,6 +510,10 @@ FAIL line.
      - DP-16QAM bursts of 512 cycles, 100 per point at Es/N0 17 to 21 dB,
        otherwise as ``model-stats``, seed 1, ending with the penalty at BER
        1e-3 against the 1.0 dB limit
+   * - ``model-penalty16``
+     - DP-16QAM bursts of 128 cycles, 300 per point at Es/N0 16 to 20 dB,
+       no power spread, DGD up to a quarter symbol, otherwise as
+       ``model-ber16``
 
 ``dv/model/osd_ber_theory.py`` gives the BER per bit in AWGN, the Es/N0 at BER
 1e-3 and the penalty of a measured curve at 1e-3 against the limit of its
@@ -495,7 +524,7 @@ which gives 16.54 dB at 1e-3. The format is chosen by a trailing ``qam16``
 argument.
 
 Seeds 1 and 2 are kept for the two sign-off targets. Every parameter was
-chosen on seeds 101 to 111 only, as listed in the following table.
+chosen on seeds 101 to 120 only, as listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +559,9 @@ chosen on seeds 101 to 111 only, as listed in the following table.
    * - 111
      - 60 bursts of 512 cycles per point
      - penalty budget
+   * - 101 to 104, 112
+     - as listed in 7.9
+     - second DP-16QAM study
 
 7.2 Frequency search
 --------------------
@@ -633,9 +665,10 @@ against 91.3% on seed 108 and 52.3% against 51.8% on seed 109.
 
 The acquisition target of the requirements is at least 99% of bursts in
 decision-directed lock with no cycle slip at Es/N0 7 dB. The model misses it
-at the settings of 6.3. ``model-stats`` took 23 minutes of wall time with
-``MODEL_THREADS=8`` on a shared machine of 8 cores. The results at P = 64 are
-given in the following table.
+at the settings of 6.3. ``model-stats`` took 22 minutes of wall time with
+``MODEL_THREADS=3`` on a shared machine. The results at P = 64 are given in
+the following table, with the runs at the earlier loop delays of 17 and 46
+cycles for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -646,25 +679,41 @@ given in the following table.
      - Frequency error above 40 MHz
      - Normal error rms, 99%
    * - ``model-stats``, all bursts
-     - 18,857 of 20,000 (94.3%)
+     - 18,950 of 20,000 (94.8%)
      - 190, 481, 3,185 MHz
      - 462 (2.3%)
      - 11.2, 30.3 degrees
    * - ``model-stats``, worst DGD decile
-     - 1,435 of 2,000 (71.8%)
+     - 1,462 of 2,000 (73.1%)
      - 475, 2,719, 3,635 MHz
      - 276 (13.8%)
      - 18.0, 55.7 degrees
    * - ``model-dgd``
+     - 610 of 1,000 (61.0%)
+     - 787, 3,263, 3,699 MHz
+     - 310 (31.0%)
+     - 24.9, 76.3 degrees
+   * - ``model-stats`` at delays 17 and 46, all bursts
+     - 18,857 of 20,000 (94.3%)
+     - 190, 481, 3,185 MHz
+     - 462 (2.3%)
+     - 11.2, 30.3 degrees
+   * - ``model-stats`` at delays 17 and 46, worst DGD decile
+     - 1,435 of 2,000 (71.8%)
+     - 475, 2,719, 3,635 MHz
+     - 276 (13.8%)
+     - 18.0, 55.7 degrees
+   * - ``model-dgd`` at delays 17 and 46
      - 588 of 1,000 (58.8%)
      - 787, 3,263, 3,699 MHz
      - 310 (31.0%)
      - 24.9, 76.3 degrees
 
-These figures are for the settings in force: the trial over every clean
-lane, ``DET_ON`` at 0x2000 and loop delays of 17 and 46 cycles. With the
-trial over the gradient lanes, a ``DET_ON`` of 0x4000 and loop delays of 20
-and 50 cycles the same runs gave 90.4% and 52.9%.
+The estimates do not depend on the loop delays, because the Stokes fit and
+the trial come before the equalizer and the frequency window ends before
+the first CMA step reaches the taps. With the trial over
+the gradient lanes, a ``DET_ON`` of 0x4000 and loop delays of 20 and 50
+cycles the same runs gave 90.4% and 52.9%.
 
 The first integration of the model, with lag-by-lag unwrapping, one frame
 sync placement for both polarizations and no trial, gave 83.1% and 12.8% on
@@ -673,12 +722,13 @@ the same two runs.
 7.5 Loss budget
 ---------------
 
-The loss budget of ``model-stats`` by the rules of 6.5 is given in the
-following table, next to the budget that the truth switches measure on
-seeds 108 (1,500 bursts, DGD up to half a symbol) and 109 (400 bursts at half
-a symbol, even split). A switch's share is the rise in the acquired fraction
-when it alone replaces the estimate. The budget that the architecture asks
-for is a total below 1% with margin.
+The loss budget of ``model-stats`` and ``model-dgd`` at the settings of 6.3
+by the rules of 6.5 is given in the following table, next to the budget that
+the truth switches measured on seeds 108 (1,500 bursts, DGD up to half a
+symbol) and 109 (400 bursts at half a symbol, even split) with the trial
+over the gradient lanes (7.4). A switch's share is the rise in the acquired
+fraction when it alone replaces the estimate. The budget that the
+architecture asks for is a total below 1% with margin.
 
 .. list-table::
    :header-rows: 1
@@ -699,18 +749,18 @@ for is a total below 1% with margin.
      - not switched
      - not switched
    * - clock phase, half symbol
-     - 2.09%
-     - 8.6%
+     - 0.08%
+     - 0.6%
      - 2.8% (``-U``)
      - 2.0% (``-U``)
    * - normal
-     - 1.73%
-     - 21.9%
+     - 1.60%
+     - 23.2%
      - 1.5% (``-T``)
      - 18.5% (``-T``)
    * - frequency
-     - 1.86%
-     - 9.7%
+     - 1.07%
+     - 10.4%
      - 3.6% (``-Q``)
      - 28.5% (``-Q``)
    * - frame sync
@@ -719,8 +769,8 @@ for is a total below 1% with margin.
      - not switched
      - not switched
    * - slips
-     - 3.88%
-     - 6.9%
+     - 2.49%
+     - 4.8%
      - 1.5% with all three switches
      - 3.0% with all three switches
    * - convergence
@@ -729,8 +779,8 @@ for is a total below 1% with margin.
      - 0 with all three switches
      - 0 with all three switches
    * - total
-     - 9.57%
-     - 47.1%
+     - 5.25%
+     - 39.0%
      - 8.7%
      - 48.3%
 
@@ -1029,16 +1079,18 @@ stability margin.
 The tuning chose 0x000F0898. The design review then lowered the radius and
 decision-directed steps for their loop margins (``rde_shift`` 9,
 ``dd16_shift`` 10, the Receiver Microarchitecture Specification, section
-7.7.4), which the table shows to move the count by at most one burst, so
-the register resets to 0x000F08A9. Every burst that the tuned word still loses is a slip in a burst with a DGD near half a symbol, where the
-taps have not converged by the end of the preamble (7.7). Without DGD the
-same bursts reach 99.85%, so the remaining loss lies in the tap convergence
-and not in ``QAM_CFG``.
+7.7.4), which the table shows to move the count by at most one burst, and
+the register reset to 0x000F08A9. At that word and with loop delays of 17
+and 46 cycles, every burst but 23 that ``model-stats16`` lost was a slip at
+a DGD near half a symbol, where the taps had not converged by the end of
+the preamble. The study of 7.9 then shortened the CMA and radius-directed
+loop delay to 14 cycles and the decision-directed one to 44, and set
+``dd16_shift`` to 9, so the register now resets to 0x000F0899.
 
-``model-stats16`` gave the results of the following table at the tuned
-word and at the reset word, with each lost burst counted at its cause
-(6.5). A run took 15 to 27 minutes of wall time with three or four threads
-on a shared machine.
+``model-stats16`` gave the results of the following table, with each lost
+burst counted at its cause (6.5). The rows at the earlier settings are kept
+for comparison. The run at the current settings took 21 minutes of wall
+time with three threads on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1048,36 +1100,39 @@ on a shared machine.
      - Lost to slips
      - Lost to other causes
      - Effective SNR
-   * - ``model-stats16`` at the tuned word 0x000F0898, all bursts
-     - 18,529 of 20,000 (92.6%)
-     - 1,448 (7.24%)
-     - normal 8, convergence 15
-     - 12.69 dB
-   * - ``model-stats16`` at the tuned word, worst DGD decile
-     - 1,208 of 2,000 (60.4%)
-     - 775 (38.8%)
-     - normal 8, convergence 9
-     - 12.23 dB
-   * - ``model-stats16`` at the reset word 0x000F08A9, all bursts
+   * - 0x000F0899, delays 14 and 44, all bursts
+     - 19,358 of 20,000 (96.8%)
+     - 625 (3.12%)
+     - normal 5, convergence 12
+     - 12.86 dB
+   * - 0x000F0899, delays 14 and 44, worst DGD decile
+     - 1,595 of 2,000 (79.8%)
+     - 395 (19.8%)
+     - normal 5, convergence 5
+     - 12.41 dB
+   * - 0x000F08A9, delays 17 and 46, all bursts
      - 18,544 of 20,000 (92.7%)
      - 1,433 (7.17%)
      - normal 7, convergence 16
      - 12.71 dB
-   * - ``model-stats16`` at the reset word, worst DGD decile
+   * - 0x000F08A9, delays 17 and 46, worst DGD decile
      - 1,212 of 2,000 (60.6%)
      - 772 (38.6%)
      - normal 7, convergence 9
      - 12.21 dB
 
-The model misses the 99% target, and the worst DGD decile carries more than
-half of the losses. Frame sync was correct in every burst and no frequency
-error exceeded 40 MHz.
+The model still misses the 99% target, by 2.2 points. Against the earlier
+settings the lost bursts fall from 1,456 to 642, and those of the worst DGD
+decile from 788 to 405, so that decile still carries most of the losses.
+Frame sync was correct in every burst and no frequency error exceeded
+40 MHz.
 
-The penalty of DP-16QAM was measured with ``model-ber16`` at the chosen
-word (seed 1, 100 bursts of 512 cycles per point, acquisition channel with
-500 kHz linewidth). Only bursts with a correct frame sync and no pilot
-correction count. The BER and the effective SNR are given in the following
-table.
+The penalty of DP-16QAM in the acquisition channel is measured with
+``model-ber16`` (seed 1, 100 bursts of 512 cycles per point, 500 kHz
+linewidth). Only bursts with a correct frame sync and no pilot correction
+count. The BER at the current settings, and the BER and effective SNR of the
+earlier run at 0x000F0898 and delays of 17 and 46 cycles, are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -1089,51 +1144,302 @@ table.
      - 20
      - 21
    * - BER
+     - 3.80e-3
+     - 2.06e-3
+     - 1.11e-3
+     - 6.11e-4
+     - 3.54e-4
+   * - BER, delays 17 and 46
      - 4.13e-3
      - 2.35e-3
      - 1.33e-3
      - 7.67e-4
      - 4.70e-4
-   * - Effective SNR (dB)
+   * - Effective SNR (dB), delays 17 and 46
      - 15.40
      - 16.06
      - 16.68
      - 17.25
      - 17.76
 
-The curve crosses 1e-3 at 19.5 dB, a penalty of 2.97 dB against the 1.0 dB
-target. At the crossing the pooled effective SNR is 16.97 dB, so 2.55 dB of
-the penalty is the floor of 7.7. The other 0.43 dB appears because the BER is
-1.3 to 2.3 times the theory at the pooled effective SNR. On tuning seed 111
-(40 bursts per point) the crossing lies above 18.5 dB without the power
-spread and above 18 dB without the power spread and DGD, a penalty of more
-than 1.5 dB even there.
+The curve crosses 1e-3 at 19.17 dB, a penalty of 2.63 dB against the
+1.0 dB target, where the earlier run crossed at 19.5 dB (2.97 dB). In the
+earlier run the pooled effective SNR at the crossing was 16.97 dB, so 2.55 dB
+of the penalty was the floor of 7.7, and the other 0.43 dB appeared because
+the BER was 1.3 to 2.3 times the theory at the pooled effective SNR.
 
 The top-level penalty test runs at nominal power and DGD up to a quarter
-symbol. The same conditions in the model (seed 1, no power spread, DGD up to
-0.25 symbol, otherwise as above) give the results of the following table.
-Every burst was acquired.
+symbol. ``model-penalty16`` runs the same conditions in the model (seed 1,
+300 bursts of 128 cycles per point, no power spread, DGD up to 0.25 symbol,
+500 kHz, the acquisition channel otherwise) and gives the results of the
+following table, next to the earlier runs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Bursts
-     - BER at 17, 18, 19, 20 dB
-     - Effective SNR at 17, 18, 19, 20 dB
+   * - Run
+     - BER at 16, 17, 18, 19, 20 dB
+     - Effective SNR at 16, 17, 18, 19, 20 dB
      - Penalty
-   * - 300 of 128 cycles per point
-     - 3.74e-3, 1.85e-3, 8.77e-4, 4.05e-4
-     - 15.47, 16.21, 16.89, 17.51 dB
+   * - ``model-penalty16``, 0x000F0899, delays 14 and 44
+     - 6.22e-3, 3.12e-3, 1.45e-3, 6.35e-4, 2.67e-4
+     - 14.87, 15.67, 16.44, 17.16, 17.83 dB
+     - 1.91 dB
+   * - 0x000F08A9, delays 17 and 46, 128 cycles
+     - not run, 3.74e-3, 1.85e-3, 8.77e-4, 4.05e-4
+     - not run, 15.47, 16.21, 16.89, 17.51 dB
      - 2.28 dB
-   * - 80 of 512 cycles per point
-     - 2.80e-3, 1.34e-3, 6.04e-4, not run
-     - 15.76, 16.48, 17.18 dB, not run
+   * - 0x000F08A9, delays 17 and 46, 512 cycles, 80 bursts per point
+     - not run, 2.80e-3, 1.34e-3, 6.04e-4, not run
+     - not run, 15.76, 16.48, 17.18 dB, not run
      - 1.83 dB
 
-Both miss the 1.0 dB target. At the crossing the effective SNR is 16.77 dB
-for 128 cycles and 16.74 dB for 512 cycles, so the floor accounts for 2.05
-and 1.63 dB. The longer bursts gain from the longer time for the taps to
-converge.
+The current settings gain 0.37 dB, but the penalty still misses the 1.0 dB
+target. At the crossing (18.45 dB) the effective SNR is 16.76 dB, so the
+floor accounts for 1.69 dB and a BER above the theory at the effective SNR
+for the other 0.22 dB. The 512-cycle bursts gain from the longer time for
+the taps to converge.
+
+7.9 Second DP-16QAM study
+-------------------------
+
+The study looked for settings and small mechanisms of the tap update that
+raise DP-16QAM acquisition at 14 dB and hold lock under rotation, and split
+the penalty at the top-level penalty test's conditions. Every figure was
+taken on the tuning seeds of the following table, at 0x000F08A9 and loop
+delays of 17 and 46 cycles unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Bursts
+     - Use
+   * - 101
+     - 600 of 128 cycles
+     - acquisition at 14 dB (DP-QPSK at 7 dB), channel of ``model-stats16``
+   * - 102
+     - 200 of 128 cycles
+     - the same at half a symbol of DGD with an even split
+   * - 103, 104
+     - 50 of 4,095 cycles
+     - tracking at 15 dB and 1 Mrad/s (``--rotation 1e6``), channel of
+       ``model-stats16`` otherwise
+   * - 112
+     - 300 of 128 cycles per point
+     - penalty at the conditions of ``model-penalty16``
+
+The acquired bursts of the truth switches (6.5) and of the schedule, payload
+and delay variants are given in the following table. A schedule is written
+as (``cma_fast_shift``, ``cma_fast_cycles``, ``cma_shift``), and (6, 8, 7)
+is used unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed 101, of 600
+     - Seed 102, of 200
+   * - delays 17 and 46
+     - 545 (90.8%)
+     - 116 (58.0%)
+   * - true half symbol, normal or frequency (``-U``, ``-T``, ``-Q``)
+     - 548, 557, 551
+     - 107, 130, 124
+   * - all three truths
+     - 553
+     - 128
+   * - schedules (6, 8, 6), (6, 16, 7), (5, 4, 7), (5, 8, 7), (4, 4, 7)
+     - 424, 525, 534, 468, 308
+     - 66, 97, 110, 71, 34
+   * - schedules (6, 8, 8), (6, 16, 8), (5, 8, 8)
+     - 534, 526, 494
+     - 85, 92, 73
+   * - no fast phase, ``cma_shift`` 7 or 8
+     - 537, 478
+     - 91, 6
+   * - ``rde_shift`` 8
+     - 544
+     - 116
+   * - fast radius-directed step 2^-5 for 8 or 16 payload cycles
+       (``--rde-fast``)
+     - 543, 539
+     - 116, 116
+   * - CMA kept for 8 or 16 payload cycles (``--cma-keep``)
+     - 289, 12
+     - 104, 32
+   * - radius-directed error to the end (``--no-dd``), or beside the
+       decision-directed one (``--rde-keep 1``)
+     - 544, 545
+     - 116, 116
+   * - CMA loop delay 16, 15 or 14 (``-W``)
+     - 563, 570, 577
+     - 124, 147, 174
+   * - CMA loop delay 13 or 12, shorter than the pipeline allows
+     - 582, 588
+     - 189, 195
+   * - CMA delay 14 with radius-directed delay 17, and the reverse
+     - 577, 545
+     - 173, 116
+   * - delays 14 and 44, schedules (6, 8, 8), (5, 4, 8), (6, 4, 7)
+     - 555, 536, 567
+     - 126, 113, 156
+   * - delays 14 and 44, ``dd16_shift`` 10 or 9
+     - 577, 577
+     - 174, 174
+
+The estimates cost little, because the three truths together add 1.3
+points on seed 101 and 6 on seed 102. No payload variant moves the count,
+so the losses are fixed by the state of the taps at the end of the
+preamble. Every other schedule loses against (6, 8, 7), with a larger or a
+smaller step, at both delays, so DP-16QAM keeps the DP-QPSK schedule and no
+register of its own.
+The lever is the loop delay of the preamble CMA. The delay of 14 cycles
+comes from one stage less in the tap update and a tap path two cycles
+shorter in the equalizer, which the tap update section gives as the
+shortest that the stage rule allows. DP-QPSK at 7 dB gains less from the
+same change, from 569 to 571 bursts on seed 101 and from 119 to 127 on seed
+102.
+
+Tracking was measured on long bursts, with the results of the following
+table. A burst counts as held when it is acquired by the rule of 6.4, which
+includes no pilot correction and no bad block over the whole burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Held, of 50
+     - Effective SNR
+   * - delays 17 and 46, ``dd16_shift`` 10
+     - 24
+     - 13.21 dB
+   * - the same without rotation
+     - 48
+     - 14.27 dB
+   * - delays 17 and 46, ``dd16_shift`` 9
+     - 45
+     - 13.69 dB
+   * - radius-directed error to the end, ``rde_shift`` 8, 9 or 10
+     - 2, 1, 1
+     - 13.79, 13.76, 13.31 dB
+   * - radius-directed error beside the decision-directed one, every cycle
+     - 32
+     - 13.43 dB
+   * - radius-directed error on even and decision-directed errors on odd
+       window cycles
+     - 7
+     - 13.20 dB
+   * - delays 14 and 44, ``dd16_shift`` 10
+     - 25
+     - 13.21 dB
+   * - delays 14 and 44, ``dd16_shift`` 9 (adopted)
+     - 48
+     - 13.68 dB
+   * - delays 14 and 44, ``dd16_shift`` 10, PDL 3 dB
+     - 5
+     - 13.22 dB
+   * - delays 14 and 44, ``dd16_shift`` 9, PDL 3 dB
+     - 27
+     - 13.23 dB
+
+The radius-directed error alone does not hold lock. Nearly every burst
+takes a pilot correction even though its effective SNR is as good as with
+decision-directed LMS, most likely because the radius error does not see
+the phase of a row. The
+decision-directed step is the lever, and at ``dd16_shift`` 9 the lag at
+1 Mrad/s halves to 0.046 rad. The loop model of the tap update section gives
+that step a margin of 1.13 without PDL and 0.85 at 3 dB PDL against the
+delay of 44 cycles. The runs at 3 dB PDL show no divergence within 4,095
+cycles, and 7 and 13 of their losses are put down to the normal. The model
+has no divergence detection or re-seed, which back up the step in the
+hardware. On seed 104 the adopted settings hold 48 of 50 bursts at
+``dd16_shift`` 9 and 26 at 10.
+
+The penalty was split as in 7.7, on the bursts of seed 112 at Es/N0 19 dB,
+with the results of the following table. A share is the drop in
+error power above the ASE when the item alone is removed. The equivalent
+Es/N0 is the one at which the theory gives the measured BER, so 19 dB
+would mean no loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Effective SNR
+     - BER
+     - Share
+     - Equivalent Es/N0
+   * - delays 17 and 46, 0x000F08A9
+     - 16.95 dB
+     - 8.3e-4
+     -
+     - 16.70 dB
+   * - ADC floor off
+     - 17.42 dB
+     - 4.7e-4
+     - 27%
+     - 17.16 dB
+   * - ADC floor, rounding and clipping off
+     - 17.46 dB
+     - 4.5e-4
+     - 29%
+     - 17.21 dB
+   * - dispersion off
+     - 17.27 dB
+     - 5.3e-4
+     - 19%
+     - 17.07 dB
+   * - phase noise off
+     - 17.21 dB
+     - 5.8e-4
+     - 15%
+     - 17.00 dB
+   * - DGD off
+     - 17.12 dB
+     - 6.5e-4
+     - 10%
+     - 16.91 dB
+   * - every impairment off
+     - 18.40 dB
+     - 8.8e-5
+     - 75%
+     - 18.31 dB
+   * - windowed-sinc interpolator
+     - 16.72 dB
+     - 1.2e-3
+     -
+     - 16.41 dB
+   * - true clock phase, normal and frequency
+     - 16.93 dB
+     - 8.5e-4
+     -
+     - 16.69 dB
+   * - CMA loop delay 14
+     - 17.15 dB
+     - 6.5e-4
+     - 12%
+     - 16.91 dB
+   * - ``dd16_shift`` 9
+     - 16.95 dB
+     - 8.2e-4
+     -
+     - 16.71 dB
+
+Without the power spread the ADC floor is still the largest share,
+followed by the dispersion left by the nine taps and the phase noise, while
+DGD up to a quarter symbol takes only 10%. The shorter delay gains 0.2 dB of
+equivalent Es/N0 at 19 dB, and over the whole curve of seed 112 (16 to
+20 dB) the penalty falls from 2.21 to 1.91 dB. ``dd16_shift`` 9 changes
+nothing without rotation. Even with every impairment off, the BER at 19 dB
+is that of the theory at 18.3 dB. Most of the penalty is therefore the floor
+of 7.7 (ADC floor, the dispersion left by nine taps, phase noise and the
+interpolator), which the tap-update settings studied here do not reach, and
+not the estimates.
+
+A preamble schedule of its own for DP-16QAM, a fast radius-directed phase,
+CMA in the payload and a radius-directed mode to the end of the burst were
+therefore not adopted.
 
 8. Limitations
 ==============
@@ -1147,8 +1453,10 @@ limit of 255/512 of the carrier recovery section, and the radius and
 decision-directed errors are not rounded. Its detector measures the
 sub-block power after the skew correction, where the front end takes it
 before. It runs one burst at a time, so ``osd_model_predict_lock`` ignores
-neighbouring bursts. Rotation and power steps are generated, but the
-statistics do not use them. The trial's Farrow reads zeros outside the
+neighbouring bursts. Power steps are generated, but the statistics do not
+use them, and they use rotation only with ``--rotation``. Because
+divergence is not detected, a step beyond its loop margin shows as lost
+bursts and not as a re-seed. The trial's Farrow reads zeros outside the
 snapshot, which only touches lanes that are not scored.
 
 The carrier recovery section still gives ``T_NCO_VALID`` = 24 and the
