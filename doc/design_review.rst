@@ -277,11 +277,17 @@ The findings are listed in the following table.
        (0.033), so a long DP-16QAM burst diverges and re-seeds. The QPSK
        reset ``dd_shift`` 9 has the same fault.
      - high
-     - ``dd16_shift`` resets to 10 (``QAM_CFG`` 0x000F08A9), and the
-       tap-update section states D = 47 and the PDL factor. The QPSK reset
-       is unchanged and listed among the known issues.
-     - ``test-tracking16`` (15 dB); no long-burst run at 3 dB PDL exists
-       yet, listed among the known issues
+     - The loop delay is now 44 cycles (equalizer tap path 7, carrier
+       recovery and NCO 30, update 7) and the limit 0.0353. The tracking
+       target needs the smaller lag, so ``dd16_shift`` resets to 9 again
+       (``QAM_CFG`` 0x000F0899, lag 0.046 rad). The tap-update section states
+       the margins (1.13 without PDL, 0.85 at 3 dB) and names divergence
+       detection and re-seed as the backstop. Both resets fall below a
+       margin of 1 from about 1.1 dB of PDL, which is listed among the known
+       issues.
+     - ``test-tracking16``; ``make test-pdl-long`` (bursts of 4,095 cycles
+       at 3 dB PDL, ``pdl_long_high`` shows the divergence of DP-QPSK at
+       20 dB)
    * - R-12
      - The radius-directed mode gain is 2 c4 times the input's eigenvalue
        ratio (1.75, and 2.33 at 3 dB PDL), not 2 c4. At ``rde_shift`` 8 the
@@ -289,9 +295,11 @@ The findings are listed in the following table.
        at 3 dB PDL.
      - high
      - ``rde_shift`` resets to 9, and the tap-update section gives the
-       margins with the coloured input and the PDL factor.
-     - tap-update unit cases ``qam_rde_only`` (steps only); no stability
-       run at 3 dB PDL, listed among the known issues
+       margins with the coloured input and the PDL factor. With the radius
+       loop delay now 14 cycles, ``rde_shift`` 8 also keeps a margin above 1
+       at 3 dB PDL.
+     - tap-update unit cases ``qam_rde_only`` (steps only); ``make
+       test-pdl-long`` (``pdl_long16`` at 3 dB PDL)
    * - R-13
      - At P = 8 the search window is capped at two sub-blocks on each side
        by the one cycle of look-ahead, whatever ``bps_half`` holds, and the

@@ -319,45 +319,46 @@ decision. The delay line delivers nothing that was written before the reset
 The reference model attributes every lost burst to one cause by the rules
 of the reference model's documentation (section 6.4). The budget below was
 measured by ``make model-stats`` (20,000 DP-QPSK bursts at the acquisition
-conditions, seed 1) at the register reset values, with the trial over every
-clean lane and the loop delays of the tap update (17 and 46 cycles). The
-target is a total loss below 1%. It is missed, and the largest shares are
-left by cycle slips at 7 dB and by the normal and frequency estimates at DGD
-near half a symbol.
+conditions, seed 1) and ``make model-dgd`` (1,000 bursts at half a symbol of
+DGD with an even split, seed 2) at the register reset values, with the trial
+over every clean lane and the loop delays of the tap update (14 and 44
+cycles). The target is a total loss below 1%. It is missed, and the largest
+shares are left by cycle slips at 7 dB and by the normal and frequency
+estimates at DGD near half a symbol.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
-     - Lost, all bursts
-     - Lost, worst DGD decile
+     - Lost, ``model-stats``
+     - Lost, ``model-dgd``
    * - Detection
      - 0.00%
-     - 0.00%
+     - 0.0%
    * - Gain
      - 0.00%
-     - 0.00%
+     - 0.0%
    * - Clock phase and half symbol
      - 0.08%
-     - 0.65%
+     - 0.6%
    * - Normal
-     - 1.67%
-     - 9.50%
+     - 1.60%
+     - 23.2%
    * - Frequency
-     - 1.10%
-     - 6.60%
+     - 1.07%
+     - 10.4%
    * - Frame sync
      - 0.00%
-     - 0.00%
+     - 0.0%
    * - Convergence
      - 0.01%
-     - 0.05%
+     - 0.0%
    * - Cycle slips
-     - 2.86%
-     - 11.45%
+     - 2.49%
+     - 4.8%
    * - Total
-     - 5.72% (94.29% acquired)
-     - 28.25% (71.75% acquired)
+     - 5.25% (94.75% acquired)
+     - 39.0% (61.0% acquired)
 
 Runs with the true value in place of one estimate (tuning seed 108,
 1,500 bursts, with the trial as first specified over the gradient lanes)
