@@ -161,6 +161,51 @@ The gain code spans 1/2048 to 32. With ``AGC_TARGET`` at its reset value of
 clipping of the ADC sets the upper end near 90 ADC LSB per polarization, so
 the usable range is about 27 dB.
 
+Clipped bursts
+~~~~~~~~~~~~~~
+
+Above the usable range the ADC clips, and the gain is measured on the
+clipped samples, because those are the samples that the rest of the receiver
+sees. The gain therefore puts the mean power of the clipped burst at
+``AGC_TARGET``. It is higher than the gain that the unclipped signal would
+need, by the power lost in clipping. The reference model's receiver measures
+the gain in the same way, and a clipped burst is verified against that
+measurement, not against the analytic gain of the model's truth values. The
+loss measured by ``gain_high`` (seed 1) is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst power
+     - Signal RMS per lane
+     - Loss at P = 8
+     - Loss at P = 64
+   * - +16 dB
+     - 101 ADC LSB
+     - 1.40 dB
+     - 1.52 dB
+   * - +18 dB
+     - 127 ADC LSB
+     - 2.80 dB
+     - 2.72 dB
+   * - +20 dB
+     - 160 ADC LSB
+     - 4.07 dB
+     - 4.12 dB
+
+The loss is the model receiver's gain over the analytic gain, in dB of
+amplitude.
+
+The power path has room for every clipped burst. A sub-block of full-scale
+samples (ADC code 127, FE code 508) has a power of 16,516,096, below the
+field limit of 2^24 - 1. The field can saturate only when every sample of a
+sub-block sits at the negative end of the FE range (-512). The adder tree
+over the sub-blocks of a cycle is signed, so every power enters it with a
+zero bit above its top bit (``PWR_W + 1`` bits). Without it a clipped
+sub-block, whose power reaches 2^23, would be added as a negative number.
+The total T has ``PWR_W`` + log2(P / 8) + 2 bits and holds the four cycles
+without overflow.
+
 Registers
 ~~~~~~~~~
 
@@ -189,5 +234,7 @@ Verification status
 
 A scratch testbench at P = 8 checked the 8-cycle latency with every
 correction off, the sub-block power against a direct sum and the burst gain
-against the formula above (exact to the LSB for one case). The DC and IQ
+against the formula above (exact to the LSB for one case). In the top-level
+test ``gain_high`` (seed 1) the gain codes of the three clipped bursts were
+within 0.005 dB of the model receiver's at P = 8 and at P = 64. The DC and IQ
 loops and the skew interpolator have not yet been run in simulation.

@@ -165,37 +165,67 @@ endtask
 // Gain above the usable range: clipped bursts against the model's gain
 // ---------------------------------------------------------------------------
 // Only here does a sub-block power reach the top bit of its field, so only
-// the gain is judged. The model measures the same clipped samples.
+// the gain is judged. The expected code is the model receiver's gain on the
+// same clipped samples. The analytic gain of the unclipped signal (truth
+// code 1) is lower by the clipping loss and is given as a figure only.
+//
+// Clipping can also move the half-symbol choice of the clock phase to the
+// wrong half, in the model as in the design. Where the model's phase is half
+// a symbol from the true one, the symbol grid may sit a sample off the true
+// centre, as it may near half a symbol of DGD.
 task automatic test_gain_high();
-  real         power                   [3] = '{16.0, 18.0, 20.0};
-  osd_tb_burst b                       [3];
+  real         power                                [3] = '{16.0, 18.0, 20.0};
+  osd_tb_burst b                                    [3];
   longint      w;
   string       text = "gain_error_db=";
+  string       clip_text = "clip_loss_db=";
+  string       phase_text = "clk_phase,true,model=";
+  real         model_phase                          [3];
   setup_receiver();
   w = now() + 100;
   foreach (power[i]) begin
+    real miss;
     b[i] = grant_burst(90 + i, w, 8, 64, osd_tb_rand::range(NS, 6 * NS), HIGH_ESN0, power[i]);
     expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+
+    // model receiver's clock phase with its half-symbol shift
+    model_phase[i] = osd_model_estimate(b[i].h, 2) + osd_model_estimate(b[i].h, 9) / 2.0;
+    model_phase[i] = model_phase[i] - $floor(model_phase[i]);
+    miss = model_phase[i] - b[i].truth(2);
+    miss = miss - $floor(miss + 0.5);
+    if (miss > 0.25 || miss < -0.25) b[i].half = 1'b1;
     send(b[i]);
     w = next_window(b[i], 40);
   end
   wait_done(w - now() + 2000);
+
   foreach (b[i]) begin
-    real g_true;
+    real g_model;
     real g_error;
+    real clip_loss;
+    real phase;
     if (!b[i].reported || b[i].report.status == ST_SYNC_FAIL) begin
       osd_tb_log::error($sformatf("%s at %0.1f dB not received", b[i].name(), power[i]));
       continue;
     end
-    g_true  = b[i].truth(1);
-    g_error = 20.0 * $log10((real'(b[i].report.gain) + 0.5) / (g_true + 0.5));
-    text    = {text, $sformatf("%0.2f,", g_error)};
+    g_model = osd_model_estimate(b[i].h, 1);
+    g_error = 20.0 * $log10((real'(b[i].report.gain) + 0.5) / (g_model + 0.5));
+    clip_loss = 20.0 * $log10((g_model + 0.5) / (b[i].truth(1) + 0.5));
+    phase = real'(b[i].report.clk_phase) / 65536.0;
+    text = {text, $sformatf("%0.2f,", g_error)};
+    clip_text = {clip_text, $sformatf("%0.2f,", clip_loss)};
+    phase_text = {
+      phase_text, $sformatf("%0.3f/%0.3f/%0.3f,", phase, b[i].truth(2), model_phase[i])
+    };
     if (g_error > GAIN_TOL_DB || g_error < -GAIN_TOL_DB)
       osd_tb_log::error(
           $sformatf(
-          "%s gain %0d, model %0.1f at %0.1f dB", b[i].name(), b[i].report.gain, g_true, power[i]));
+          "%s gain %0d, model %0.1f at %0.1f dB", b[i].name(), b[i].report.gain, g_model, power[i]
+          ));
   end
   figure(text);
+  figure(clip_text);
+  figure(phase_text);
   summarize_llr();
 endtask
 
