@@ -33,17 +33,16 @@ venv: $(PYTHON)
 # -----------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for p in $(BUILDS_P); do \
-	  echo "verilator lint P=$$p"; \
-	  verilator --lint-only -Wall --top-module osd_top -GP=$$p $(WAIVERS) -f $(RTL_F) || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-p,$(BUILDS_P))
+lint-slang: $(addprefix lint-slang-p,$(BUILDS_P))
 
-lint-slang:
-	@for p in $(BUILDS_P); do \
-	  echo "slang P=$$p"; \
-	  slang --quiet -Werror --top osd_top -G P=$$p -f $(RTL_F) || exit 1; \
-	done
+lint-verilator-p%:
+	@echo "verilator lint P=$*"
+	@verilator --lint-only -Wall --top-module osd_top -GP=$* $(WAIVERS) -f $(RTL_F)
+
+lint-slang-p%:
+	@echo "slang P=$*"
+	@slang --quiet -Werror --top osd_top -G P=$* -f $(RTL_F)
 
 # -----------------------------------------------------------------------------
 # Elaboration checks, both shipped builds
@@ -86,7 +85,11 @@ MUTANT_UNITS ?= frontend burst_seq timing stokes freq mimo tap_update carrier de
 MUTANT_JOBS  ?= 4
 MUTANT_TEST  ?=
 
-mutants: $(PYTHON) model-lib
+# The unmutated builds come first, so the copies find their objects in the
+# cache. Under make -j the stage starts as soon as they exist.
+MUTANT_BUILDS += $(TB_BUILD)/tb_p8/Vosd_tb_top
+
+mutants: $(PYTHON) model-lib $(MUTANT_BUILDS)
 	$(PYTHON) scripts/osd_mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 # One catching test: top:NAME[,NAME] runs top-level tests at P = 8, any other

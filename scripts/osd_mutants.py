@@ -14,13 +14,13 @@ does not build is reported as such and is not a kill.
 """
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
@@ -151,6 +151,10 @@ def draw(args):
 def cache_environment():
     """Compiler cache settings for the sub-makes."""
     env = dict(os.environ)
+    # A copy builds as a plain make with the tree's job counts, also when the
+    # stage itself runs under make -j.
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        env.pop(name, None)
     if shutil.which("ccache") and "OBJCACHE" not in env:
         env["OBJCACHE"] = "ccache"
     if env.get("OBJCACHE") == "ccache":
@@ -168,6 +172,14 @@ def cache_environment():
 def build_key(row):
     test = row["test"]
     return "top" if test.startswith("top:") else test
+
+
+def row_cost(row):
+    """Relative run time of a row, for ordering only."""
+    test = row["test"]
+    if not test.startswith("top:"):
+        return 1
+    return 10 + len(test.split(","))
 
 
 def run_test(work, row, env):
@@ -240,19 +252,47 @@ def run(args):
             subprocess.run(["make", "tb-p8"], stdout=handle, stderr=subprocess.STDOUT, env=env)
 
     # The first mutant of each unit testbench runs before the others of that
-    # testbench, for the same reason.
+    # testbench, for the same reason. Otherwise the longest rows start first,
+    # so no long row is left to run alone at the end of the stage.
     leaders = {}
     for row in rows:
         if build_key(row) != "top":
             leaders.setdefault(build_key(row), row["id"])
-    first = ([r for r in rows if leaders.get(build_key(r)) == r["id"]]
-             + [r for r in rows if build_key(r) == "top"])
-    rest = [r for r in rows if r not in first]
+    pending = sorted(rows, key=lambda r: (leaders.get(build_key(r)) != r["id"], -row_cost(r)))
+    warm = {"top"}
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for wave in (first, rest):
-            for row, verdict in zip(wave, pool.map(lambda r: run_one(r, args.build, env), wave)):
+    turn = threading.Condition()
+
+    def take():
+        with turn:
+            while pending:
+                for row in pending:
+                    if build_key(row) in warm or leaders.get(build_key(row)) == row["id"]:
+                        pending.remove(row)
+                        return row
+                turn.wait()
+            return None
+
+    def worker():
+        while True:
+            row = take()
+            if row is None:
+                return
+            try:
+                verdict = run_one(row, args.build, env)
+            except (OSError, subprocess.SubprocessError) as error:
+                print("mutant %s: %s" % (row["id"], error), file=sys.stderr)
+                verdict = ("NO-RUN", 0.0)
+            with turn:
                 outcome[row["id"]] = verdict
+                warm.add(build_key(row))
+                turn.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
     verdicts = [outcome[r["id"]] for r in rows]
 
     waived = set(args.waived)

@@ -10,6 +10,7 @@
 // tolerance. The offsets sweep the late edge in steps of two symbols, so at
 // least one start is placed while the grant is still the head.
 task automatic test_late_edge();
+  /* verilator no_inline_task */
   localparam int Width = 4;
   localparam int Count = 12;
   int          det_count[2] = '{2, 1};
@@ -63,6 +64,7 @@ endtask
 // The second grant is armed while the first burst is still acquiring, so the
 // table's read port then returns the empty entry of the second ONU.
 task automatic test_ctx_prior();
+  /* verilator no_inline_task */
   localparam int OnuPrior = 30;
   localparam int OnuEmpty = 31;
   osd_tb_burst first;
@@ -100,6 +102,7 @@ endtask
 // The channels of the monitor train, judged on the DGD alone. The SNR and
 // EVM bounds are left to monitor_short.
 task automatic test_monitor_dgd();
+  /* verilator no_inline_task */
   localparam int Count = 20;
   osd_tb_burst b;
   longint      start;
@@ -174,6 +177,7 @@ endtask
 // a symbol from the true one, the symbol grid may sit a sample off the true
 // centre, as it may near half a symbol of DGD.
 task automatic test_gain_high();
+  /* verilator no_inline_task */
   real         power                                [3] = '{16.0, 18.0, 20.0};
   osd_tb_burst b                                    [3];
   longint      w;
@@ -234,6 +238,7 @@ endtask
 // ---------------------------------------------------------------------------
 // The channels of monitor_dgd, judged on freq_acq and freq alone.
 task automatic test_monitor_freq();
+  /* verilator no_inline_task */
   localparam int Count = 40;
   osd_tb_burst b;
   longint      start;
@@ -329,6 +334,7 @@ function automatic void expect_qam_llr(osd_tb_burst b);
 endfunction
 
 task automatic test_qam_llr();
+  /* verilator no_inline_task */
   localparam int Count = 12;
   int          lengths     [    6] = '{64, 128, 96, 48, 96, 64};
   bit          fmt         [Count];

@@ -118,6 +118,7 @@ endtask
 // Half a symbol of DGD, principal states split evenly, both clock halves
 // ---------------------------------------------------------------------------
 task automatic test_half_even();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   setup_receiver();
@@ -138,6 +139,7 @@ endtask
 // Half a symbol of DGD on the transmitted polarizations (one-symbol skew)
 // ---------------------------------------------------------------------------
 task automatic test_half_skew();
+  /* verilator no_inline_task */
   osd_tb_psp_e psp[4] = '{PSP_X_LATE, PSP_X_LATE, PSP_Y_LATE, PSP_Y_LATE};
   osd_tb_burst b;
   longint      w;
@@ -158,6 +160,7 @@ endtask
 // Half-symbol bursts at the minimum length and guard
 // ---------------------------------------------------------------------------
 task automatic test_half_spacing();
+  /* verilator no_inline_task */
   osd_tb_psp_e psp   [3] = '{PSP_EVEN, PSP_X_LATE, PSP_Y_LATE};
   osd_tb_burst b;
   longint      start;
@@ -191,6 +194,7 @@ endtask
 // after B and its first 16 symbols are 30 dB down, so the start is placed at
 // B + 32 samples. Either way the placement is 15 to 16 symbols off.
 task automatic test_half_limits();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   longint      boundary;
@@ -243,6 +247,7 @@ localparam int TURN_LAST = 260;
 localparam int RESEED_AT = 380;
 
 task automatic test_half_reseed();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   osd_tb_burst after;
   longint      w;
@@ -277,6 +282,7 @@ endtask
 // t0 is counted on the live bus, FE_CYCLES after the ADC ports, and the
 // trial runs from t0 + 138 at the latest to t0 + 171.
 task automatic test_half_reset();
+  /* verilator no_inline_task */
   int          offsets                       [4] = '{141, 150, 160, 168};
   osd_tb_burst b;
   osd_tb_burst post;
@@ -321,6 +327,7 @@ endtask
 // next burst's preamble job enters, so its Stokes result and trial seed come
 // at their latest.
 task automatic test_half_solver();
+  /* verilator no_inline_task */
   osd_tb_psp_e psp   [3] = '{PSP_EVEN, PSP_X_LATE, PSP_Y_LATE};
   osd_tb_burst b;
   longint      start;
@@ -348,6 +355,7 @@ endtask
 // show. The singular verdict is forced near payload cycle 300, where every
 // newer payload window is degenerate.
 task automatic test_payload_degenerate();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   osd_tb_burst after;
   longint      w;
@@ -374,6 +382,7 @@ endtask
 // Power step after window cycle 0 has left the delay line
 // ---------------------------------------------------------------------------
 task automatic test_collision_late();
+  /* verilator no_inline_task */
   int          step_cycle[2] = '{200, 300};
   osd_tb_burst b         [2];
   longint      w;

@@ -715,10 +715,12 @@ task automatic mon_train(int count);
 endtask
 
 task automatic test_monitor_short();
+  /* verilator no_inline_task */
   mon_train(20);
 endtask
 
 task automatic test_monitor_long();
+  /* verilator no_inline_task */
   mon_train(200);
 endtask
 
@@ -726,6 +728,7 @@ endtask
 // Capture selected by ONU, tag and status, and armed by software
 // ---------------------------------------------------------------------------
 task automatic test_cap_onu();
+  /* verilator no_inline_task */
   osd_tb_burst list  [$];
   int          onus  [$] = '{60, 61, 62};
   int          tags  [$] = '{-1, -1, -1};
@@ -741,6 +744,7 @@ task automatic test_cap_onu();
 endtask
 
 task automatic test_cap_tag();
+  /* verilator no_inline_task */
   osd_tb_burst list  [$];
   int          onus  [$] = '{63, 63, 63};
   int          tags  [$] = '{40, 41, 42};
@@ -754,6 +758,7 @@ endtask
 
 // an OK burst is captured and dropped at its report, the truncated one is kept
 task automatic test_cap_status();
+  /* verilator no_inline_task */
   osd_tb_burst list         [$];
   osd_tb_burst b;
   longint      w;
@@ -790,6 +795,7 @@ endtask
 
 // arming after a burst's first beat skips that burst
 task automatic test_cap_next();
+  /* verilator no_inline_task */
   osd_tb_burst list  [$];
   int          onus  [$] = '{67, 68};
   int          tags  [$] = '{-1, -1};
@@ -809,6 +815,7 @@ endtask
 // Reads during a capture, re-arming and CANCEL
 // ---------------------------------------------------------------------------
 task automatic test_cap_read_busy();
+  /* verilator no_inline_task */
   osd_tb_burst list   [$];
   int          onus   [$] = '{70};
   int          tags   [$] = '{-1};
@@ -850,6 +857,7 @@ task automatic test_cap_read_busy();
 endtask
 
 task automatic test_cap_rearm();
+  /* verilator no_inline_task */
   osd_tb_burst list  [$];
   int          onus  [$] = '{71, 72, 73, 74};
   int          tags  [$] = '{-1, -1, -1, -1};
@@ -933,6 +941,7 @@ task automatic cap_expect_cleared(string where);
 endtask
 
 task automatic test_cap_reset();
+  /* verilator no_inline_task */
   osd_tb_burst list  [$];
   int          onus  [$] = '{75};
   int          tags  [$] = '{-1};
@@ -1010,6 +1019,7 @@ task automatic race_burst(int onu, output osd_tb_burst b, output int index,
 endtask
 
 task automatic test_mon_clear_race();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   int          index;
   longint      last_beat;

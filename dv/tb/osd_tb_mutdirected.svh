@@ -10,6 +10,7 @@
 // The test fails when no window sub-block reaches that power, because the
 // gain check alone would then pass with the top bits unused.
 task automatic test_gain_strong();
+  /* verilator no_inline_task */
   localparam int Top = osd_pkg::PWR_W - 2;
   real         power                   [4] = '{11.0, 11.5, 12.0, 12.0};
   osd_tb_burst b                       [4];

@@ -121,6 +121,7 @@ function automatic osd_tb_burst qam_clean_burst(int onu, longint win_start, int 
 endfunction
 
 task automatic test_qam_clean();
+  /* verilator no_inline_task */
   int          lengths     [6] = '{64, 128, 96, 48, 96, 64};
   longint      w;
   osd_tb_burst b;
@@ -162,6 +163,7 @@ endtask
 // qam_mixed: QPSK and 16QAM in random order at 32-cycle guards
 // ---------------------------------------------------------------------------
 task automatic test_qam_mixed();
+  /* verilator no_inline_task */
   localparam int Count = 12;
   bit          fmt   [Count];
   osd_tb_burst b;
@@ -205,6 +207,7 @@ endtask
 // freq_prior_enable set, FREQ_PRIOR on it shows the forwarded entry, because
 // the entry was not valid when the grant was armed.
 task automatic test_qam_same_onu();
+  /* verilator no_inline_task */
   localparam int Onu = 90;
   int                 lengths[3] = '{64, 96, 64};
   bit                 fmt    [3] = '{1'b0, 1'b1, 1'b1};
@@ -282,16 +285,19 @@ endtask
 // Target runs
 // ---------------------------------------------------------------------------
 task automatic test_acquisition16();
+  /* verilator no_inline_task */
   acquisition_run(QAM_ACQ_ESN0, 1'b1);
 endtask
 
 // around the 16QAM theory point of 16.5 dB at BER 1e-3
 task automatic test_penalty16();
+  /* verilator no_inline_task */
   real points[$];
   for (int k = 0; k < 5; k++) points.push_back(16.0 + real'(k));
   penalty_run(points, 1'b1);
 endtask
 
 task automatic test_tracking16();
+  /* verilator no_inline_task */
   tracking_run(QAM_TRACK_ESN0, 1'b1);
 endtask

@@ -64,6 +64,7 @@ endtask
 // smoke: a few clean bursts, every field checked
 // ---------------------------------------------------------------------------
 task automatic test_smoke();
+  /* verilator no_inline_task */
   int          lengths[4] = '{64, 96, 48, 128};
   longint      w;
   osd_tb_burst b;
@@ -85,6 +86,7 @@ endtask
 // Status tests
 // ---------------------------------------------------------------------------
 task automatic test_early();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   setup_receiver();
@@ -100,6 +102,7 @@ task automatic test_early();
 endtask
 
 task automatic test_missed();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   setup_receiver();
@@ -115,6 +118,7 @@ task automatic test_missed();
 endtask
 
 task automatic test_truncated();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   int          trunc_n;
@@ -142,6 +146,7 @@ task automatic test_truncated();
 endtask
 
 task automatic test_collision_step();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   setup_receiver();
@@ -160,6 +165,7 @@ endtask
 
 // three starts 56 cycles apart find both contexts busy on the third
 task automatic test_collision_context();
+  /* verilator no_inline_task */
   osd_tb_burst b [4];
   longint      w;
   setup_receiver();
@@ -181,6 +187,7 @@ endtask
 
 // one grant for each invalid code, between two valid grants
 task automatic test_invalid();
+  /* verilator no_inline_task */
   osd_tb_burst g1;
   osd_tb_burst g2;
   osd_tb_burst b;
@@ -230,6 +237,7 @@ endtask
 
 // random symbols in place of the whole preamble, so frame sync finds nothing
 task automatic test_sync_fail();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   setup_receiver();
@@ -267,6 +275,7 @@ endtask
 // be placed on the right symbol, which the latency check sees, and a lock
 // with wrong bits fails.
 task automatic test_low_conf();
+  /* verilator no_inline_task */
   localparam real LockedBerMax = 1.0e-2;
   osd_tb_burst b [2];
   longint      w;
@@ -313,6 +322,7 @@ endtask
 // Window edges, judged in symbol time with 16 symbols of tolerance
 // ---------------------------------------------------------------------------
 task automatic test_window_edges();
+  /* verilator no_inline_task */
   localparam int Width = 4;
   int                shift[6] = '{0, -2, -34, 32, -80, 78};
   bit                late [6] = '{0, 1, 0, 1, 0, 1};
@@ -347,6 +357,7 @@ endtask
 // Late burst chain: only the late grant is lost
 // ---------------------------------------------------------------------------
 task automatic test_late_chain();
+  /* verilator no_inline_task */
   osd_tb_burst a;
   osd_tb_burst b;
   osd_tb_burst c;
@@ -393,10 +404,12 @@ task automatic spaced_train(int count, int length, int onu_first, bit same_onu, 
 endtask
 
 task automatic test_min_spacing();
+  /* verilator no_inline_task */
   spaced_train(16, LEN_MIN, 70, 1'b0, 3.0);
 endtask
 
 task automatic test_same_onu();
+  /* verilator no_inline_task */
   spaced_train(6, LEN_MIN, 5, 1'b1, 3.0);
 endtask
 
@@ -404,6 +417,7 @@ endtask
 // Gain: +/-10 dB against the previous burst of the ONU, 20 dB steps
 // ---------------------------------------------------------------------------
 task automatic test_gain();
+  /* verilator no_inline_task */
   int          onu                     [6] = '{7, 7, 7, 8, 9, 10};
   real         power                   [6] = '{-5.0, 5.0, -5.0, -12.0, 8.0, -12.0};
   osd_tb_burst b;
@@ -438,6 +452,7 @@ endtask
 // Reset in mid-traffic, then a grant and an APB access in the first cycle
 // ---------------------------------------------------------------------------
 task automatic test_reset_mid();
+  /* verilator no_inline_task */
   osd_tb_burst        b;
   osd_tb_burst        pre        [3];
   osd_tb_burst        post;
@@ -510,6 +525,7 @@ endtask
 // Report backpressure fills all 16 slots
 // ---------------------------------------------------------------------------
 task automatic test_rpt_backpressure();
+  /* verilator no_inline_task */
   osd_tb_burst b;
   longint      w;
   setup_receiver();
@@ -551,6 +567,7 @@ typedef struct {
 } reg_desc_t;
 
 task automatic test_registers();
+  /* verilator no_inline_task */
   reg_desc_t        regs          [$];
   logic      [31:0] value;
   logic      [31:0] data;
@@ -755,6 +772,7 @@ task automatic acquisition_run(real esn0_db, bit fmt);
 endtask
 
 task automatic test_acquisition();
+  /* verilator no_inline_task */
   acquisition_run(7.0, 1'b0);
 endtask
 
@@ -790,6 +808,7 @@ task automatic penalty_run(real points[$], bit fmt);
 endtask
 
 task automatic test_penalty();
+  /* verilator no_inline_task */
   real points[$];
   for (int k = 0; k < 4; k++) points.push_back(9.0 + real'(k));
   penalty_run(points, 1'b0);
@@ -849,6 +868,7 @@ task automatic tracking_run(real esn0_db, bit fmt);
 endtask
 
 task automatic test_tracking();
+  /* verilator no_inline_task */
   tracking_run(TRACK_ESN0, 1'b0);
 endtask
 
@@ -859,6 +879,7 @@ endtask
 // update re-seeds once. It is restored before the 64-cycle hold-off ends, so
 // a second re-seed would show a fault.
 task automatic test_reseed();
+  /* verilator no_inline_task */
   osd_tb_burst        b;
   osd_tb_burst        after;
   logic        [31:0] limits;

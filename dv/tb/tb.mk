@@ -39,13 +39,25 @@ TB_DEPS    := $(filter-out -f,$(TB_RTL)) $(wildcard rtl/*/*.sv) $(TB_SVA) $(TB_D
 TB_OPT      ?= -O1
 TB_OPT_SLOW ?= -O0
 TB_SPLIT    ?= 3000
+TB_GROUPS   ?= 8
 
-TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Every test task carries a no_inline_task pragma, so the tests no longer
+# form one coroutine of about 97,000 lines that compiles alone for 10 to 20
+# minutes. Verilator flags such tasks IMPURE. They run only in the initial
+# process, and Verilator 5.052 schedules what a suspendable process writes
+# through the functions it calls, so the warning is switched off.
+#
+# Fixed file groups keep the generated files independent of the job count,
+# so the mutant copies hit the compiler cache.
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
              --x-assign unique --x-initial unique \
              --top-module osd_tb_top +incdir+$(TB_DIR) +incdir+$(TB_MODEL_INC) \
-             --output-split-cfuncs $(TB_SPLIT) \
-             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT_SLOW)" \
-             --build-jobs $(TB_JOBS)
+             --output-split-cfuncs $(TB_SPLIT) --output-groups $(TB_GROUPS) \
+             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT_SLOW)"
+
+# Under make -j the compiles of every build take their slots from the top
+# make, unless TB_JOBS is given. A plain make runs TB_JOBS compiles.
+TB_BUILD_JOBS = $(if $(and $(findstring jobserver,$(MAKEFLAGS)),$(filter file,$(origin TB_JOBS))),,--build-jobs $(TB_JOBS))
 
 TEST_TARGETS += test-top
 
@@ -73,28 +85,22 @@ $(TB_KNOBS_OBJ): $(TB_MODEL_INC)/osd_model_knobs.c $(wildcard $(TB_MODEL_INC)/*.
 
 $(TB_BUILD)/tb_p%/Vosd_tb_top: $(TB_DEPS) $(TB_MODEL_LIB) $(TB_KNOBS_OBJ)
 	mkdir -p $(TB_BUILD)/tb_p$*
-	$(TB_VERILATOR) $(TB_VFLAGS) -GP=$* -Mdir $(TB_BUILD)/tb_p$* \
+	+$(TB_VERILATOR) $(TB_VFLAGS) $(TB_BUILD_JOBS) -GP=$* -Mdir $(TB_BUILD)/tb_p$* \
 	  $(TB_SOURCES) $(abspath $(TB_MODEL_LIB)) $(abspath $(TB_KNOBS_OBJ)) -LDFLAGS "-lm -lpthread" \
 	  -o Vosd_tb_top
 
 TB_RUN := PYTHON=$(abspath $(or $(PYTHON),/usr/bin/python3)) $(TB_DIR)/run_tests.sh
 
-# Default list at both sizes. The two builds and the two runs go side by side
-# even in a serial make, because the builds are most of the time.
+# Default list at both sizes. Each list starts as soon as its own build is
+# done, and the two lists together run TB_JOBS tests.
 TB_RUN_JOBS ?= $(shell echo $$(( ($(TB_JOBS) + 1) / 2 )))
 
-# The model archive is made here first, so the sub-make and the model's own
-# targets never write it at the same time under make -j.
-test-top: $(TB_MODEL_LIB) $(TB_KNOBS_OBJ)
-	$(MAKE) --no-print-directory -j2 tb-p64 tb-p8
-	status=0; \
-	for p in 64 8; do \
-	  $(TB_RUN) -j $(TB_RUN_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p$$p $(TB_DIR)/tests.txt \
-	    > $(TB_BUILD)/tb_p$$p/summary.txt 2>&1 & \
-	done; \
-	for p in 64 8; do wait -n || status=1; done; \
-	cat $(TB_BUILD)/tb_p64/summary.txt $(TB_BUILD)/tb_p8/summary.txt; \
-	exit $$status
+test-top: test-list-p64 test-list-p8
+
+test-list-p%: $(TB_BUILD)/tb_p%/Vosd_tb_top
+	$(TB_RUN) -j $(TB_RUN_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p$* $(TB_DIR)/tests.txt \
+	  > $(TB_BUILD)/tb_p$*/summary.txt 2>&1; \
+	status=$$?; cat $(TB_BUILD)/tb_p$*/summary.txt; exit $$status
 
 test-top-p64: tb-p64
 	$(TB_RUN) -j $(TB_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p64 $(TB_DIR)/tests.txt

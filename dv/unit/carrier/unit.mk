@@ -12,8 +12,9 @@ CAR_PKGS    := $(wildcard $(CAR_SRC)/carrier/*_tables_pkg.sv) \
                $(filter-out %_tables_pkg.sv,$(wildcard $(CAR_SRC)/carrier/*_pkg.sv))
 CAR_RTL     := $(CAR_PKGS) $(filter-out %_pkg.sv,$(sort $(wildcard $(CAR_SRC)/carrier/*.sv)))
 CAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique --build-jobs $(or $(JOBS),4) \
+               --x-assign unique --x-initial unique --output-groups 8 \
                --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
+CAR_BUILD_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,--build-jobs $(or $(JOBS),4))
 CAR_RUNARGS := +verilator+seed+$(CAR_SEED) +verilator+rand+reset+2
 
 # every offset at P = 8, a subset at P = 64 to keep the run short
@@ -21,6 +22,7 @@ CAR_PROFILE_8  := full
 CAR_PROFILE_64 := short
 
 TEST_TARGETS += test-unit-carrier
+MUTANT_BUILDS += $(CAR_BUILD)/p8/Vosd_carrier_tb
 
 .PHONY: test-unit-carrier
 
@@ -28,7 +30,7 @@ test-unit-carrier: test-unit-carrier-p8 test-unit-carrier-p64
 
 $(CAR_BUILD)/p%/Vosd_carrier_tb: $(CAR_DIR)/osd_carrier_tb.sv $(CAR_COMMON) $(CAR_RTL)
 	mkdir -p $(dir $@)
-	verilator $(CAR_VFLAGS) -GP=$* --top-module osd_carrier_tb -Mdir $(dir $@) \
+	+verilator $(CAR_VFLAGS) $(CAR_BUILD_JOBS) -GP=$* --top-module osd_carrier_tb -Mdir $(dir $@) \
 	  $(CAR_COMMON) $(CAR_RTL) $< -o $(notdir $@) > $(dir $@)build.log 2>&1 \
 	  || { tail -30 $(dir $@)build.log; exit 1; }
 

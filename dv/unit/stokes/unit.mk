@@ -10,14 +10,16 @@ STK_COMMON  := rtl/common/osd_pkg.sv $(sort $(wildcard rtl/common/*_if.sv)) \
                rtl/common/osd_ram_1p.sv rtl/common/osd_ram_1r1w.sv
 STK_RTL     := $(sort $(wildcard rtl/stokes/*.sv))
 STK_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique --build-jobs $(or $(JOBS),4) \
+               --x-assign unique --x-initial unique --output-groups 8 \
                --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
+STK_BUILD_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,--build-jobs $(or $(JOBS),4))
 STK_RUNARGS := +verilator+seed+$(STK_SEED) +verilator+rand+reset+2
 
 # model archive for the sample streams of the whole unit
 STK_MODEL_LIB := build/model/libosd_model.a
 
 TEST_TARGETS += test-unit-stokes
+MUTANT_BUILDS += $(STK_BUILD)/p8/Vosd_stokes_tb
 
 .PHONY: test-unit-stokes test-unit-stokes-solver
 
@@ -34,7 +36,7 @@ $(STK_JOBS): $(STK_DIR)/osd_stokes_cases.py | $(PYTHON)
 # -----------------------------------------------------------------------------
 $(STK_BUILD)/solver/Vosd_stokes_solver_tb: $(STK_DIR)/osd_stokes_solver_tb.sv $(STK_COMMON) $(STK_RTL)
 	mkdir -p $(dir $@)
-	verilator $(STK_VFLAGS) --top-module osd_stokes_solver_tb -Mdir $(dir $@) \
+	+verilator $(STK_VFLAGS) $(STK_BUILD_JOBS) --top-module osd_stokes_solver_tb -Mdir $(dir $@) \
 	  $(STK_COMMON) $(STK_RTL) $< -o $(notdir $@) > $(dir $@)build.log 2>&1 \
 	  || { tail -30 $(dir $@)build.log; exit 1; }
 
@@ -48,7 +50,7 @@ test-unit-stokes-solver: $(STK_BUILD)/solver/Vosd_stokes_solver_tb $(STK_JOBS) |
 # -----------------------------------------------------------------------------
 $(STK_BUILD)/p%/Vosd_stokes_tb: $(STK_DIR)/osd_stokes_tb.sv $(STK_COMMON) $(STK_RTL) $(STK_MODEL_LIB)
 	mkdir -p $(dir $@)
-	verilator $(STK_VFLAGS) -GP=$* --top-module osd_stokes_tb -Mdir $(dir $@) +incdir+dv/model \
+	+verilator $(STK_VFLAGS) $(STK_BUILD_JOBS) -GP=$* --top-module osd_stokes_tb -Mdir $(dir $@) +incdir+dv/model \
 	  $(STK_COMMON) $(STK_RTL) $< $(abspath $(STK_MODEL_LIB)) -LDFLAGS "-lm -lpthread" \
 	  -o $(notdir $@) > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
 

@@ -11,11 +11,13 @@ TAP_COMMON  := $(TAP_SRC)/common/osd_pkg.sv $(sort $(wildcard $(TAP_SRC)/common/
                $(TAP_SRC)/common/osd_ram_1p.sv $(TAP_SRC)/common/osd_ram_1r1w.sv
 TAP_RTL     := $(sort $(wildcard $(TAP_SRC)/tap_update/*.sv))
 TAP_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique --build-jobs $(or $(JOBS),4) \
+               --x-assign unique --x-initial unique --output-groups 8 \
                --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
+TAP_BUILD_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,--build-jobs $(or $(JOBS),4))
 TAP_RUNARGS := +verilator+seed+$(TAP_SEED) +verilator+rand+reset+2
 
 TEST_TARGETS += test-unit-tap-update
+MUTANT_BUILDS += $(TAP_BUILD)/p8/Vosd_tap_update_tb
 
 .PHONY: test-unit-tap-update
 
@@ -23,7 +25,7 @@ test-unit-tap-update: test-unit-tap-update-p8 test-unit-tap-update-p64
 
 $(TAP_BUILD)/p%/Vosd_tap_update_tb: $(TAP_DIR)/osd_tap_update_tb.sv $(TAP_COMMON) $(TAP_RTL)
 	mkdir -p $(dir $@)
-	verilator $(TAP_VFLAGS) -GP=$* --top-module osd_tap_update_tb -Mdir $(dir $@) \
+	+verilator $(TAP_VFLAGS) $(TAP_BUILD_JOBS) -GP=$* --top-module osd_tap_update_tb -Mdir $(dir $@) \
 	  $(TAP_COMMON) $(TAP_RTL) $< -o $(notdir $@) > $(dir $@)build.log 2>&1 \
 	  || { tail -30 $(dir $@)build.log; exit 1; }
 

@@ -36,22 +36,21 @@ P = 8 from the same sources.
 
 ## Build and test
 
-A run of `.ci/run` from a clean clone with an empty HOME reached the end of
-lint, elab and test in about 28 minutes on a shared 8-core machine, most of
-it the two top-level testbench builds. Its mutant stage (41 rows, two at a
-time, with the compiler cache) took about 52 minutes more (the whole run 80 minutes), so the whole run
-is far above the ten minutes the requirements aim at. The committed script
-runs three mutants at a time. The test command is
+The test command is
 
 ```
 make lint test elab mutants
 ```
 
 `.ci/run` installs what the tests need (a Python environment with SciPy in
-`build/venv`) and runs that command, the first three targets side by side.
-The tools are Verilator 5.052, slang, Yosys with read_slang and a C
-compiler. Tests listed in `dv/tests/known_failures.txt` are reported as
-KNOWN and do not fail the run. Every such test is a known issue below.
+`build/venv`) and runs that command as one `make -k -j8 -O`, so every target
+starts as soon as its inputs exist. The mutant copies need only the
+unmutated P = 8 testbenches, so they run while the P = 64 testbench is built
+and tested. Under `make -j` the C++ compiles of all Verilator builds share
+the job slots of that make. The tools are Verilator 5.052, slang, Yosys with
+read_slang and a C compiler. Tests listed in `dv/tests/known_failures.txt`
+are reported as KNOWN and do not fail the run. Every such test is a known
+issue below.
 
 | Target | What it does |
 |---|---|
@@ -64,6 +63,33 @@ KNOWN and do not fail the run. Every such test is a known issue below.
 | `make model-stats`, `model-dgd`, `model-stats16`, `model-ber16` | reference-model statistics of both formats (not in CI) |
 | `make syn-units`, `syn-module`, `synth-p8`, `pnr`, `synth` | synthesis, per-unit timing and layout (not in CI, see `syn/README.rst`) |
 | `make mutant-proofs` | equivalence proofs of surviving mutants with eqy (not in CI, see `dv/mutants/README.rst`) |
+
+### CI run time
+
+The top-level testbench used to inline every test into its initial block,
+which Verilator turned into one C++ function of about 97,000 lines that
+compiled alone for most of each top-level build. Every test task now carries
+a `no_inline_task` pragma and is compiled as a function of its own, so the
+build spreads over all jobs. The printed lines of the default lists (status
+and figures of every test, seed 1) are identical before and after at P = 8
+and P = 64. The times before and after are given in the following table.
+They were measured on a shared 8-core host at a load of 12 to 22 with an
+empty compiler cache, so wall times vary with the load and CPU times compare
+better.
+
+| Measurement | Before | After |
+|---|---|---|
+| `.ci/run`, official run of the previous tree | 3,054 s | not run |
+| `.ci/run` steps from a clean clone, shared host | 80 min, 28 min to the end of lint, test and elab, then 52 min of mutants | 56 min (5,900 s CPU) at half the job counts (`-j4`, two mutants at a time), 44 min to the end of lint, test and elab, mutant stage 22 min beside the P = 64 build and tests; 10,701 checks passed, 10 KNOWN failures, 29 of 41 rows killed with the same survivors as before |
+| `make tb-p8 TB_JOBS=4` | 1,908 s, 1,072 s CPU, 2.8 GB peak | 446 s, 344 s CPU, 0.6 GB peak |
+| `make tb-p64` | 2,228 s at `TB_JOBS=4`, 1,451 s CPU, 3.5 GB peak | 656 s at `TB_JOBS=3`, 650 s CPU, 1.0 GB peak |
+| P = 8 default list, four tests at a time | 57 s | 41 s |
+| P = 64 default list, four tests at a time | 611 s, beside a build | 355 s |
+| `make lint-verilator`, both sizes | 403 s, one after the other | 100 s, side by side |
+
+Note that the two clean-clone runs do not compare directly. The later one
+shared four job slots among all compiles while other work kept the host's
+load near 20, and the earlier one started up to 16 compiles at once.
 
 ## Features
 
