@@ -138,14 +138,19 @@ compared with the model.
    * - ``snr`` (``smoke`` only)
      - within 0.5 dB of the value that the EVM gives
 
-DP-16QAM bursts get two further checks. Their BER may be at most twice
-that of the model's own receiver on the same samples, so it is zero where the
-model makes no error, and a burst for which the model gives no bit count
-fails. The estimates ``dgd``, ``pdl``, ``freq_acq``, ``freq``, ``snr`` and
-``evm`` of the bursts reported OK with LOCKED are compared with the bounds
-of section 9.4 of the interface specification, and at least 95% of them
-(rounded down) must meet every bound in each test. A test whose DP-16QAM
-bursts never reach OK with LOCKED fails, because nothing was judged.
+DP-16QAM bursts get two further checks. Their BER of wrong signs may be at
+most twice that of the model's own receiver on the same samples, so it is
+zero where the model makes no error, and a burst for which the model gives
+no bit count fails. Zero LLRs are left out of this comparison and counted
+apart, because the model decides hard and never erases. At a fixed
+``llr_scale_man`` of 5428 one LLR step is 54 symbol codes, so a sample
+within 27 codes of a decision level gives a zero LLR about 20 to 30 times in
+a 96-cycle burst at 22 dB. The estimates ``dgd``, ``pdl``, ``freq_acq``,
+``freq``, ``snr`` and ``evm`` of the bursts reported OK with LOCKED are
+compared with the bounds of section 9.4 of the interface specification, and
+at least 95% of them (rounded down) must meet every bound in each test. A
+test whose DP-16QAM bursts never reach OK with LOCKED fails, because nothing
+was judged.
 
 2.3 Ports
 ---------
@@ -424,11 +429,37 @@ following table.
      - as ``tracking`` with DP-16QAM payloads at Es/N0 15 dB
      - as ``tracking``
      - as ``tracking``
+   * - ``pdl_long``
+     - 10 DP-QPSK bursts of 4,095 cycles at 32-cycle guards, Es/N0 8 dB,
+       3 dB PDL on a random axis, DGD up to a quarter symbol, random ONU,
+       power within +/-7.5 dB, loop registers at their reset values
+     - every burst OK with LOCKED, no slip run, no reported slip, at most
+       one re-seed, BER at most 3e-2, and a BER of wrong signs at most twice
+       that of the model receiver on the same samples
+     - bursts that held lock, re-seeds, BER of the RTL and of the model
+       receiver, BER over the second half of each burst (``+bursts=``,
+       ``+pdl=`` and ``+esn0=`` give a control run)
+   * - ``pdl_long_rot``
+     - as ``pdl_long`` with the polarization rotating at 1 Mrad/s as in
+       ``tracking``
+     - as ``pdl_long``
+     - as ``pdl_long``
+   * - ``pdl_long_high``
+     - as ``pdl_long`` at Es/N0 20 dB, where nearly every decision is
+       right and the decision-directed loop runs at its full gain
+     - as ``pdl_long``
+     - as ``pdl_long``
+   * - ``pdl_long16``, ``pdl_long16_rot``
+     - as ``pdl_long`` and ``pdl_long_rot`` with DP-16QAM payloads at
+       Es/N0 15 dB
+     - as ``pdl_long``
+     - as ``pdl_long``
 
 Every test keeps the reset values of the detector thresholds (``DET_ON``
-and ``DET_OFF``). ``acquisition``, ``penalty``, ``tracking`` and their
-DP-16QAM versions run outside the default list. The rotation rate of
-``tracking`` is scaled by P / 64 at P = 8, like the offsets.
+and ``DET_OFF``). ``acquisition``, ``penalty``, ``tracking``, their
+DP-16QAM versions and the five ``pdl_long`` tests run outside the default
+list. The rotation rate of ``tracking`` and of the ``pdl_long`` tests is
+scaled by P / 64 at P = 8, like the offsets.
 
 4. Readings of the specification
 ================================
@@ -532,7 +563,8 @@ stimulus knobs are compiled by ``dv/tb/tb.mk`` apart from the model archive
 and linked into both builds. ``make test-acq``, ``make test-penalty`` and
 ``make test-tracking`` run the long target tests at P = 64, and ``make
 test-acq16``, ``make test-penalty16`` and ``make test-tracking16`` run their
-DP-16QAM versions. The penalty runs write their points to a file in the
+DP-16QAM versions, and ``make test-pdl-long`` runs the five ``pdl_long``
+tests two at a time. The penalty runs write their points to a file in the
 log folder, and the model's BER script judges it with the limit of the
 format (0.6 dB or 1.0 dB). ``dv/tb/run_tests.sh`` runs a list on one build,
 prints each result and the figures, and ends with ``N passed, M failed``. A
@@ -543,6 +575,14 @@ initial state. The logs are written to ``logs/`` in the build folder, and
 each holds a REPORT line per report, a MODEL line with the model's true
 values for each burst, and LLR lines at the first and last beat of each
 burst.
+
+Two switches help to find where a burst departs from the model. With
+``+list_errors`` the scoreboard prints an ERRSYM line for every payload
+symbol with a wrong or zero LLR (cycle, lane, polarization, symbol, sent
+bits and LLRs). With ``+capture_grant=N``, ``qam_clean`` arms the capture
+buffer on the tag of grant N and prints its words as CAPWORD lines at the
+end of the test. The probe's register accesses draw nothing from the random
+sequence, so the bursts and their noise are those of the plain run.
 
 The generated C++ is compiled at ``-O1`` (``TB_OPT``) with its functions
 split at 3,000 statements (``TB_SPLIT``), and the code that runs once stays
@@ -601,7 +641,74 @@ is counted from the FIGURE lines and the logs.
 7. Results
 ==========
 
-7.1 DP-16QAM tests
+7.1 Long bursts with PDL
+------------------------
+
+The ``pdl_long`` tests were run at seed 1 on the product build of commit
+9cc0a5d with this testbench, by ``dv/tb/run_tests.sh -j 3 -s 1
+build/tb_p64`` (the tests of ``make test-pdl-long``). Each test holds 10
+bursts of 4,095 cycles at 3 dB PDL. The BER ranges count wrong signs only,
+and the model receiver's BER is that of the same bursts. The results are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Held
+     - Re-seeds
+     - BER of the RTL
+     - BER of the model receiver
+     - Lost bursts
+   * - ``pdl_long``
+     - 9 of 10
+     - 0
+     - 9.0e-3 to 1.3e-2
+     - 1.1e-2 to 1.4e-2
+     - one pilot-corrected slip, on the burst that the model receiver also
+       loses
+   * - ``pdl_long_rot``
+     - 9 of 10
+     - 0
+     - 1.0e-2 to 1.3e-2
+     - 1.2e-2 to 1.5e-2
+     - one pilot-corrected slip, on a burst that the model receiver holds
+   * - ``pdl_long_high``
+     - 0 of 10
+     - 29 (0 to 5 per burst)
+     - 4.6e-3 to 1.7e-2
+     - 1.0e-2 to 4.3e-2
+     - every burst, with 1 to 9 corrected slips and a reported SNR of 8.3
+       to 11.0 dB. The model receiver loses every burst as well.
+   * - ``pdl_long16``
+     - 5 of 10
+     - 0
+     - 7.6e-3 to 5.2e-2
+     - 9.9e-3 to 3.4e-2
+     - 1 to 66 corrected slips, on exactly the five bursts that the model
+       receiver loses
+   * - ``pdl_long16_rot``
+     - 0 of 10
+     - 4 (2 on each of two bursts)
+     - 1.1e-2 to 0.44
+     - 1.4e-2 to 0.41
+     - every burst, with up to 155 corrected slips. The model receiver
+       loses 9 of the 10.
+
+For every burst that held, the BER over the second half is at most 1% above
+that of the whole burst, so no loop drifts off slowly. At 8 dB the decision
+errors lower the gain of the decision-directed loop, and the DP-QPSK bursts
+hold. At 20 dB the DP-QPSK loop at ``dd_shift`` 9 diverges, as the
+tap-update section predicts for a margin below 1, and the re-seeds do not
+recover it. Two control runs of ``pdl_long`` at P = 8 with
+``+esn0=20 +bursts=4`` compare the same four bursts with and without PDL. At
+3 dB PDL every burst lost lock with 3 to 8 re-seeds, and with ``+pdl=0``
+every burst held without a re-seed or a bit error. The DP-16QAM losses at 15
+dB are slips of the phase search, which the model receiver makes on the same
+bursts, with no re-seed. With rotation the DP-16QAM bursts fail as in
+``tracking16``.
+
+7.2 DP-16QAM tests
 ------------------
 
 The DP-16QAM tests were run at seed 1 on the design with the DP-16QAM logic,
@@ -642,7 +749,7 @@ The results are given in the following table.
        without rotation (``+rotation=0 +bursts=20``) held 19 of 20
      - not run
 
-7.2 Earlier results
+7.3 Earlier results
 -------------------
 
 The results below were measured at seed 1 on the design of commit 61d4479,

@@ -164,6 +164,7 @@ package osd_tb_pkg;
     int symbols;
     longint bits;
     longint errors2;  // twice the bit errors, zero LLRs count half
+    longint zeros;  // zero LLRs on counted bits
     int late_from = -1;  // payload symbol from which bits are also counted apart
     longint late_bits;
     longint late_errors2;
@@ -185,6 +186,11 @@ package osd_tb_pkg;
 
     function real ber();
       return (bits == 0) ? 0.0 : real'(errors2) / (2.0 * real'(bits));
+    endfunction
+
+    // wrong signs only, the measure of a hard-decision receiver
+    function real hard_ber();
+      return (bits == 0) ? 0.0 : real'(errors2 - zeros) / (2.0 * real'(bits));
     endfunction
 
     function real late_ber();
@@ -215,6 +221,8 @@ package osd_tb_pkg;
 
     // The model receiver runs on the same samples, so its own bit errors
     // set the limit. A model without that count cannot judge the burst.
+    // The model decides hard and never erases, so zero LLRs are left out of
+    // the comparison and only counted.
     function bit model_ber_ok(output string why);
       real model_errors = osd_model_estimate(h, 10);
       real model_bits = osd_model_estimate(h, 11);
@@ -225,9 +233,14 @@ package osd_tb_pkg;
         return 1'b0;
       end
       allowed = 2.0 * model_errors / model_bits;
-      if (ber() > allowed) begin
-        why = $sformatf("BER %0.2e, model receiver %0.0f errors in %0.0f bits", ber(), model_errors,
-                        model_bits);
+      if (hard_ber() > allowed) begin
+        why = $sformatf(
+            "BER %0.2e (%0d zero LLRs apart), model receiver %0.0f errors in %0.0f bits",
+            hard_ber(),
+            zeros,
+            model_errors,
+            model_bits
+        );
         return 1'b0;
       end
       return 1'b1;
@@ -296,6 +309,7 @@ package osd_tb_pkg;
     bit slip_state[2];
     bit history[2][$];
     int beats_total;
+    static bit list_errors;  // one ERRSYM line per symbol with a wrong or zero LLR
 
     function new(int p_value);
       p = p_value;
@@ -393,6 +407,14 @@ package osd_tb_pkg;
       end
     endfunction
 
+    function void list_symbol(longint cycle, int lane, int pol, longint n, int nbits,
+                              int llr[LLR_BITS]);
+      int sent = 0;
+      for (int b = 0; b < nbits; b++) sent |= current.tx_bit(pol, int'(n), b) << b;
+      $display("ERRSYM %s cycle %0d lane %0d pol %0d symbol %0d sent %0h llr %0d %0d %0d %0d",
+               current.name(), cycle, lane, pol, n, sent, llr[0], llr[1], llr[2], llr[3]);
+    endfunction
+
     // every LLR beat, in the cycle it is on the port
     function void beat(longint cycle, bit [LLR_DW_MAX-1:0] data, bit [LLR_UW_MAX-1:0] user,
                        bit last);
@@ -474,18 +496,22 @@ package osd_tb_pkg;
           if (exp_valid) begin
             if (current.h >= 0 && current.check_ber && n < trunc_n - TRUNC_MARGIN) begin
               bit wrong = 1'b0;
+              bit erased = 1'b0;
               bit late = current.late_from >= 0 && n >= current.late_from;
               for (int b = 0; b < nbits; b++) begin
                 int tx = current.tx_bit(pol, int'(n), b);
                 int weight = (llr[b] == 0) ? 1 : (((llr[b] < 0) != (tx != 0)) ? 2 : 0);
                 current.errors2 += weight;
+                if (weight == 1) current.zeros++;
                 current.bits++;
                 if (late) begin
                   current.late_errors2 += weight;
                   current.late_bits++;
                 end
                 if (weight == 2) wrong = 1'b1;
+                if (weight == 1) erased = 1'b1;
               end
+              if (list_errors && (wrong || erased)) list_symbol(cycle, s, pol, n, nbits, llr);
               slip_push(pol, wrong);
             end
           end

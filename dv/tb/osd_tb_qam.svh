@@ -94,15 +94,16 @@ task automatic qam_judge_bounds(string label);
                       "%s: %0d of %0d 16QAM bursts within every bound", label, in_bounds, judged));
 endtask
 
-// RTL BER next to the model receiver's errors and bits, per 16QAM burst
+// RTL BER and zero LLRs next to the model receiver's errors and bits, per
+// 16QAM burst
 function automatic void qam_ber_figures();
-  string text = "ber_rtl/model_errors:bits=";
+  string text = "ber_rtl/zeros/model_errors:bits=";
   foreach (grants[i]) begin
     osd_tb_burst b = grants[i];
     if (!b.qam() || b.h < 0) continue;
     text = {
       text,
-      b.llr_done ? $sformatf("%0.1e", b.ber()) : "none",
+      b.llr_done ? $sformatf("%0.1e/%0d", b.hard_ber(), b.zeros) : "none",
       $sformatf("/%0.0f:%0.0f,", osd_model_estimate(b.h, 10), osd_model_estimate(b.h, 11))
     };
   end
@@ -120,12 +121,49 @@ function automatic osd_tb_burst qam_clean_burst(int onu, longint win_start, int 
   return b;
 endfunction
 
+// ---------------------------------------------------------------------------
+// Capture probe of one grant, kept off the random sequence
+// ---------------------------------------------------------------------------
+// With +capture_grant=N the buffer is armed on grant N's tag once the grant
+// is queued, and read back at the end of the test as CAPWORD lines
+// (word, real, imaginary). Quiet accesses keep every burst where it was.
+int probe_grant = -1;
+
+task automatic probe_arm();
+  logic [31:0] rdata;
+  if (probe_grant < 0 || probe_grant >= grants.size()) return;
+  if (grants[probe_grant].llr_started) return;
+  quiet_access(1'b1, CAP_CTRL_ADDR, cap_ctrl_word(CAP_MODE_TAG, grants[probe_grant].grant.tag, 0),
+               rdata);
+endtask
+
+task automatic probe_dump();
+  logic [31:0] value;
+  int          index;
+  if (probe_grant < 0 || probe_grant >= grants.size()) return;
+  index = mon_llr_find(grants[probe_grant]);
+  quiet_access(1'b0, CAP_STATUS_ADDR, 32'h0, value);
+  $display("CAPSTATE %s state %0d count %0d lane0 %0d", grants[probe_grant].name(), value[2:0],
+           value[26:16], (index < 0) ? -1 : mon_llr_lane0[index]);
+  if (value[2:0] != 3'(CAP_FILLED)) return;
+  quiet_access(1'b1, CAP_INDEX_ADDR, 32'h0, value);
+  for (int i = 0; i < CAP_WORDS; i++) begin
+    int re;
+    int im;
+    quiet_access(1'b0, CAP_DATA_ADDR, 32'h0, value);
+    re = int'($signed(value[11:0]));
+    im = int'($signed(value[27:16]));
+    $display("CAPWORD %0d %0d %0d", i, re, im);
+  end
+endtask
+
 task automatic test_qam_clean();
   /* verilator no_inline_task */
   int          lengths     [6] = '{64, 128, 96, 48, 96, 64};
   longint      w;
   osd_tb_burst b;
   int          checked = 0;
+  void'($value$plusargs("capture_grant=%d", probe_grant));
   setup_receiver();
 
   // the burst's own scale
@@ -135,6 +173,7 @@ task automatic test_qam_clean();
     send(b);
     w = next_window(b, 40);
   end
+  if (probe_grant < 4) probe_arm();
   wait_done(w - now() + 2000);
 
   // fixed scale, so the sign and level LLRs can be compared
@@ -146,6 +185,7 @@ task automatic test_qam_clean();
     send(b);
     w = next_window(b, 40);
   end
+  if (probe_grant >= 4) probe_arm();
   wait_done(w - now() + 2000);
   reg_write(LLR_CFG_ADDR, 32'h0);
 
@@ -157,6 +197,7 @@ task automatic test_qam_clean();
   qam_judge_bounds("bounds");
   qam_ber_figures();
   summarize_llr();
+  probe_dump();
 endtask
 
 // ---------------------------------------------------------------------------
@@ -300,4 +341,14 @@ endtask
 task automatic test_tracking16();
   /* verilator no_inline_task */
   tracking_run(QAM_TRACK_ESN0, 1'b1);
+endtask
+
+task automatic test_pdl_long16();
+  /* verilator no_inline_task */
+  pdl_long_run(QAM_TRACK_ESN0, 1'b1, 0.0);
+endtask
+
+task automatic test_pdl_long16_rot();
+  /* verilator no_inline_task */
+  pdl_long_run(QAM_TRACK_ESN0, 1'b1, TRACK_RATE);
 endtask

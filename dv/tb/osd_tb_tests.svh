@@ -597,7 +597,7 @@ task automatic test_registers();
   regs.push_back('{12'h040, 32'h0000_0000, 32'h0000_FFFF});
   for (int k = 0; k < NTAPS; k++)
     regs.push_back('{12'h044 + 4 * k, (k == 4) ? 32'h0000_2000 : 32'h0, 32'hFFFF_FFFF});
-  regs.push_back('{12'h068, 32'h000F_08A9, 32'h000F_FFFF});
+  regs.push_back('{12'h068, 32'h000F_0899, 32'h000F_FFFF});
   for (int a = 12'h080; a <= 12'h0A8; a += 4) regs.push_back('{a, 32'h0, 32'h0});
 
   // reset values, no wait states
@@ -873,6 +873,119 @@ task automatic test_tracking();
 endtask
 
 // ---------------------------------------------------------------------------
+// Long bursts with 3 dB PDL at the reset loop settings
+// ---------------------------------------------------------------------------
+// Each burst must hold lock to its end with at most one re-seed, and its BER
+// of wrong signs must stay within twice that of the model receiver on the
+// same samples.
+// The second half of each burst is counted apart, so a loop that drifts off
+// late in the burst shows in late_ber.
+localparam real PDL_LONG_DB = 3.0;
+localparam int PDL_LONG_RESEEDS = 1;
+
+task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64);
+  int          count = 10;
+  int          length = LEN_MAX;
+  int          held = 0;
+  int          within_model = 0;
+  int          reseeds = 0;
+  real         rate = rate_at_64 * real'(P) / 64.0;
+  osd_tb_burst b;
+  longint      start;
+  string       text = "ber_rtl/model/late/reseeds=";
+  void'($value$plusargs("bursts=%d", count));
+  void'($value$plusargs("length=%d", length));
+  ch_pdl = PDL_LONG_DB;
+  void'($value$plusargs("pdl=%f", ch_pdl));
+  void'($value$plusargs("esn0=%f", esn0_db));
+  setup_receiver();
+
+  start = (now() + 100) * NS;
+  for (int i = 0; i < count; i++) begin
+    longint ws = start / NS - 1;
+    b = new_grant(osd_tb_rand::range(0, NONU - 1), ws, 4, length, fmt);
+    add_burst(b, start, esn0_db, osd_tb_rand::uniform(-7.5, 7.5));
+    if (rate != 0.0) osd_model_set_rotation(b.h, rate);
+    expect_status(b, ALLOW_OK);
+    b.check_ber = 1'b1;
+    b.max_ber   = TRACK_BER_MAX;
+    b.late_from = (length - PRE_CYCLES) * P / 2;
+    send(b);
+    start += (length + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
+  end
+  wait_done(start / NS - now() + 3000);
+
+  // lock to the end, no slip, no re-seed storm, BER near the model's
+  foreach (grants[i]) begin
+    osd_tb_burst g = grants[i];
+    real         model_errors = osd_model_estimate(g.h, 10);
+    real         model_bits = osd_model_estimate(g.h, 11);
+    real         model_ber = (model_bits > 0.0) ? model_errors / model_bits : -1.0;
+    bit          ok = g.reported && g.report.status == ST_OK && g.report.flags[FLAG_LOCKED]
+                      && g.slips == 0 && g.report.slips == 0 && g.llr_done;
+    if (!ok)
+      osd_tb_log::error($sformatf(
+                        "%s lost at %0.1f dB PDL: status %0d flags %08b slip runs %0d reported %0d",
+                        g.name(),
+                        ch_pdl,
+                        g.report.status,
+                        g.report.flags,
+                        g.slips,
+                        g.report.slips
+                        ));
+    if (g.reported && int'(g.report.reseeds) > PDL_LONG_RESEEDS)
+      osd_tb_log::error($sformatf("%s %0d re-seeds", g.name(), g.report.reseeds));
+    if (model_bits <= 0.0)
+      osd_tb_log::error($sformatf("%s model gives no bit count", g.name()));
+    else if (g.hard_ber() > 2.0 * model_ber)
+      osd_tb_log::error($sformatf(
+                        "%s BER %0.2e, model receiver %0.2e", g.name(), g.hard_ber(), model_ber));
+    else within_model++;
+    held += int'(ok);
+    if (g.reported) reseeds += int'(g.report.reseeds);
+    text = {
+      text,
+      $sformatf(
+          "%0.2e/%0.2e/%0.2e/%0d,",
+          g.hard_ber(),
+          model_ber,
+          g.late_ber(),
+          g.reported ? g.report.reseeds : 0
+      )
+    };
+  end
+  figure($sformatf(
+         "bursts=%0d length=%0d esn0_db=%0.1f pdl_db=%0.1f rate_rad_s=%0.3e",
+         count,
+         length,
+         esn0_db,
+         ch_pdl,
+         rate
+         ));
+  figure($sformatf(
+         "held=%0d within_model=%0d reseeds=%0d", held, within_model, reseeds));
+  figure(text);
+  summarize_llr();
+endtask
+
+task automatic test_pdl_long();
+  /* verilator no_inline_task */
+  pdl_long_run(TRACK_ESN0, 1'b0, 0.0);
+endtask
+
+task automatic test_pdl_long_rot();
+  /* verilator no_inline_task */
+  pdl_long_run(TRACK_ESN0, 1'b0, TRACK_RATE);
+endtask
+
+// Decisions are nearly all right at 20 dB, so the decision-directed loop
+// runs at its full gain, which 8 dB hides.
+task automatic test_pdl_long_high();
+  /* verilator no_inline_task */
+  pdl_long_run(HIGH_ESN0, 1'b0, 0.0);
+endtask
+
+// ---------------------------------------------------------------------------
 // Forced singularity in mid-payload and re-seed from the payload estimate
 // ---------------------------------------------------------------------------
 // Raising singular_min to its maximum makes every check singular, so the tap
@@ -944,6 +1057,11 @@ task automatic run_test(string name);
     "acquisition16":      test_acquisition16();
     "penalty16":          test_penalty16();
     "tracking16":         test_tracking16();
+    "pdl_long":           test_pdl_long();
+    "pdl_long_rot":       test_pdl_long_rot();
+    "pdl_long_high":      test_pdl_long_high();
+    "pdl_long16":         test_pdl_long16();
+    "pdl_long16_rot":     test_pdl_long16_rot();
     "qam_clean":          test_qam_clean();
     "qam_mixed":          test_qam_mixed();
     "qam_same_onu":       test_qam_same_onu();

@@ -247,7 +247,7 @@ module osd_tb_top #(
   // ---------------------------------------------------------------------------
   task automatic apb_access(input bit write, input int addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error,
-                            output int waits, input bit at_negedge = 1'b0);
+                            output int waits, input bit at_negedge = 1'b0, input bit quiet = 1'b0);
     if (!at_negedge) @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -255,7 +255,9 @@ module osd_tb_top #(
     paddr   = APB_AW'(addr);
     pwdata  = wdata;
     pstrb   = write ? strb : 4'b0000;
-    pprot   = 3'(osd_tb_rand::range(0, 7));
+    // A quiet access leaves the random sequence alone, so a probe added to
+    // a test does not move its bursts.
+    pprot   = quiet ? 3'b000 : 3'(osd_tb_rand::range(0, 7));
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
@@ -288,6 +290,14 @@ module osd_tb_top #(
     int waits;
     apb_access(1'b0, addr, 32'h0, 4'h0, data, error, waits);
     if (error) osd_tb_log::error($sformatf("PSLVERR reading %03h", addr));
+  endtask
+
+  task automatic quiet_access(input bit write, input int addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata);
+    bit error;
+    int waits;
+    apb_access(write, addr, wdata, 4'hF, rdata, error, waits, 1'b0, 1'b1);
+    if (error) osd_tb_log::error($sformatf("PSLVERR at %03h", addr));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -505,6 +515,8 @@ module osd_tb_top #(
     if (test_name == "acquisition") max_cycles = 300000;
     if (test_name == "acquisition16") max_cycles = 300000;
     if (test_name == "tracking" || test_name == "tracking16") max_cycles = 600000;
+    if (test_name.substr(0, 7) == "pdl_long") max_cycles = 600000;
+    if ($test$plusargs("list_errors")) osd_tb_scoreboard::list_errors = 1'b1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     // offsets and linewidth scale with the symbol rate, so P = 8 keeps the
     // per-symbol figures of the product build

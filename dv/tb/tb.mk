@@ -62,7 +62,7 @@ TB_BUILD_JOBS = $(if $(and $(findstring jobserver,$(MAKEFLAGS)),$(filter file,$(
 TEST_TARGETS += test-top
 
 .PHONY: tb tb-p64 tb-p8 test-top test-top-p64 test-top-p8 test-acq test-penalty test-tracking \
-        test-acq16 test-penalty16 test-tracking16
+        test-acq16 test-penalty16 test-tracking16 test-pdl-long
 
 tb: tb-p64 tb-p8
 
@@ -126,6 +126,12 @@ test-penalty16: tb-p64 $(if $(PYTHON),$(PYTHON))
 
 test-tracking16: tb-p64
 	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 tracking16
+
+# long bursts at 3 dB PDL, both formats, with and without rotation, QPSK
+# also at 20 dB
+test-pdl-long: tb-p64
+	$(TB_RUN) -j 2 -s $(TB_SEED) $(TB_BUILD)/tb_p64 pdl_long pdl_long_rot pdl_long_high \
+	  pdl_long16 pdl_long16_rot
 
 # monitor estimates over 200 bursts at both sizes
 .PHONY: test-monitor
