@@ -16,8 +16,12 @@ set abc_args {}
 if {[info exists ::env(OSD_ABC_SCRIPT)] && $::env(OSD_ABC_SCRIPT) ne ""} {
   set abc_args [list -script $::env(OSD_ABC_SCRIPT)]
 }
+
+# This Yosys has no abc -fast, so the short script is given here. It leaves
+# out the fraig, scorr, dc2 and dch steps of the default script, which take
+# most of the ABC time on a unit of a million cells.
 if {[info exists ::env(OSD_ABC_FAST)] && $::env(OSD_ABC_FAST) ne ""} {
-  lappend abc_args -fast
+  set abc_args [list -script "+strash;dretime;&get,-n;&nf,{D};&put;buffer;upsize,{D};dnsize,{D};stime,-p"]
 }
 
 # A unit is cut out of the elaborated osd_top, which gives its interface
@@ -47,6 +51,76 @@ foreach lib $macros {
 set du_args {}
 foreach cell $dont_use {
   lappend du_args -dont_use $cell
+}
+
+set hier [expr {[info exists ::env(OSD_HIER)] && $::env(OSD_HIER) ne ""}]
+
+# -----------------------------------------------------------------------------
+# Hierarchical mapping, one module at a time
+# -----------------------------------------------------------------------------
+# Each module is taken from RTL to cells before the next one starts, so only
+# one module is held as generic gates at a time. Nothing is optimized across
+# module ports.
+proc map_module {mod} {
+  global dff_lib du_args abc_args lib_args out_dir period
+
+  set start [clock seconds]
+  opt_expr $mod
+  opt_clean $mod
+  opt -nodffe -nosdff $mod
+  fsm $mod
+  opt $mod
+  wreduce $mod
+  peepopt $mod
+  opt_clean $mod
+  alumacc $mod
+  share $mod
+  opt $mod
+  memory -nomap $mod
+  opt_clean $mod
+
+  opt -fast -full $mod
+  memory_map $mod
+  opt -full $mod
+  techmap $mod
+  opt -fast $mod
+
+  yosys rename -wire -suffix _reg "$mod/t:\$_*DFF*"
+  opt -purge $mod
+  dfflibmap -liberty $dff_lib {*}$du_args $mod
+  opt $mod
+  setundef -zero $mod
+
+  abc {*}$abc_args {*}$lib_args {*}$du_args -constr $out_dir/abc.constr -D $period $mod
+  splitnets $mod
+  opt_clean -purge $mod
+  log "osd_synth: $mod mapped in [expr {[clock seconds] - $start}] s"
+}
+
+# With OSD_FLATTEN_BELOW set, only the direct submodules of the top keep their
+# own module, and everything under them is flattened into them. This avoids
+# one ABC call per instance of a small module repeated hundreds of times (the
+# carrier frame sync holds 296 lane trees).
+proc map_hier {top} {
+  hierarchy -check -top $top
+  if {[info exists ::env(OSD_FLATTEN_BELOW)] && $::env(OSD_FLATTEN_BELOW) ne ""} {
+    foreach mod [split [tee -q -s result.string select -list-mod $top %M] "\n"] {
+      set mod [string trim $mod]
+      if {$mod ne ""} {
+        setattr -mod -set keep_hierarchy 1 $mod
+      }
+    }
+    flatten
+    hierarchy -check -top $top
+  }
+  set mods [split [tee -q -s result.string select -list-mod *] "\n"]
+  foreach mod $mods {
+    set mod [string trim $mod]
+    if {$mod ne ""} {
+      map_module $mod
+    }
+  }
+  hierarchy -check -top $top
 }
 
 # -----------------------------------------------------------------------------
@@ -101,25 +175,30 @@ if {$no_prune} {
   proc_clean
   opt_expr -keepdc
 }
-synth -top $top -flatten -run :fine
-synth -top $top -run fine: -noabc
-
-# register names for the timing reports
-yosys rename -wire -suffix _reg t:\$_*DFF*
-opt -purge
-
-dfflibmap -liberty $dff_lib {*}$du_args
-opt
-setundef -zero
 
 set constr [open $out_dir/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
-abc {*}$abc_args {*}$lib_args {*}$du_args -constr $out_dir/abc.constr -D $period
-splitnets
-opt_clean -purge
+if {$hier} {
+  map_hier $top
+} else {
+  synth -top $top -flatten -run :fine
+  synth -top $top -run fine: -noabc
+
+  # register names for the timing reports
+  yosys rename -wire -suffix _reg t:\$_*DFF*
+  opt -purge
+
+  dfflibmap -liberty $dff_lib {*}$du_args
+  opt
+  setundef -zero
+
+  abc {*}$abc_args {*}$lib_args {*}$du_args -constr $out_dir/abc.constr -D $period
+  splitnets
+  opt_clean -purge
+}
 
 # unit modules under their own names
 foreach {mod kept} $units {
@@ -131,6 +210,7 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 # -----------------------------------------------------------------------------
 # Reports and netlist
 # -----------------------------------------------------------------------------
-tee -o $out_dir/stat.txt stat {*}$lib_args
+set stat_args [expr {$hier ? [list -top $top] : {}}]
+tee -o $out_dir/stat.txt stat {*}$lib_args {*}$stat_args
 tee -o $out_dir/check.txt check
 write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v

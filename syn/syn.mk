@@ -19,7 +19,7 @@ SYN_SEQ     := SEQ_RVT_SS_nldm_220123
 
 PNR_UNITS   ?= $(SYN_UNITS)
 
-.PHONY: synth synth-p8 syn-units syn-module pnr syn-libs
+.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr syn-libs
 
 # -----------------------------------------------------------------------------
 # Slow-corner libraries, unpacked once
@@ -69,21 +69,26 @@ synth-p8: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
 
 # Each unit is cut out of osd_top and synthesized on its own, one at a time,
 # under a memory cap and a time limit. A unit that fails or runs out of time
-# is reported and the loop goes on. SYN_FAST=1 maps with abc -fast, and
-# SYN_P=64 cuts the units out of the product build.
-SYN_P         ?= $(LAYOUT_P)
-SYN_UNIT_DIR  := $(SYN_DIR)/units_p$(SYN_P)
-SYN_MEM_KB    ?= 8000000
-SYN_TIMEOUT   ?= 5400
-SYN_FAST      ?=
-SYN_NOPRUNE   ?= $(if $(filter $(PRODUCT_P),$(SYN_P)),1)
-SYN_RUN_UNITS ?= $(SYN_UNITS)
+# is reported and the loop goes on. SYN_FAST=1 maps with a short ABC script,
+# and SYN_P=64 cuts the units out of the product build. syn-units flattens
+# each unit, and syn-hier maps each of its modules apart and times the unit
+# from the hierarchical netlist. SYN_FLATTEN_BELOW=1 keeps only the direct
+# submodules of the unit in syn-hier.
+SYN_P             ?= $(LAYOUT_P)
+SYN_MEM_KB        ?= 8000000
+SYN_TIMEOUT       ?= 5400
+SYN_FAST          ?=
+SYN_FLATTEN_BELOW ?=
+SYN_NOPRUNE       ?= $(if $(filter $(PRODUCT_P),$(SYN_P)),1)
+SYN_RUN_UNITS     ?= $(SYN_UNITS)
 
-syn-units: $(SYN_LIB_DIR)/.done
+# $(1) output folder, $(2) non-empty for the hierarchical flow
+define syn_units_run
 	@for u in $(SYN_RUN_UNITS); do \
-	  out=$(SYN_UNIT_DIR)/$$u; mkdir -p $$out; start=$$(date +%s); \
+	  out=$(1)/$$u; mkdir -p $$out; start=$$(date +%s); \
 	  if ( ulimit -v $(SYN_MEM_KB); $(SYN_ENV) OSD_TOP=$$u OSD_UNIT=$$u OSD_P=$(SYN_P) \
-	       OSD_OUT=$$out OSD_ABC_FAST=$(SYN_FAST) OSD_PROC_NOPRUNE=$(SYN_NOPRUNE) \
+	       OSD_OUT=$$out OSD_ABC_FAST=$(SYN_FAST) OSD_PROC_NOPRUNE=$(SYN_NOPRUNE) OSD_HIER=$(2) \
+	       OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
 	       timeout $(SYN_TIMEOUT) yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ) \
 	     && $(SYN_ENV) OSD_TOP=$$u OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
 	       sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
@@ -94,6 +99,13 @@ syn-units: $(SYN_LIB_DIR)/.done
 	    echo "$$u no result after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
 	  fi; \
 	done
+endef
+
+syn-units: $(SYN_LIB_DIR)/.done
+	$(call syn_units_run,$(SYN_DIR)/units_p$(SYN_P))
+
+syn-hier: $(SYN_LIB_DIR)/.done
+	$(call syn_units_run,$(SYN_DIR)/hier_p$(SYN_P),1)
 
 # -----------------------------------------------------------------------------
 # Layout, unit by unit from the P = 8 netlist
