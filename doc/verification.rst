@@ -641,7 +641,94 @@ is counted from the FIGURE lines and the logs.
 7. Results
 ==========
 
-7.1 Long bursts with PDL
+7.1 Loop delays 14 and 44
+-------------------------
+
+The design of commit b0480a4 (CMA and radius-directed loop delay 14,
+decision-directed delay 44, ``QAM_CFG`` reset 0x000F0899) was run at seed 1
+with this testbench. The product build was made with ``make TB_JOBS=3
+tb-p64`` and every test ran on it side by side by ``dv/tb/run_tests.sh -s 1
+build/tb_p64``. The reference model of that commit still has the loop
+delays 17 and 46 and the old ``QAM_CFG`` reset, so the model's predictions
+and the BER comparisons with the model receiver below use those settings.
+Lint, elaboration, the unit testbenches and the mutants were not run. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - Result
+     - Figures
+   * - ``acquisition``
+     - ``make test-acq``
+     - FAIL
+     - 474 of 500 bursts (94.8%) locked without a slip. The model predicts
+       469 and agrees on 487. Frequency error 158 MHz rms, gain error
+       0.10 dB rms, every delivered burst at the latency of section 2.4.
+   * - ``penalty``
+     - ``make test-penalty``
+     - FAIL
+     - 0.63 dB at BER 1e-3 (BER 4.8e-3, 1.7e-3, 4.9e-4 and 1.1e-4 at 9 to
+       12 dB)
+   * - ``tracking``
+     - ``make test-tracking``
+     - PASS
+     - 50 of 50 bursts held lock, BER 8.1e-3 to 1.1e-2
+   * - ``acquisition16``
+     - ``make test-acq16``
+     - FAIL
+     - 472 of 500 bursts (94.4%) locked without a slip. The model predicts
+       456 and agrees on 476. Frequency error 1.6 MHz rms, gain error
+       0.06 dB rms.
+   * - ``penalty16``
+     - ``make test-penalty16``
+     - FAIL
+     - 1.90 dB at BER 1e-3 (BER 6.9e-3, 3.1e-3, 1.5e-3, 5.8e-4 and 2.9e-4
+       at 16 to 20 dB)
+   * - ``tracking16``
+     - ``make test-tracking16``
+     - FAIL
+     - 45 of 50 bursts held lock. Three bursts at DGD 0.39 to 0.49 symbol
+       lost lock with 55 to 61 corrected slips, and two at DGD 0.45 and
+       0.49 had a slip run without a reported slip.
+   * - ``pdl_long``, ``pdl_long_rot``
+     - ``make test-pdl-long``
+     - FAIL
+     - 9 of 10 held in each, one pilot-corrected slip, no re-seed
+   * - ``pdl_long_high``
+     - ``make test-pdl-long``
+     - FAIL
+     - 5 of 10 held, 9 re-seeds in all and up to 4 on one burst
+   * - ``pdl_long16``
+     - ``make test-pdl-long``
+     - FAIL
+     - 5 of 10 held, one corrected slip on each of the other five, no
+       re-seed
+   * - ``pdl_long16_rot``
+     - ``make test-pdl-long``
+     - FAIL
+     - 5 of 10 held. One burst took 46 corrected slips and a re-seed, and
+       four took one slip each.
+   * - default list, P = 64
+     - ``make test``
+     - 40 of 45
+     - ``monitor_short``, ``qam_clean``, ``qam_mixed``, ``qam_same_onu``
+       (SNR bound only) and ``gain_high`` fail, as listed
+   * - default list, P = 8
+     - ``make test``
+     - 40 of 45
+     - the same five tests fail
+
+The default list at P = 8 ran on a build made with ``make TB_JOBS=2 tb-p8``,
+by ``dv/tb/run_tests.sh -j 2 -s 1 build/tb_p8 dv/tb/tests.txt``. Compared
+with commit 9cc0a5d, the shorter loops raise the acquisition of both formats
+and the DP-16QAM tracking, and halve the loss of ``pdl_long_high``, whose
+decision-directed loop at ``dd_shift`` 9 is still below a margin of 1 at
+3 dB PDL.
+
+7.2 Long bursts with PDL
 ------------------------
 
 The ``pdl_long`` tests were run at seed 1 on the product build of commit
@@ -708,7 +795,7 @@ dB are slips of the phase search, which the model receiver makes on the same
 bursts, with no re-seed. With rotation the DP-16QAM bursts fail as in
 ``tracking16``.
 
-7.2 DP-16QAM tests
+7.3 DP-16QAM tests
 ------------------
 
 The DP-16QAM tests were run at seed 1 on the design with the DP-16QAM logic,
@@ -749,7 +836,7 @@ The results are given in the following table.
        without rotation (``+rotation=0 +bursts=20``) held 19 of 20
      - not run
 
-7.3 Earlier results
+7.4 Earlier results
 -------------------
 
 The results below were measured at seed 1 on the design of commit 61d4479,

@@ -141,6 +141,8 @@ bind osd_top osd_mimo_sva u_mimo_sva (
     .in_sb        (smp.sb),
     .taps_load    (taps.load),
     .taps_epoch   (taps.epoch),
+    .taps_re      (taps.re),
+    .use_re       (u_mimo.tap_use_re),
     .trial_decided(trial.decided),
     .trial_shift  (trial.shift),
     .out_valid    (eq.valid),

@@ -5,16 +5,18 @@
 module osd_mimo_sva
   import osd_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst,
-    input logic                      in_valid,
-    input osd_sb_t                   in_sb,
-    input logic                      taps_load,
-    input logic        [EPOCH_W-1:0] taps_epoch,
-    input logic                      trial_decided,
-    input logic signed [        1:0] trial_shift,
-    input logic                      out_valid,
-    input osd_sb_t                   out_sb
+    input logic                                            clk,
+    input logic                                            rst,
+    input logic                                            in_valid,
+    input osd_sb_t                                         in_sb,
+    input logic                                            taps_load,
+    input logic        [EPOCH_W-1:0]                       taps_epoch,
+    input logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] taps_re,
+    input logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] use_re,
+    input logic                                            trial_decided,
+    input logic signed [        1:0]                       trial_shift,
+    input logic                                            out_valid,
+    input osd_sb_t                                         out_sb
 );
 
   // cycles from the input port to the window stage and on to the output
@@ -71,6 +73,10 @@ module osd_mimo_sva
     out_valid && settled[LAT_MIMO] |-> out_plain == $past(
       in_plain, LAT_MIMO
   ));
+
+  // the use bank holds the set of the last load from the next cycle on
+  a_tap_use :
+  assert property (@(posedge clk) disable iff (rst) taps_load |=> use_re == $past(taps_re));
 
   // epoch stamped from the taps in use
   a_epoch_stamp :
