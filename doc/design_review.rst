@@ -298,8 +298,8 @@ The findings are listed in the following table.
        margins with the coloured input and the PDL factor. With the radius
        loop delay now 14 cycles, ``rde_shift`` 8 also keeps a margin above 1
        at 3 dB PDL.
-     - tap-update unit cases ``qam_rde_only`` (steps only); ``make
-       test-pdl-long`` (``pdl_long16`` at 3 dB PDL)
+     - tap-update unit cases ``qam_rde_only`` (steps only); no long-burst
+       run with ``dd_enable`` low exists, listed among the known issues
    * - R-13
      - At P = 8 the search window is capped at two sub-blocks on each side
        by the one cycle of look-ahead, whatever ``bps_half`` holds, and the

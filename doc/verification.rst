@@ -293,6 +293,17 @@ following table.
      - OK, gain within 1 dB, BER at most 1e-4, or 5e-4 for the -12 dB
        bursts, whose ADC floor holds them near 12.5 dB Es/N0
      - gain error per burst
+   * - ``gain_high``
+     - clipped bursts at +16, +18 and +20 dB
+     - gain within 1 dB of the model receiver's gain on the same clipped
+       samples; where the model's clock phase is half a symbol off, the grid
+       may sit a sample off the true centre
+     - gain error, clipping loss and clock phase per burst
+   * - ``gain_strong``
+     - four bursts at +11 to +12 dB, below clipping
+     - gain within 1 dB of the model; fails unless a gain-window sub-block
+       power reaches 2^22, the top bit of its field
+     - gain error per burst
    * - ``reset_mid``
      - reset during the second of three bursts, a grant and an ID read in the
        first cycle after reset, then two bursts
@@ -712,18 +723,17 @@ results are given in the following table.
      - 5 of 10 held. One burst took 46 corrected slips and a re-seed, and
        four took one slip each.
    * - default list, P = 64
-     - ``make test``
-     - 40 of 45
-     - ``monitor_short``, ``qam_clean``, ``qam_mixed``, ``qam_same_onu``
-       (SNR bound only) and ``gain_high`` fail, as listed
+     - ``make test`` (``.ci/run``)
+     - 42 of 46
+     - ``monitor_short``, ``qam_clean``, ``qam_mixed`` and ``qam_same_onu``
+       fail on the SNR bound only, as listed
    * - default list, P = 8
-     - ``make test``
-     - 40 of 45
-     - the same five tests fail
+     - ``make test`` (``.ci/run``)
+     - 42 of 46
+     - the same four tests fail
 
-The default list at P = 8 ran on a build made with ``make TB_JOBS=2 tb-p8``,
-by ``dv/tb/run_tests.sh -j 2 -s 1 build/tb_p8 dv/tb/tests.txt``. Compared
-with commit 9cc0a5d, the shorter loops raise the acquisition of both formats
+The default lists ran in ``.ci/run`` on this tree. Compared with the tree
+before the loop delays of 14 and 44 cycles, the shorter loops raise the acquisition of both formats
 and the DP-16QAM tracking, and halve the loss of ``pdl_long_high``, whose
 decision-directed loop at ``dd_shift`` 9 is still below a margin of 1 at
 3 dB PDL.

@@ -81,6 +81,7 @@ better.
 | Measurement | Before | After |
 |---|---|---|
 | `.ci/run`, official run of the previous tree | 3,054 s | not run |
+| `.ci/run` of this tree from a clean clone with an empty HOME, shared host | not run | 1,008 s at `-j8` and four mutants at a time, make exit status 0; both default lists 42 of 46 with the four listed failures, 29 of 40 mutant rows killed and the 11 survivors listed |
 | `.ci/run` steps from a clean clone, shared host | 80 min, 28 min to the end of lint, test and elab, then 52 min of mutants | 56 min (5,900 s CPU) at half the job counts (`-j4`, two mutants at a time), 44 min to the end of lint, test and elab, mutant stage 22 min beside the P = 64 build and tests; 10,701 checks passed, 10 KNOWN failures, 29 of 41 rows killed with the same survivors as before |
 | `make tb-p8 TB_JOBS=4` | 1,908 s, 1,072 s CPU, 2.8 GB peak | 446 s, 344 s CPU, 0.6 GB peak |
 | `make tb-p64` | 2,228 s at `TB_JOBS=4`, 1,451 s CPU, 3.5 GB peak | 656 s at `TB_JOBS=3`, 650 s CPU, 1.0 GB peak |
@@ -118,11 +119,12 @@ load near 20, and the earlier one started up to 16 compiles at once.
   flight, and payload windows that yield to preamble jobs.
 - 2x2 butterfly equalizer with nine half-symbol taps and an input shift,
   seeded with the inverse Jones matrix convolved with programmable
-  pre-compensation (matched filter and dispersion), delayed block CMA with a
-  fast first phase, radius-directed LMS on DP-16QAM payloads, then
-  decision-directed LMS, seed epochs, singularity and divergence re-seeding
-  matched to the last healthy response and centred on each path's tap
-  energy. Each complex product takes three real multipliers.
+  pre-compensation (matched filter and dispersion), delayed block CMA (loop
+  delay 14 cycles, decision-directed 44) with a fast first phase,
+  radius-directed LMS on DP-16QAM payloads, then decision-directed LMS, seed
+  epochs, singularity and divergence re-seeding matched to the last healthy
+  response and centred on each path's tap energy. Each complex product takes
+  three real multipliers.
 - Fourth-power frequency estimate as the peak of the lag-windowed periodogram
   over eight lags (1, 4, 7, 10, 12, 14, 15, 16), on a coarse and a fine grid,
   and an NCO derotating 2P symbols per cycle from window cycle 28, with slow
@@ -170,7 +172,7 @@ for that model only.
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 42 of 46 at P = 64 and at P = 8 (`.ci/run`); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
 | Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
-| Timing at P = 8 | 2,500 ps at the slow corner | timing +95 ps; monitor +167 ps after the DGD CORDIC change (was -378 ps); demapper +694 ps; equalizer +647 ps at P = 3 (three-multiplier form, 16% less area than four multipliers); blind phase search +735 ps (one polarization, `make syn-module`); sequencer +417 ps, front end +370 ps; regfile +839 ps and stokes +76 ps from an earlier tree; the frequency search, tap update, carrier recovery and the equalizer at P = 8 were not timed as whole units | `make syn-units`, `make syn-module` |
+| Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,144 ps (before its tap-path change) and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: killed by the host's out-of-memory killer at 9.75 GB, 15 to 20 minutes after its start, while read_slang's process lowering was at process 6,063 of 6,912 (`proc_mux`); it never reached `synth` | `make synth` |
 
 ## Known issues
@@ -232,7 +234,8 @@ found by a probe or by reasoning, with its reason.
   tap-update section the decision-directed resets fall below a stability
   margin of 1 from about 1.1 dB of PDL at the loop delay of 44 cycles:
   `dd_shift` 9 for DP-QPSK and `dd16_shift` 9 for DP-16QAM (0.85 at 3 dB),
-  and `cma_shift` 7 when `dd_enable` is low. `make test-pdl-long` shows it
+  and `cma_shift` 7 when `dd_enable` is low. No test runs the radius loop
+  with `dd_enable` low (design-review R-12). `make test-pdl-long` shows it
   at high SNR: at 20 dB with 3 dB PDL 5 of 10 DP-QPSK bursts of 4,095 cycles
   diverge and re-seed (`pdl_long_high`, 9 re-seeds in all; every burst at the
   previous loop delay of 47 cycles), as the model receiver does, while the
@@ -269,11 +272,17 @@ found by a probe or by reasoning, with its reason.
   only, and rest on an argument at P = 64. M04 and M18 are waived
   (`dv/mutants/waivers.txt`). No lint tool flags the out-of-range loop
   passes of M25, M39 and M40, so they are covered by proofs only.
-- Timing at P = 8: osd_freq, osd_tap_update, osd_carrier and osd_mimo have
-  no whole-unit timing on this tree (their runs were queued and had not
-  finished, and earlier runs of osd_carrier and osd_freq exceeded 6 GB).
-  No layout was routed.
-- `make synth` at P = 64 does not finish (see the results table).
+- Timing at P = 8. The tap update, the equalizer and the carrier recovery
+  were timed with `make syn-hier`, which maps each submodule on its own and
+  reads about 75 to 110 ps more pessimistic than a flattened run on the
+  sequencer, and the last two and the changed tap update with the short ABC
+  script, whose error on the sequencer was over 300 ps. Their slacks are
+  estimates. The equalizer was not re-timed after its tap path lost two
+  registers, osd_stokes was timed on an earlier tree, and no layout was
+  routed.
+- `make synth` at P = 64 does not finish: the host ran out of memory while
+  read_slang lowered the processes of `osd_top` (see the results table).
+  No P = 64 cell count, area or slack exists.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
 - Not built: formal proofs and coverage targets.
