@@ -30,21 +30,28 @@ module osd_burst_seq_ctx
     input logic                         upd_trunc_early,
 
     // live results
-    input logic                      agc_done,
-    input logic        [ GAIN_W-1:0] agc_gain,
-    input logic                      clk_valid,
-    input logic                      clk_ctx,
-    input logic        [PHASE_W-1:0] clk_phase,
-    input logic                      clk_weak,
-    input logic                      stk_valid,
-    input logic                      stk_ctx,
-    input logic signed [JONES_W-1:0] stk_a_re,
-    input logic signed [JONES_W-1:0] stk_a_im,
-    input logic signed [JONES_W-1:0] stk_b_re,
-    input logic signed [JONES_W-1:0] stk_b_im,
-    input logic                      stk_confident,
-    input logic        [       15:0] stk_conf_ratio,
-    input logic signed [       15:0] stk_pdl,
+    input logic                        agc_done,
+    input logic        [   GAIN_W-1:0] agc_gain,
+    input logic                        clk_valid,
+    input logic                        clk_ctx,
+    input logic        [  PHASE_W-1:0] clk_phase,
+    input logic                        clk_weak,
+    input logic                        pmd_valid,
+    input logic                        pmd_ctx,
+    input logic        [PMD_TAU_W-1:0] pmd_tau,
+    input logic signed [  JONES_W-1:0] pmd_p1,
+    input logic signed [  JONES_W-1:0] pmd_p2,
+    input logic signed [  JONES_W-1:0] pmd_p3,
+    input logic                        pmd_weak,
+    input logic                        stk_valid,
+    input logic                        stk_ctx,
+    input logic signed [  JONES_W-1:0] stk_a_re,
+    input logic signed [  JONES_W-1:0] stk_a_im,
+    input logic signed [  JONES_W-1:0] stk_b_re,
+    input logic signed [  JONES_W-1:0] stk_b_im,
+    input logic                        stk_confident,
+    input logic        [         15:0] stk_conf_ratio,
+    input logic signed [         15:0] stk_pdl,
 
     // table writes
     input logic                 fwd_valid,
@@ -172,6 +179,8 @@ module osd_burst_seq_ctx
         ctx[k].clk_ctx_valid <= alloc_entry.valid;
         ctx[k].freq          <= alloc_entry.freq;
         ctx[k].freq_valid    <= alloc_entry.valid;
+        ctx[k].pmd_p1        <= JONES_ONE;
+        ctx[k].pmd_weak      <= 1'b1;
       end else if (busy[k]) begin
         // forwarding of fields not yet consumed
         if (fwd_hit) begin
@@ -195,6 +204,18 @@ module osd_burst_seq_ctx
           ctx[k].clk_done     <= 1'b1;
           ctx[k].clk_fallback <= clk_weak && ctx[k].clk_ctx_valid;
           ctx[k].clk_phase    <= (clk_weak && ctx[k].clk_ctx_valid) ? ctx[k].clk_ctx : clk_phase;
+        end
+
+        // Omega = 0 stays unless the estimate used this burst's own phase
+        if (pmd_valid && pmd_ctx == 1'(k) && !ctx[k].pmd_done) begin
+          ctx[k].pmd_done <= 1'b1;
+          if (ctx[k].clk_done && !ctx[k].clk_fallback && !pmd_weak) begin
+            ctx[k].pmd_tau  <= pmd_tau;
+            ctx[k].pmd_p1   <= pmd_p1;
+            ctx[k].pmd_p2   <= pmd_p2;
+            ctx[k].pmd_p3   <= pmd_p3;
+            ctx[k].pmd_weak <= 1'b0;
+          end
         end
 
         if (stk_valid && stk_ctx == 1'(k) && !ctx[k].stk_done) begin
@@ -252,6 +273,11 @@ module osd_burst_seq_ctx
     take_acq.gain = (take_trunc_early || !src.gain_meas_valid) ? src.gain_ctx : src.gain_meas;
     take_acq.clk_phase = src.clk_phase;
     take_acq.clk_fallback = src.clk_fallback;
+    take_acq.pmd_tau = src.pmd_tau;
+    take_acq.pmd_p1 = src.pmd_p1;
+    take_acq.pmd_p2 = src.pmd_p2;
+    take_acq.pmd_p3 = src.pmd_p3;
+    take_acq.pmd_weak = src.pmd_weak;
     take_acq.a_re = src.stk_done ? src.a_re : JONES_ONE;
     take_acq.a_im = src.stk_done ? src.a_im : '0;
     take_acq.b_re = src.stk_done ? src.b_re : '0;
@@ -463,8 +489,10 @@ module osd_burst_seq_ctx
   // Unused fields
   // ---------------------------------------------------------------------------
   logic unused;
-  assign unused = ^{src.seq, src.onu, src.clk_ctx, src.clk_ctx_valid, src.clk_done, alloc_event,
-                    look.seq, look.onu, look.clk_ctx, look.clk_ctx_valid, look.clk_done,
-                    look.clk_fallback, look.freq, look.freq_valid, look.conf_ratio, look.pdl};
+  assign unused = ^{src.seq, src.onu, src.clk_ctx, src.clk_ctx_valid, src.clk_done, src.pmd_done,
+                    alloc_event, look.seq, look.onu, look.clk_ctx, look.clk_ctx_valid, look.clk_done,
+                    look.clk_fallback, look.freq, look.freq_valid, look.conf_ratio, look.pdl,
+                    look.pmd_done, look.pmd_tau, look.pmd_p1, look.pmd_p2, look.pmd_p3,
+                    look.pmd_weak};
 
 endmodule

@@ -27,6 +27,8 @@ package osd_pkg;
   localparam int NTAPS = 9;  // half-symbol-spaced taps per filter
   localparam int NFILT = 4;  // butterfly filters xx, xy, yx, yy
   localparam int PWR_W = 24;  // sub-block power, unsigned
+  localparam int PMD_TAU_W = 8;  // DGD, unsigned symbols, 0 to half a symbol
+  localparam int PMD_TAU_FRAC = 8;
 
   // ---------------------------------------------------------------------------
   // Burst, grant and time base
@@ -74,6 +76,7 @@ package osd_pkg;
   localparam int T_STK_LAST = 16;
   localparam int T_CLK_LAST = 30;
   localparam int T_CLK_DONE = 40;
+  localparam int T_PMD_DONE = 70;
   localparam int T_STK_DONE = 150;
   localparam int T_FRQ_FIRST = 1;  // preamble window cycles at the equalizer
   localparam int T_FRQ_LAST = 7;
@@ -175,6 +178,11 @@ package osd_pkg;
     logic [GAIN_W-1:0]         gain;
     logic [PHASE_W-1:0]        clk_phase;         // symbol centre, turns of T
     logic                      clk_fallback;      // phase came from the context
+    logic [PMD_TAU_W-1:0]      pmd_tau;           // DGD of the shift-0 reading
+    logic signed [JONES_W-1:0] pmd_p1;            // slow principal state, unit Stokes
+    logic signed [JONES_W-1:0] pmd_p2;
+    logic signed [JONES_W-1:0] pmd_p3;
+    logic                      pmd_weak;          // lines too weak, Omega = 0
     logic signed [JONES_W-1:0] a_re;
     logic signed [JONES_W-1:0] a_im;
     logic signed [JONES_W-1:0] b_re;

@@ -730,7 +730,9 @@ module osd_monitor
                     rec_valid, dem.llr_scale, dem.beat_first, dem.beat_last,
                     dem.sb.det_sample, dem.sb.epoch,
                     fin_acq.a_re, fin_acq.a_im, fin_acq.b_re, fin_acq.b_im,
-                    fin_acq.freq_prior, fin_acq.clk_phase, mant_sq[14:0], snr_wide[7:0], saturate};
+                    fin_acq.freq_prior, fin_acq.clk_phase, fin_acq.pmd_tau, fin_acq.pmd_p1,
+                    fin_acq.pmd_p2, fin_acq.pmd_p3, fin_acq.pmd_weak, mant_sq[14:0], snr_wide[7:0],
+                    saturate};
 
   // The applied shift reaches this unit in the main-path sideband.
   logic unused_trial;

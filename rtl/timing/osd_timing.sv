@@ -42,6 +42,17 @@ module osd_timing #(
   );
 
   // ---------------------------------------------------------------------------
+  // First-order PMD, Omega = 0 for every burst
+  // ---------------------------------------------------------------------------
+  assign acq.pmd_valid = acq.clk_valid;
+  assign acq.pmd_ctx   = acq.clk_ctx;
+  assign acq.pmd_tau   = '0;
+  assign acq.pmd_p1    = JONES_W'(1 << JONES_FRAC);
+  assign acq.pmd_p2    = '0;
+  assign acq.pmd_p3    = '0;
+  assign acq.pmd_weak  = 1'b1;
+
+  // ---------------------------------------------------------------------------
   // Burst tag and sideband delay
   // ---------------------------------------------------------------------------
   // The tag toggles at every handover and marks the cycles of each burst for
