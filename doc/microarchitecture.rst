@@ -63,6 +63,12 @@ Every stage uses the formats below. Signed values are two's complement, and
    * - Phase, clock phase
      - 16
      - unsigned turns, 65536 = one turn (clock phase: one symbol period)
+   * - DGD estimate (``pmd_tau``)
+     - 8
+     - unsigned symbols, LSB = 2^-8 symbol, 0 to 128 (half a symbol)
+   * - Principal state (``pmd_p1`` to ``pmd_p3``)
+     - 16
+     - signed unit Stokes vector, 1.0 = 16384
    * - Frequency
      - 20
      - signed turns per symbol, LSB = 2^-22, range +/-0.125
@@ -131,6 +137,10 @@ cycle by which its result is ready. The names are the constants of
      - timing
      - t0 + 2 to t0 + 30
      - phase at t0 + 40 (``T_CLK_DONE``)
+   * - First-order PMD estimate (``acq.pmd_valid``)
+     - timing
+     - t0 + 42 to t0 + 69 on the clock estimate's CORDIC
+     - t0 + 70 (``T_PMD_DONE``)
    * - Jacobi sweeps, normal, inverse Jones matrix, confidence, PDL
      - stokes
      - shared solver

@@ -74,8 +74,8 @@ A matched start takes a free context and writes an entry into a four-deep
 event queue. When both contexts are free, the one not taken by the previous
 start is chosen. At legal spacing a burst therefore never takes the snapshot
 buffer of a burst whose trial is still pending (7.2.5). The context collects
-the entry armed for the head grant, the gain measurement, the clock phase and
-the Stokes result. The event holds
+the entry armed for the head grant, the gain measurement, the clock phase, the
+first-order PMD estimate and the Stokes result. The event holds
 everything the sideband needs (window cycle 0, length, tags, slot,
 ``det_sample``) and later receives the truncation and collision of the burst.
 
@@ -275,6 +275,10 @@ resolves them as stated.
 * A clock result that has not come by the move to the handover register is
   replaced by the context phase with ``clk_fallback`` when the entry is
   valid, and by zero otherwise.
+* A PMD estimate is kept only when the context already holds the burst's own
+  clock phase and ``pmd_weak`` is low. Otherwise, and when no estimate has
+  come, the context carries Omega = 0 (``pmd_tau`` 0, p = (16384, 0, 0),
+  ``pmd_weak`` set), which it holds from allocation.
 * A Stokes result that has not come by window cycle 0 is replaced by the
   identity seed with ``confident`` low, and the context is freed there.
 * A power step seen while the burst is held reaches the report at any time,

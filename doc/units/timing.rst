@@ -176,6 +176,236 @@ modulo half a symbol. No burst received the phase half a symbol off.
      - 0.0138 to 0.0175
      - 0.054
 
+First-order PMD estimate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit estimates the first-order PMD vector Omega = tau_d p of each burst
+from the same line matrix, for the seed and the half-symbol trial. Here tau_d
+is the DGD, and p is the output Stokes vector of the slow principal state in
+the convention of the Stokes estimator (s1 = abs(x)^2 - abs(y)^2,
+s2 = 2 Re(x conj(y)), s3 = -2 Im(x conj(y))). The fast principal state is -p.
+
+With L = R + j Q split into its in-phase part R and its quadrature part Q,
+the Stokes components of the line are
+
+  C0 = (Rxx + Ryy) + j (Qxx + Qyy),
+  C1 = (Rxx - Ryy) + j (Qxx - Qyy),
+  C2 = 2 Re(Rxy) + j 2 Re(Qxy),
+  C3 = -2 Im(Rxy) - j 2 Im(Qxy),
+
+with Rxy = sum_k (-1)^k x_k conj(y_k) and Qxy = sum_k (-1)^k x_k
+conj(y_(k+1)). Without PDL, L = c exp(j psi) (cos(theta) I + j sin(theta)
+(p . sigma)) in expectation, with psi = 2 pi tau, theta = pi tau_d / T and c
+real. A principal state delayed by tau_d / 2 carries its line at psi + theta,
+so p points to the slow state. Rotated by the clock phase,
+
+  C0' = Re(C0 exp(-j psi)) = 2 c cos(theta),
+  v   = Im(C exp(-j psi))  = 2 c sin(theta) p,
+
+so tan(theta) = abs(v) / abs(C0'), and p = v / abs(v). The rotation uses the
+phase delivered on ``acq.clk_phase``, which is the reading at equalizer
+shift 0. The other half, psi + pi, changes the sign of v and keeps abs(C0'),
+so it gives the same tau_d with -p, the reading of the shifted trial
+position. Because abs(C0') is used, tau_d lies in [0, T/2] on either half.
+A clock-phase error delta scales C0' and v alike by cos(delta) and leaves
+the ratio unchanged.
+
+The reference model's channel delays its first principal state by DGD / 2,
+so the estimate follows the Stokes vector of that state at the receiver.
+
+All values below are integers. The line components are formed from the 16-bit
+normalized entries that feed the determinant (after the shift and the
+saturation), in 17 bits, and enter the CORDIC multiplied by 2^7. The passes
+run through the determinant CORDIC of the clock estimate, which has four
+stages of two iterations. Its first three stages serve the clock phase as
+described above. The clock estimate uses the CORDIC up to te + 10, and the
+PMD passes start at t0 + 42, so the two never meet at legal spacing. Values
+in the CORDIC are 30 bits wide.
+
+Iteration i (i = 0 to 7) of a pass turns counter-clockwise (d = +1) when
+z >= 0 in rotation mode, or when y < 0 in vectoring mode, and clockwise
+(d = -1) otherwise:
+
+  x <- x - d (y >>> i),   y <- y + d (x >>> i),   z <- z - d atan_i,
+
+where >>> is an arithmetic shift (floor) and atan_i is 8192, 4836, 2555,
+1297, 651, 326, 163 and 81 in units of 2^-16 turn. A vectoring pass starts
+from z = 0, and when x < 0 it first replaces (x, y) by (~x, ~y) and starts
+from z = 0x8000. A rotation pass by the 16-bit angle a is prepared in the
+issue register. The quadrant q = a[15:14] + a[13] (modulo 4) turns (x, y)
+exactly into (x, y), (~y, x), (~x, ~y) or (y, ~x) for q = 0 to 3, and the
+pass starts from z = a[13:0] read as a signed 14-bit number. Here ~ is the
+one's complement, one LSB off the negation. After eight iterations the gain
+is K = 1.646744. A vectoring pass ends with z within 81 (0.45 degree) of the
+angle of its input, and a rotation pass has turned its input by a within
+0.45 degree. A rotation by a = 0 turns its input by exactly 73
+(0.40 degree), so its x output is K x cos(0.40 degree).
+
+The passes are listed in the following table. The cycle is that of the
+issue register, and a result is in the last stage register four cycles
+later. A line component Ci enters as (Re Ci, Im Ci) times 2^7. Each
+vectoring chain needs its inputs at equal gain, so the component that joins
+a chain late first takes one or two passes with a = 0, which multiply it by
+K. A is 1546707, which is 2^22 / K^2 rounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Mode
+     - Input (x, y)
+     - Angle a
+     - Result kept
+   * - t0 + 42
+     - rotation
+     - C3
+     - ~clk_phase
+     - y: u3 = K v3
+   * - t0 + 43
+     - rotation
+     - C1
+     - ~clk_phase
+     - y: u1 = K v1
+   * - t0 + 44
+     - rotation
+     - C2
+     - ~clk_phase
+     - y: u2 = K v2
+   * - t0 + 45
+     - rotation
+     - C0
+     - ~clk_phase
+     - x: w1 = K C0'
+   * - t0 + 47
+     - rotation
+     - (u3, 0)
+     - 0
+     - x: u3' = K^2 v3
+   * - t0 + 49
+     - vectoring
+     - (u1, u2)
+     -
+     - x: r12, z: phi
+   * - t0 + 50
+     - rotation
+     - (w1, 0)
+     - 0
+     - x: w2 = K^2 C0'
+   * - t0 + 54
+     - vectoring
+     - (r12, u3')
+     -
+     - x: r = K^3 abs(v), z: chi
+   * - t0 + 55
+     - rotation
+     - (w2, 0)
+     - 0
+     - x: w3 = K^3 C0'
+   * - t0 + 59
+     - rotation
+     - (A, 0)
+     - chi
+     - x: g1, y: g2
+   * - t0 + 60
+     - vectoring
+     - (abs(w3), r)
+     -
+     - z: theta
+   * - t0 + 64
+     - rotation
+     - (g1, 0)
+     - phi
+     - x: e1, y: e2
+   * - t0 + 65
+     - rotation
+     - (g2, 0)
+     - 0
+     - x: e3
+
+The angle ~clk_phase is -psi one LSB off. abs(w3) is w3, or ~w3 when w3 < 0.
+The outputs are registered in t0 + 69:
+
+  pmd_tau = min(128, max(0, (theta + 64) >>> 7)),
+  pmd_pi  = (ei + 128) >>> 8 for i = 1 to 3,
+
+with theta read as a signed 16-bit angle. pmd_tau is the DGD in units of
+2^-8 symbol and the index of the seed's filter table. p is a unit vector
+with 1.0 = 16384 and is not saturated, because A K^2 is 2^22.
+
+The estimate falls back to Omega = 0 (``pmd_tau`` = 0, p = (16384, 0, 0),
+``pmd_weak`` set) when the clock line of the same burst is weak
+(``clk_weak``, rho < ``clk_line_min`` / 2^16). In expectation
+sqrt(abs(Z)) = sqrt(C0'^2 + abs(v)^2), so rho measures the trace line and
+the vector line together, and noise moves theta and the rotation by about
+the same angle as it moves the clock phase. One threshold therefore serves
+both. The sequencer also keeps Omega = 0 for a burst whose clock phase fell
+back to its ONU context or was never judged.
+
+The steps are listed with their cycles in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - te + 6 (te + 5 at P = 8)
+     - C0 to C3 registered from the normalized entries
+   * - clock result
+     - ``clk_phase``, ``clk_weak`` and ``clk_ctx`` held
+   * - te + 12 to te + 15
+     - rotations of C3, C1, C2 and C0 by -psi
+   * - te + 17 to te + 30
+     - gain passes, vectoring of v, rotation of A by chi
+   * - te + 34 and te + 35
+     - rotations that form p
+   * - te + 39
+     - rounding and fallback, output register
+   * - te + 40 = t0 + 70
+     - ``acq.pmd_valid`` with ``pmd_ctx``, ``pmd_tau``, ``pmd_p1`` to
+       ``pmd_p3`` and ``pmd_weak`` (``T_PMD_DONE``)
+
+The result signals on ``acq`` are listed in the following table. They are
+valid only with ``pmd_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Content
+   * - ``pmd_valid``
+     - 1
+     - one-cycle pulse at t0 + 70
+   * - ``pmd_ctx``
+     - 1
+     - context of the burst, ``clk_ctx`` of the clock result used
+   * - ``pmd_tau``
+     - 8
+     - DGD, unsigned, LSB 2^-8 symbol, 0 to 128
+   * - ``pmd_p1`` to ``pmd_p3``
+     - 16 each
+     - slow principal state, signed, 1.0 = 16384
+   * - ``pmd_weak``
+     - 1
+     - Omega = 0 given because the line is weak
+
+The schedule is counted from ``acq.start``, so ``acq.pmd_valid`` comes at
+t0 + 70 at both sizes. One estimate runs at a time. A new ``acq.start``
+restarts the count, so an estimate in progress is dropped and delivers no
+result. At legal spacing the next start comes at t0 + 76 at the earliest. A
+reset drops the estimate in progress as well.
+
+Two known errors remain besides noise. The CORDIC angles (0.45 degree each)
+and the rounding leave up to 1.2 LSB of ``pmd_tau`` (0.005 symbol) and about
+0.02 in each component of p. The quadrature
+weight is taken as 1, as for the clock phase, and with the weight 1 / 1.06
+of roll-off 0.5 the ratio tan(theta) varies by up to +/-6 % with 2 psi. That
+moves tau_d by up to 0.01 symbol near a quarter symbol and by nothing at 0
+and at half a symbol. PDL adds an in-phase part to C, which the estimate
+ignores. The accuracy at the acquisition conditions, with and without PDL,
+comes from the reference model of this estimator and has not been measured
+yet.
+
 Main path
 ~~~~~~~~~
 
@@ -336,7 +566,8 @@ The unit reads the registers below.
    * - Register field
      - Use
    * - ``TIM_CFG.clk_line_min``
-     - weak-line threshold on rho, U0.16
+     - weak-line threshold on rho, U0.16, for the clock phase and the PMD
+       estimate
    * - ``TIM_CFG.clk_track_shift``
      - tracking step 2^-clk_track_shift
    * - ``CTRL.clk_track_enable``
