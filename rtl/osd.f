@@ -46,6 +46,7 @@ rtl/timing/osd_timing.sv
 rtl/timing/osd_timing_clock.sv
 rtl/timing/osd_timing_cordic.sv
 rtl/timing/osd_timing_farrow.sv
+rtl/timing/osd_timing_pmd.sv
 rtl/timing/osd_timing_track.sv
 rtl/stokes/osd_stokes.sv
 rtl/stokes/osd_stokes_accum.sv

@@ -90,19 +90,29 @@ bind osd_top osd_frontend_sva #(
 bind osd_top osd_timing_sva #(
     .P(P)
 ) u_timing_sva (
-    .clk         (clk),
-    .rst         (rst),
-    .acq_start   (acq.start),
-    .clk_valid   (acq.clk_valid),
-    .dly_valid   (dly.valid),
-    .dly_sb      (dly.sb),
-    .hov_valid   (hov.valid),
-    .out_valid   (smp.valid),
-    .out_sb      (smp.sb),
-    .seed_valid  (trial.seed_valid),
-    .hold_full   (u_timing.hold_full),
-    .track_offset(u_timing.offset),
-    .track_centre(u_timing.centre)
+    .clk            (clk),
+    .rst            (rst),
+    .acq_start      (acq.start),
+    .acq_ctx        (acq.ctx),
+    .clk_valid      (acq.clk_valid),
+    .pmd_valid      (acq.pmd_valid),
+    .pmd_ctx        (acq.pmd_ctx),
+    .pmd_tau        (acq.pmd_tau),
+    .pmd_p1         (acq.pmd_p1),
+    .pmd_p2         (acq.pmd_p2),
+    .pmd_p3         (acq.pmd_p3),
+    .pmd_weak       (acq.pmd_weak),
+    .pmd_pass       (u_timing.pass_valid),
+    .clk_cordic_busy(u_timing.u_clock.post[2]),
+    .dly_valid      (dly.valid),
+    .dly_sb         (dly.sb),
+    .hov_valid      (hov.valid),
+    .out_valid      (smp.valid),
+    .out_sb         (smp.sb),
+    .seed_valid     (trial.seed_valid),
+    .hold_full      (u_timing.hold_full),
+    .track_offset   (u_timing.offset),
+    .track_centre   (u_timing.centre)
 );
 
 bind osd_top osd_stokes_sva #(

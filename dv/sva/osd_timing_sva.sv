@@ -7,19 +7,29 @@
 module osd_timing_sva #(
     parameter int P = 64
 ) (
-    input logic                    clk,
-    input logic                    rst,
-    input logic                    acq_start,
-    input logic                    clk_valid,
-    input logic                    dly_valid,
-    input osd_pkg::osd_sb_t        dly_sb,
-    input logic                    hov_valid,
-    input logic                    out_valid,
-    input osd_pkg::osd_sb_t        out_sb,
-    input logic                    seed_valid,
-    input logic                    hold_full,
-    input logic signed      [18:0] track_offset,
-    input logic signed      [18:0] track_centre
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic                                      acq_start,
+    input logic                                      acq_ctx,
+    input logic                                      clk_valid,
+    input logic                                      pmd_valid,
+    input logic                                      pmd_ctx,
+    input logic             [osd_pkg::PMD_TAU_W-1:0] pmd_tau,
+    input logic signed      [  osd_pkg::JONES_W-1:0] pmd_p1,
+    input logic signed      [  osd_pkg::JONES_W-1:0] pmd_p2,
+    input logic signed      [  osd_pkg::JONES_W-1:0] pmd_p3,
+    input logic                                      pmd_weak,
+    input logic                                      pmd_pass,
+    input logic                                      clk_cordic_busy,
+    input logic                                      dly_valid,
+    input osd_pkg::osd_sb_t                          dly_sb,
+    input logic                                      hov_valid,
+    input logic                                      out_valid,
+    input osd_pkg::osd_sb_t                          out_sb,
+    input logic                                      seed_valid,
+    input logic                                      hold_full,
+    input logic signed      [                  18:0] track_offset,
+    input logic signed      [                  18:0] track_centre
 );
   /* verilator lint_on UNUSEDPARAM */
   import osd_pkg::*;
@@ -48,6 +58,42 @@ module osd_timing_sva #(
   // One job at a time, starts are far apart at legal spacing
   a_no_overlap :
   assert property (@(posedge clk) disable iff (rst) acq_start |=> !acq_start [* DONE_WITHIN]);
+
+  // ---------------------------------------------------------------------------
+  // First-order PMD result
+  // ---------------------------------------------------------------------------
+  localparam int TAU_HALF = 1 << (PMD_TAU_FRAC - 1);
+  localparam int UNIT = 1 << JONES_FRAC;
+
+  a_pmd_deadline :
+  assert property (@(posedge clk) disable iff (rst)
+    acq_start ##1 !acq_start [* (T_PMD_DONE - 1)] |=> pmd_valid);
+
+  a_pmd_after_start :
+  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> $past(acq_start, T_PMD_DONE));
+
+  a_pmd_ctx :
+  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> pmd_ctx == $past(
+      acq_ctx, T_PMD_DONE
+  ));
+
+  a_pmd_pulse :
+  assert property (@(posedge clk) disable iff (rst) pmd_valid |=> !pmd_valid);
+
+  a_pmd_range :
+  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> pmd_tau <= PMD_TAU_W'(TAU_HALF));
+
+  a_pmd_fallback :
+  assert property (@(posedge clk) disable iff (rst)
+    pmd_valid && pmd_weak |-> pmd_tau == '0 && pmd_p1 == JONES_W'(UNIT) && pmd_p2 == '0 && pmd_p3 == '0);
+
+  // A reset drops the estimate in progress
+  a_pmd_reset :
+  assert property (@(posedge clk) rst |=> !pmd_valid [* T_PMD_DONE]);
+
+  // The determinant keeps its CORDIC input to itself
+  a_pmd_cordic_shared :
+  assert property (@(posedge clk) disable iff (rst) pmd_pass |-> !clk_cordic_busy);
 
   // Idle in reset and while the pipeline refills
   a_idle_in_reset :

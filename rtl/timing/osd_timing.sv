@@ -19,38 +19,79 @@ module osd_timing #(
 
   localparam int NS = 2 * P;
   localparam int INTERP_LAT = 5;
+  localparam int CORDIC_W = 30;
 
   // ---------------------------------------------------------------------------
   // Live clock estimate
   // ---------------------------------------------------------------------------
+  logic signed [         3:0][1:0][16:0] line_stokes;
+  logic                                  pass_valid;
+  logic                                  pass_rotate;
+  logic signed [CORDIC_W-1:0]            pass_x;
+  logic signed [CORDIC_W-1:0]            pass_y;
+  logic        [        15:0]            pass_z;
+  logic signed [CORDIC_W-1:0]            pass_x_out;
+  logic signed [CORDIC_W-1:0]            pass_y_out;
+  logic        [        15:0]            pass_angle;
+
   osd_timing_clock #(
-      .P(P)
+      .P       (P),
+      .CORDIC_W(CORDIC_W)
   ) u_clock (
-      .clk      (clk),
-      .rst      (rst),
-      .x_re     (live.x_re),
-      .x_im     (live.x_im),
-      .y_re     (live.y_re),
-      .y_im     (live.y_im),
-      .start    (acq.start),
-      .start_ctx(acq.ctx),
-      .line_min (cfg.cfg.clk_line_min),
-      .done     (acq.clk_valid),
-      .done_ctx (acq.clk_ctx),
-      .phase    (acq.clk_phase),
-      .line_weak(acq.clk_weak)
+      .clk        (clk),
+      .rst        (rst),
+      .x_re       (live.x_re),
+      .x_im       (live.x_im),
+      .y_re       (live.y_re),
+      .y_im       (live.y_im),
+      .start      (acq.start),
+      .start_ctx  (acq.ctx),
+      .line_min   (cfg.cfg.clk_line_min),
+      .done       (acq.clk_valid),
+      .done_ctx   (acq.clk_ctx),
+      .phase      (acq.clk_phase),
+      .line_weak  (acq.clk_weak),
+      .line_stokes(line_stokes),
+      .pass_valid (pass_valid),
+      .pass_rotate(pass_rotate),
+      .pass_x     (pass_x),
+      .pass_y     (pass_y),
+      .pass_z     (pass_z),
+      .pass_x_out (pass_x_out),
+      .pass_y_out (pass_y_out),
+      .pass_angle (pass_angle)
   );
 
   // ---------------------------------------------------------------------------
-  // First-order PMD, Omega = 0 for every burst
+  // First-order PMD from the same line
   // ---------------------------------------------------------------------------
-  assign acq.pmd_valid = acq.clk_valid;
-  assign acq.pmd_ctx   = acq.clk_ctx;
-  assign acq.pmd_tau   = '0;
-  assign acq.pmd_p1    = JONES_W'(1 << JONES_FRAC);
-  assign acq.pmd_p2    = '0;
-  assign acq.pmd_p3    = '0;
-  assign acq.pmd_weak  = 1'b1;
+  osd_timing_pmd #(
+      .CORDIC_W(CORDIC_W)
+  ) u_pmd (
+      .clk(clk),
+      .rst(rst),
+      .start(acq.start),
+      .clk_done(acq.clk_valid),
+      .clk_ctx(acq.clk_ctx),
+      .clk_phase(acq.clk_phase),
+      .clk_weak(acq.clk_weak),
+      .line_stokes(line_stokes),
+      .pass_valid(pass_valid),
+      .pass_rotate(pass_rotate),
+      .pass_x(pass_x),
+      .pass_y(pass_y),
+      .pass_z(pass_z),
+      .pass_x_out(pass_x_out),
+      .pass_y_out(pass_y_out),
+      .pass_angle(pass_angle),
+      .done(acq.pmd_valid),
+      .done_ctx(acq.pmd_ctx),
+      .tau(acq.pmd_tau),
+      .p1(acq.pmd_p1),
+      .p2(acq.pmd_p2),
+      .p3(acq.pmd_p3),
+      .line_weak(acq.pmd_weak)
+  );
 
   // ---------------------------------------------------------------------------
   // Burst tag and sideband delay

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module osd_timing_clock #(
-    parameter int P = 64
+    parameter int P        = 64,
+    parameter int CORDIC_W = 30
 ) (
     input  logic                                           clk,
     input  logic                                           rst,
@@ -17,7 +18,20 @@ module osd_timing_clock #(
     output logic                                           done,
     output logic                                           done_ctx,
     output logic [osd_pkg::PHASE_W-1:0]                    phase,
-    output logic                                           line_weak
+    output logic                                           line_weak,
+
+    // Stokes components of the line, C0 to C3, held from the determinant
+    output logic signed [3:0][1:0][16:0] line_stokes,
+
+    // passes of the PMD estimate through the determinant CORDIC
+    input  logic                       pass_valid,
+    input  logic                       pass_rotate,
+    input  logic signed [CORDIC_W-1:0] pass_x,
+    input  logic signed [CORDIC_W-1:0] pass_y,
+    input  logic        [        15:0] pass_z,
+    output logic signed [CORDIC_W-1:0] pass_x_out,
+    output logic signed [CORDIC_W-1:0] pass_y_out,
+    output logic        [        15:0] pass_angle
 );
   import osd_pkg::*;
 
@@ -38,7 +52,7 @@ module osd_timing_clock #(
   localparam int POW_REGS = $clog2(POW_N) / 2;
   localparam int NORM_TOP = 13;
   localparam int DET_W = 34;
-  localparam int CORDIC_W = 30;
+  localparam int DET_STAGES = 4;
   localparam int C0_W = 20;
   localparam int DET_SCALE = 5;
   localparam int SHIFTS = ACC_W - NORM_TOP + 1;
@@ -369,6 +383,32 @@ module osd_timing_clock #(
   end
 
   // ---------------------------------------------------------------------------
+  // Stokes components of the line for the PMD estimate
+  // ---------------------------------------------------------------------------
+  // C0 = Lxx + Lyy, C1 = Lxx - Lyy, C2 = Lxy + Lyx, C3 = j (Lxy - Lyx), each as
+  // [re, im] with the in-phase part of L in re and the quadrature part in im
+  typedef logic signed [16:0] line_t;
+
+  function automatic line_t twice(input norm_t value, input logic negate);
+    line_t wide;
+    wide = line_t'(value) <<< 1;
+    return negate ? -wide : wide;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (post[0]) begin
+      line_stokes[0][0] <= line_t'(n_entry[LXX_RE]) + line_t'(n_entry[LYY_RE]);
+      line_stokes[0][1] <= line_t'(n_entry[LXX_IM]) + line_t'(n_entry[LYY_IM]);
+      line_stokes[1][0] <= line_t'(n_entry[LXX_RE]) - line_t'(n_entry[LYY_RE]);
+      line_stokes[1][1] <= line_t'(n_entry[LXX_IM]) - line_t'(n_entry[LYY_IM]);
+      line_stokes[2][0] <= twice(n_entry[A_RE], 1'b0);
+      line_stokes[2][1] <= twice(n_entry[B_RE], 1'b0);
+      line_stokes[3][0] <= twice(n_entry[A_IM], 1'b1);
+      line_stokes[3][1] <= twice(n_entry[B_IM], 1'b1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage P2: determinant
   // ---------------------------------------------------------------------------
   // re = Lxx_re Lyy_re - Lxx_im Lyy_im - |a|^2 + |b|^2
@@ -418,31 +458,45 @@ module osd_timing_clock #(
   // ---------------------------------------------------------------------------
   // Angles of the determinant and of the trace
   // ---------------------------------------------------------------------------
-  logic signed [2:0][CORDIC_W-1:0] det_mag;
-  logic        [2:0][        15:0] det_angle;
-  logic signed [1:0][    C0_W-1:0] c0_mag;
-  logic        [1:0][        15:0] c0_angle;
+  // The determinant takes the CORDIC in post[2], the PMD passes come later.
+  // Only the last stage serves the PMD estimate alone.
+  logic signed [DET_STAGES-1:0][CORDIC_W-1:0] det_mag;
+  logic signed [DET_STAGES-1:0][CORDIC_W-1:0] det_residue;
+  logic        [DET_STAGES-1:0][        15:0] det_angle;
+  logic signed [           1:0][    C0_W-1:0] c0_mag;
+  logic signed [           1:0][    C0_W-1:0] c0_residue;
+  logic        [           1:0][        15:0] c0_angle;
 
   osd_timing_cordic #(
       .W     (CORDIC_W),
-      .STAGES(3)
+      .STAGES(DET_STAGES)
   ) u_det_cordic (
-      .clk  (clk),
-      .x_in (CORDIC_W'(det_re >>> DET_SCALE)),
-      .y_in (CORDIC_W'(det_im >>> DET_SCALE)),
-      .x_out(det_mag),
-      .angle(det_angle)
+      .clk   (clk),
+      .rotate(pass_valid && pass_rotate),
+      .x_in  (pass_valid ? pass_x : CORDIC_W'(det_re >>> DET_SCALE)),
+      .y_in  (pass_valid ? pass_y : CORDIC_W'(det_im >>> DET_SCALE)),
+      .z_in  (pass_z),
+      .x_out (det_mag),
+      .y_out (det_residue),
+      .angle (det_angle)
   );
+
+  assign pass_x_out = det_mag[DET_STAGES-1];
+  assign pass_y_out = det_residue[DET_STAGES-1];
+  assign pass_angle = det_angle[DET_STAGES-1];
 
   osd_timing_cordic #(
       .W     (C0_W),
       .STAGES(2)
   ) u_c0_cordic (
-      .clk  (clk),
-      .x_in (c0_re),
-      .y_in (c0_im),
-      .x_out(c0_mag),
-      .angle(c0_angle)
+      .clk   (clk),
+      .rotate(1'b0),
+      .x_in  (c0_re),
+      .y_in  (c0_im),
+      .z_in  ('0),
+      .x_out (c0_mag),
+      .y_out (c0_residue),
+      .angle (c0_angle)
   );
 
   // ---------------------------------------------------------------------------
@@ -494,7 +548,8 @@ module osd_timing_clock #(
 
   logic unused_c0;
 
-  assign unused_c0 = ^{c0_mag, c0_angle[0], det_mag[0], det_mag[2], det_angle[0], det_angle[2][0],
+  assign unused_c0 = ^{c0_mag, c0_residue, c0_angle[0], det_mag[0], det_mag[2], det_angle[0],
+                       det_angle[2][0], det_residue[DET_STAGES-2:0],
                        x_re[2*P-1:P+1], x_im[2*P-1:P+1], y_re[2*P-1:P+1], y_im[2*P-1:P+1],
                        post_ctx[5], limit_product[15:0], limit_scaled[31:CORDIC_W-1], coarse_gap[13:0]};
 
