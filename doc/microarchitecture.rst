@@ -139,7 +139,8 @@ cycle by which its result is ready. The names are the constants of
      - phase at t0 + 40 (``T_CLK_DONE``)
    * - First-order PMD estimate (``acq.pmd_valid``)
      - timing
-     - t0 + 42 to t0 + 69 on the clock estimate's CORDIC
+     - t0 + 42 to t0 + 69 on the clock estimate's CORDIC (a cycle earlier at
+       P = 8)
      - t0 + 70 (``T_PMD_DONE``)
    * - Jacobi sweeps, normal, inverse Jones matrix, confidence, PDL
      - stokes

@@ -218,9 +218,10 @@ normalized entries that feed the determinant (after the shift and the
 saturation), in 17 bits, and enter the CORDIC multiplied by 2^7. The passes
 run through the determinant CORDIC of the clock estimate, which has four
 stages of two iterations. Its first three stages serve the clock phase as
-described above. The clock estimate uses the CORDIC up to te + 10, and the
-PMD passes start at t0 + 42, so the two never meet at legal spacing. Values
-in the CORDIC are 30 bits wide.
+described above. Values in the CORDIC are 30 bits wide. The determinant
+enters it in te + 8 (te + 7 at P = 8), and the PMD passes enter it from
+tc + 2 to tc + 25, where tc is the cycle of ``acq.clk_valid``. The next
+start comes at least 39 cycles later, so the two never meet.
 
 Iteration i (i = 0 to 7) of a pass turns counter-clockwise (d = +1) when
 z >= 0 in rotation mode, or when y < 0 in vectoring mode, and clockwise
@@ -242,11 +243,12 @@ angle of its input, and a rotation pass has turned its input by a within
 (0.40 degree), so its x output is K x cos(0.40 degree).
 
 The passes are listed in the following table. The cycle is that of the
-issue register, and a result is in the last stage register four cycles
-later. A line component Ci enters as (Re Ci, Im Ci) times 2^7. Each
-vectoring chain needs its inputs at equal gain, so the component that joins
-a chain late first takes one or two passes with a = 0, which multiply it by
-K. A is 1546707, which is 2^22 / K^2 rounded.
+issue register (t0 + 42 to t0 + 65 at P = 64, one cycle earlier at P = 8),
+and a result is in the last stage register four cycles later. A line
+component Ci enters as (Re Ci, Im Ci) times 2^7. Each vectoring chain needs
+its inputs at equal gain, so the component that joins a chain late first
+takes one or two passes with a = 0, which multiply it by K. A is 1546707,
+which is 2^22 / K^2 rounded.
 
 .. list-table::
    :header-rows: 1
@@ -256,74 +258,74 @@ K. A is 1546707, which is 2^22 / K^2 rounded.
      - Input (x, y)
      - Angle a
      - Result kept
-   * - t0 + 42
+   * - tc + 2
      - rotation
      - C3
      - ~clk_phase
      - y: u3 = K v3
-   * - t0 + 43
+   * - tc + 3
      - rotation
      - C1
      - ~clk_phase
      - y: u1 = K v1
-   * - t0 + 44
+   * - tc + 4
      - rotation
      - C2
      - ~clk_phase
      - y: u2 = K v2
-   * - t0 + 45
+   * - tc + 5
      - rotation
      - C0
      - ~clk_phase
      - x: w1 = K C0'
-   * - t0 + 47
+   * - tc + 7
      - rotation
      - (u3, 0)
      - 0
      - x: u3' = K^2 v3
-   * - t0 + 49
+   * - tc + 9
      - vectoring
      - (u1, u2)
      -
      - x: r12, z: phi
-   * - t0 + 50
+   * - tc + 10
      - rotation
      - (w1, 0)
      - 0
      - x: w2 = K^2 C0'
-   * - t0 + 54
+   * - tc + 14
      - vectoring
      - (r12, u3')
      -
      - x: r = K^3 abs(v), z: chi
-   * - t0 + 55
+   * - tc + 15
      - rotation
      - (w2, 0)
      - 0
      - x: w3 = K^3 C0'
-   * - t0 + 59
+   * - tc + 19
      - rotation
      - (A, 0)
      - chi
      - x: g1, y: g2
-   * - t0 + 60
+   * - tc + 20
      - vectoring
      - (abs(w3), r)
      -
      - z: theta
-   * - t0 + 64
+   * - tc + 24
      - rotation
      - (g1, 0)
      - phi
      - x: e1, y: e2
-   * - t0 + 65
+   * - tc + 25
      - rotation
      - (g2, 0)
      - 0
      - x: e3
 
 The angle ~clk_phase is -psi one LSB off. abs(w3) is w3, or ~w3 when w3 < 0.
-The outputs are registered in t0 + 69:
+The results are registered in tc + 29:
 
   pmd_tau = min(128, max(0, (theta + 64) >>> 7)),
   pmd_pi  = (ei + 128) >>> 8 for i = 1 to 3,
@@ -339,7 +341,9 @@ sqrt(abs(Z)) = sqrt(C0'^2 + abs(v)^2), so rho measures the trace line and
 the vector line together, and noise moves theta and the rotation by about
 the same angle as it moves the clock phase. One threshold therefore serves
 both. The sequencer also keeps Omega = 0 for a burst whose clock phase fell
-back to its ONU context or was never judged.
+back to its ONU context or was never judged, and for a burst whose
+context receives no ``pmd_valid`` of its own. A context holds Omega = 0 from
+its allocation until its own estimate arrives.
 
 The steps are listed with their cycles in the following table.
 
@@ -349,18 +353,19 @@ The steps are listed with their cycles in the following table.
    * - Cycle
      - Step
    * - te + 6 (te + 5 at P = 8)
-     - C0 to C3 registered from the normalized entries
-   * - clock result
-     - ``clk_phase``, ``clk_weak`` and ``clk_ctx`` held
-   * - te + 12 to te + 15
+     - C0 to C3 registered from the normalized entries and held
+   * - tc
+     - ``clk_phase``, ``clk_weak`` and ``clk_ctx`` held, count of cycles
+       since ``acq.start`` taken
+   * - tc + 2 to tc + 5
      - rotations of C3, C1, C2 and C0 by -psi
-   * - te + 17 to te + 30
-     - gain passes, vectoring of v, rotation of A by chi
-   * - te + 34 and te + 35
+   * - tc + 7 to tc + 20
+     - gain passes, vectoring of v, rotation of A by chi, vectoring for theta
+   * - tc + 24 and tc + 25
      - rotations that form p
-   * - te + 39
-     - rounding and fallback, output register
-   * - te + 40 = t0 + 70
+   * - tc + 29
+     - rounding and fallback, result registers
+   * - t0 + 70
      - ``acq.pmd_valid`` with ``pmd_ctx``, ``pmd_tau``, ``pmd_p1`` to
        ``pmd_p3`` and ``pmd_weak`` (``T_PMD_DONE``)
 
@@ -389,19 +394,21 @@ valid only with ``pmd_valid``.
      - 1
      - Omega = 0 given because the line is weak
 
-The schedule is counted from ``acq.start``, so ``acq.pmd_valid`` comes at
-t0 + 70 at both sizes. One estimate runs at a time. A new ``acq.start``
-restarts the count, so an estimate in progress is dropped and delivers no
-result. At legal spacing the next start comes at t0 + 76 at the earliest. A
-reset drops the estimate in progress as well.
+An estimate starts with each clock result and runs to its end whatever
+starts follow, so a burst that starts below legal spacing still gets its
+own estimate. tc lies at t0 + 40 at P = 64 and at t0 + 39 at P = 8. The
+count of cycles since ``acq.start``, taken at tc, places ``acq.pmd_valid``
+at t0 + 70 at both sizes, so at P = 8 the result registers are one cycle
+ahead of the pulse. A new clock result would restart the estimate, but it
+needs two starts less than 39 cycles apart. A reset drops the estimate in
+progress, and no ``pmd_valid`` follows it.
 
 Two known errors remain besides noise. The CORDIC angles (0.45 degree each)
 and the rounding leave up to 1.2 LSB of ``pmd_tau`` (0.005 symbol) and about
-0.02 in each component of p. The quadrature
-weight is taken as 1, as for the clock phase, and with the weight 1 / 1.06
-of roll-off 0.5 the ratio tan(theta) varies by up to +/-6 % with 2 psi. That
-moves tau_d by up to 0.01 symbol near a quarter symbol and by nothing at 0
-and at half a symbol. PDL adds an in-phase part to C, which the estimate
+0.02 in each component of p. The quadrature weight is taken as 1, as for the
+clock phase, and with the weight 1 / 1.06 of roll-off 0.5 the ratio
+tan(theta) varies by up to +/-6 % with 2 psi. That moves tau_d by up to 0.01
+symbol near a quarter symbol and by nothing at 0 and at half a symbol. PDL adds an in-phase part to C, which the estimate
 ignores. The accuracy at the acquisition conditions, with and without PDL,
 comes from the reference model of this estimator and has not been measured
 yet.
