@@ -135,10 +135,18 @@ cycle by which its result is ready. The names are the constants of
      - stokes
      - shared solver
      - t0 + 150 (``T_STK_DONE``)
+   * - Principal state and DGD from the clock lines (``acq.pmd_*``)
+     - timing
+     - t0 + 2 to t0 + 30
+     - t0 + 100 at the latest (``T_PMD_DONE``)
    * - Snapshot of the preamble (``T_SNAP_FIRST``, ``SNAP_CYCLES``)
      - burst_seq
      - t0 + 4 and t0 + 5
      - t0 + 6
+   * - Trial start (``trial.start``) and trial taps
+     - burst_seq, tap_update
+     - t0 + 136 (``T_TRIAL_START``) to t0 + 150
+     - t0 + 150
    * - Snapshot interpolation through gain and Farrow, held in timing
      - burst_seq, timing
      - t0 + 137 and t0 + 138 on the delay-line bus
@@ -147,22 +155,26 @@ cycle by which its result is ready. The names are the constants of
      - burst_seq
      -
      - t0 + 150
-   * - Trial seed (``trial.seed_valid``)
-     - burst_seq
-     -
-     - t0 + 151 (``T_TRIAL_SEED``)
-   * - Trial taps loaded, snapshot replayed at both halves
+   * - Replay at both halves on the two trial tap sets
      - tap_update, timing, mimo
-     - t0 + 154 to t0 + 157 at the equalizer input
-     - t0 + 166 on ``eq``
+     - t0 + 150 to t0 + 153 at the equalizer input
+     - t0 + 162 on ``eq``
+   * - Both full seeds (``trial.seed_valid``)
+     - burst_seq, tap_update
+     - t0 + 151 (``T_TRIAL_SEED``) to t0 + 165
+     - t0 + 165
    * - Half-symbol decision (``trial.decided``)
      - tap_update
      -
-     - t0 + 173 (``T_TRIAL_DECIDE``)
+     - t0 + 169 (``T_TRIAL_DECIDE``)
    * - Handover with window cycle 0 at the delay-line output
      - burst_seq
      -
      - window cycle 0
+   * - Chosen full seed loaded (``HOV_SEED_LAT``)
+     - tap_update
+     -
+     - window cycle 0 at the equalizer input (t0 + 171 to t0 + 173)
    * - Fourth-power frequency search at the equalizer output
      - freq
      - window cycles 1 to 7 (``T_FRQ_FIRST``, ``T_FRQ_LAST``)
@@ -185,14 +197,18 @@ cycle by which its result is ready. The names are the constants of
 ---------------------
 
 The clock phase of the timing unit is exact only modulo half a symbol, and
-near half a symbol of DGD its tie-break fades. The half is therefore chosen
-by passing a snapshot of the preamble through the seeded equalizer at both
-half-symbol positions before the burst reaches the equalizer. Every step
-runs at a fixed cycle after t0, so one trial is in flight at a time and it
-always ends before the next burst's snapshot is interpolated (legal starts
-are at least 76 cycles apart). Window cycle 0 (w0 below) lies at t0 - 2 at
-P = 8, and at t0 - 1 or t0 at P = 64, depending on the sub-block of the
-placed start. The steps are listed in the following table.
+near half a symbol of DGD its tie-break fades. The PMD estimate shares the
+ambiguity, because the reading at the clock phase + T/2 belongs to -Omega.
+The half is therefore chosen by passing a snapshot of the preamble through
+the equalizer at both half-symbol positions, shift 0 with the PMD filter of
+Omega and shift h with that of -Omega, before the burst reaches the
+equalizer. The trial taps hold no Stokes matrix, so the trial waits only
+for the held snapshot and for the equalizer to be free of the previous
+burst. Every step runs at a fixed cycle after t0, so one trial is in flight
+at a time and it always ends before the next burst's trial starts (legal
+starts are at least 76 cycles apart). Window cycle 0 (w0 below) lies at
+t0 - 2 at P = 8, and at t0 - 1 or t0 at P = 64, depending on the sub-block
+of the placed start. The steps are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -204,73 +220,100 @@ placed start. The steps are listed in the following table.
      - live cycles copied into the context's snapshot buffer
        (``T_SNAP_FIRST``, ``SNAP_CYCLES``)
      - burst_seq
+   * - t0 + 136
+     - ``trial.start`` with the burst's principal state and DGD
+       (``T_TRIAL_START``), trial job started, re-seeds of the previous
+       burst ended
+     - burst_seq, tap_update
    * - t0 + 137, t0 + 138
      - snapshot cycles 0 and 1 on the delay-line bus (``T_SNAP_INTERP``)
      - burst_seq
+   * - t0 + 150
+     - trial taps of both halves in the seed buffers
+     - tap_update
    * - t0 + 150, t0 + 151
-     - interpolated snapshot at the timing output, kept in the hold register
+     - interpolated snapshot 0 and 1 on ``out`` at shift 0, kept in the hold
+       register
      - timing
    * - t0 + 151
-     - ``trial.seed_valid`` with the burst's seed (``T_TRIAL_SEED``)
-     - burst_seq
-   * - t0 + 154
-     - trial seed taps with ``taps.load`` and a new epoch
-       (``TRIAL_SEED_LAT``)
+     - ``trial.seed_valid`` with the burst's seed matrix (``T_TRIAL_SEED``),
+       full-seed job started
+     - burst_seq, tap_update
+   * - t0 + 152
+     - trial taps of shift 0 loaded, epoch e + 1 (``TRIAL_LOAD_LAT``)
      - tap_update
-   * - t0 + 154 to t0 + 157
-     - replay at the equalizer input, snapshot 0 and 1 at shift 0, then at
-       shift h
-     - timing, mimo
-   * - t0 + 163 to t0 + 166
+   * - t0 + 152, t0 + 153
+     - held snapshot 0 and 1 on ``out`` at shift h
+     - timing
+   * - t0 + 154
+     - trial taps of shift h loaded, epoch e + 2
+     - tap_update
+   * - t0 + 159 to t0 + 162
      - replay outputs on ``eq``
      - mimo
-   * - t0 + 173 at the latest
+   * - t0 + 165
+     - both full seeds in the seed buffers
+     - tap_update
+   * - t0 + 169
      - ``trial.decided`` and ``trial.shift`` (``T_TRIAL_DECIDE``)
      - tap_update
+   * - w0 + 160
+     - handover, ``hov.valid`` with window cycle 0 on the delay-line bus
+       (t0 + 158 to t0 + 160)
+     - burst_seq
+   * - w0 + 172
+     - chosen full seed selected (t0 + 170 to t0 + 172)
+     - tap_update
    * - w0 + 173
-     - window cycle 0 at the equalizer input (t0 + 171 to t0 + 173)
-     - timing
+     - chosen full seed loaded, epoch e + 3 (``HOV_SEED_LAT`` after
+       ``hov.valid``), window cycle 0 at the equalizer input
+       (t0 + 171 to t0 + 173)
+     - tap_update, timing
    * - w0 + 175
      - window cycle 0 in the equalizer's window stage, shift applied
        (t0 + 173 to t0 + 175)
      - mimo
+
+The decision therefore precedes window cycle 0 at the equalizer input by 2
+cycles at P = 8 and by 3 or 4 cycles at P = 64, and the window stage by 4
+to 6 cycles. It precedes the choice of the full seed by 1 to 3 cycles.
 
 Snapshot. When an acquisition context is allocated, the sequencer copies
 live cycles t0 + 4 and t0 + 5 into that context's snapshot buffer, both
 polarizations and all 2P samples. There are two buffers, one per context,
 behind ``osd_ram_1p``.
 
-Interpolation. At t0 + 137 and t0 + 138 the sequencer places the two
-snapshot cycles on the delay-line bus, with ``valid`` high, ``sb.trial`` set,
-``sb.active`` clear and ``sb.cycle`` the snapshot index 0 or 1. The burst's
-gain and clock phase (the values the handover will carry) are on
-``trial.gain`` and ``trial.clk_phase`` in both cycles. The delay-line data of
-those two cycles is dropped. Consecutive legal starts leave the previous
-window's last cycle on the delay-line bus by t0 + 135, so t0 + 136 to
-t0 + 139 hold no window cycle. When that does not hold (an illegal start),
-or the context was freed, the trial of the burst is skipped. The timing
-unit interpolates the two cycles with ``trial.gain`` and the offset
-o = 2 tau of ``trial.clk_phase``, without tracking and without touching the
-tracker, and keeps the two output cycles in a hold register. On ``out``
-those cycles leave as ordinary guard cycles with ``sb.trial`` clear.
+Trial start. At t0 + 136 the sequencer pulses ``trial.start`` with
+``pmd_tau``, ``pmd_p1`` to ``pmd_p3`` and ``pmd_weak`` of the burst, taken
+from its context or the handover register as the handover will carry them.
+The pulse is given when ``trial_enable`` is set, the previous window has
+left the delay line by t0 + 135, and the burst is still found. The tap
+update builds the taps a[j] I + d[j] (p . sigma) and a[j] I - d[j] (p .
+sigma), convolved with the pre-compensation, into its two seed buffers
+(tap update, 7.7.2).
 
-Seed. At t0 + 151 the sequencer pulses ``trial.seed_valid`` with the burst's
-seed (``a``, ``b``, ``confident``, as the handover will carry them). The
-Stokes result is in the handover register by t0 + 150 and the hold register
-is full from t0 + 152, before the replay at t0 + 154. No pulse is given when ``trial_enable`` is clear or
-the trial was skipped. The fixed cycle keeps the trial clear of the previous
-burst: its window has left the equalizer input by t0 + 148 and the
-equalizer's product stage by t0 + 151, three cycles behind its input.
-
-Replay. Three cycles after ``trial.seed_valid`` (``TRIAL_SEED_LAT``) the tap
-update presents the seed taps with ``taps.load`` and a new epoch, and the
-timing unit puts the held cycles on ``out`` in four consecutive cycles:
-snapshot 0 and 1 with ``sb.shift`` = 0, then snapshot 0 and 1 with
+Interpolation and replay. At t0 + 137 and t0 + 138 the sequencer places the
+two snapshot cycles on the delay-line bus, with ``valid`` high, ``sb.trial``
+set, ``sb.active`` clear and ``sb.cycle`` the snapshot index 0 or 1. The
+burst's gain and clock phase are on ``trial.gain`` and ``trial.clk_phase``.
+The delay-line data of those two cycles is dropped. Consecutive legal
+starts leave the previous window's last cycle on the delay-line bus by
+t0 + 135, so t0 + 136 to t0 + 140 hold no window cycle. The timing unit
+interpolates the two cycles with ``trial.gain`` and the offset o = 2 tau of
+``trial.clk_phase``, without tracking. They leave ``out`` at t0 + 150 and
+t0 + 151 as trial cycles with ``sb.shift`` = 0 and are kept in a hold
+register, and the held cycles leave again at t0 + 152 and t0 + 153 with
 ``sb.shift`` = h. Here h = +1 when o < 1 sample and h = -1 otherwise, so
 o + h stays in [0, 2) and the latency of 8.3 of the interface
 specification does not depend on the choice. Replay cycles have ``valid``
 high, ``sb.trial`` set, ``sb.active`` clear and ``sb.cycle`` the snapshot
-index. The trial load wins over any other tap write in its cycle, and a
+index.
+
+Two tap sets. The equalizer applies a set loaded up to two cycles after
+its input cycle (7.6). The shift 0 set is loaded at t0 + 152, which is
+after the previous window's last input cycle (t0 + 148) plus two, and the
+shift h set at t0 + 154, so t0 + 150 and t0 + 151 run on the first and
+t0 + 152 and t0 + 153 on the second. Each load advances the epoch, and a
 write carrying an older epoch is dropped.
 
 Equalizer. A trial cycle is filtered at its own ``sb.shift``: output lane l
@@ -278,40 +321,93 @@ is the sum over k of h[k] x[2 l + 4 - k + shift]. The equalizer window
 therefore reaches five samples into the previous and next cycles. Every
 output cycle carries in ``sb.shift`` the shift that produced it.
 
-Decision. For each replay output carrying the epoch of the trial load (the
-handover's own seed load can fall among the replay outputs), the tap update
-takes every lane l with l >= 3 for snapshot 0 and l <= P - 5 for snapshot 1,
-where the Farrow and equalizer windows lie inside the snapshot. The
-reference model showed that the NG gradient lanes alone (about 60 terms per
-shift at P = 64) pick the wrong half too often at 7 dB. It sums d = abs(abs(y)^2 - 2^18) over those lanes and both
-polarizations (y in symbol codes, 1.0 = 512), giving D_0 for the two cycles
-with shift 0 and D_h for the two with shift h. The burst's shift is h when
-D_h < D_0 and 0 otherwise. It is given on ``trial.shift`` with a one-cycle
-``trial.decided`` pulse by t0 + 173 (``T_TRIAL_DECIDE``), which is no later
-than the cycle in which window cycle 0 is in the equalizer's window stage.
-The timing main path is 13 cycles long (``LAT_TIMING``) to give the
-decision's sums over both polarizations and about 2P lanes their stages.
+Decision. For each replay output that carries the epoch of the load for its
+shift, the tap update takes every lane l with l >= 3 for snapshot 0 and
+l <= P - 5 for snapshot 1, where the Farrow and equalizer windows lie
+inside the snapshot. It sums d = abs(abs(y_x)^2 + abs(y_y)^2 - 2^19) over
+those lanes (y in symbol codes, 1.0 = 512), giving D_0 for the two cycles
+at shift 0 and D_h for the two at shift h. The output power summed over
+both polarizations is unchanged by the unitary J^-1 that the trial taps
+leave out. The burst's shift is h when D_h < D_0 and 0 otherwise. It is
+given on ``trial.shift`` with a one-cycle ``trial.decided`` pulse at
+t0 + 169 (``T_TRIAL_DECIDE``).
+
+Full seeds and handover. At t0 + 151 the sequencer pulses
+``trial.seed_valid`` with the burst's seed matrix (``a``, ``b``,
+``confident``) and again its PMD fields, all as the handover will carry
+them. The pulse is given for every burst still found with its Stokes result,
+whether the trial runs or not. The tap update builds J^-1 with the filter
+of Omega into the plus buffer and with that of -Omega into the minus buffer
+by t0 + 165. The handover loads the minus buffer when the burst's decision
+is h and the plus buffer otherwise, 13 cycles after ``hov.valid``
+(``HOV_SEED_LAT``), in the cycle in which window cycle 0 reaches the
+equalizer input.
 
 Use of the decision. The equalizer keeps a decision pending for at most
-``TRIAL_HOLD`` = 4 cycles. The window whose cycle 0 reaches the window stage
+``TRIAL_HOLD`` = 8 cycles. The window whose cycle 0 reaches the window stage
 in that time runs at the pending shift for all its cycles, and a window that
 finds no pending decision runs at shift 0. A pending decision that meets no
 window cycle 0 is dropped, so it can never reach a later burst. The tap
 update builds its gradients at the shift the equalizer applied, and a
-mid-burst re-seed keeps it. The report's ``clk_phase`` is the handover
-phase plus shift / 2 symbol, with the shift the equalizer applied, which
-reaches the monitor in ``sb.shift`` on the main path.
+mid-burst re-seed keeps it together with the burst's Omega (tap update,
+7.7.6). The report's ``clk_phase`` is the handover phase plus shift / 2
+symbol, with the shift the equalizer applied, which reaches the monitor in
+``sb.shift`` on the main path.
+
+Seed epochs. With e the epoch of the previous burst's last load, the trial
+loads carry e + 1 (shift 0) and e + 2 (shift h), the handover load e + 3,
+and every re-seed of the burst one more. Decision-directed and CMA steps of
+the previous burst that land after t0 + 152 are therefore dropped. The
+trial start at t0 + 136 ends the previous burst's time for the re-seed
+rule and aborts a re-seed in progress, so no re-seed of the previous burst
+is loaded after it. Its gradient steps are still written until the first
+trial load.
 
 Isolation. Trial cycles never leave the NCO, so no carrier, monitor or LLR
-logic sees them. The trial load advances the seed epoch, so decision-directed
-updates of the previous burst that land after it are dropped, and after the
-trial load no re-seed of the previous burst is loaded. The handover still
-loads the seed 4 cycles after ``hov.valid`` with a further epoch, which gives
-the same taps.
+logic sees them. A burst without a trial (``trial_enable`` clear, or the
+previous window late) has no trial loads and no decision, runs at shift 0
+and takes the plus buffer at the handover.
 
-Reset. A reset clears the hold register, the pending replay and the pending
-decision. The delay line delivers nothing that was written before the reset
-(7.2.4), so no window of a burst cut by the reset reaches the main path.
+Trial port. The signals of ``osd_trial_if`` are listed in the following
+table. The PMD fields have the formats of the handover (``osd_acq_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Source
+     - Valid
+     - Content
+   * - ``gain``, ``clk_phase``
+     - burst_seq
+     - while ``dly.sb.trial`` is set
+     - gain and clock phase for the snapshot interpolation
+   * - ``start``
+     - burst_seq
+     - one-cycle pulse at t0 + 136
+     - trial of the burst starts
+   * - ``pmd_tau``, ``pmd_p1``, ``pmd_p2``, ``pmd_p3``, ``pmd_weak``
+     - burst_seq
+     - with ``start`` and with ``seed_valid``
+     - DGD, principal state and weak-line flag of the burst
+   * - ``seed_valid``
+     - burst_seq
+     - one-cycle pulse at t0 + 151
+     - full seeds of the burst requested
+   * - ``a_re``, ``a_im``, ``b_re``, ``b_im``, ``confident``
+     - burst_seq
+     - with ``seed_valid``
+     - seed matrix of the burst
+   * - ``decided``, ``shift``
+     - tap_update
+     - one-cycle pulse at t0 + 169
+     - half-symbol decision, 0 or h
+
+Reset. A reset clears the hold register, the pending replay, the trial
+loads in progress and the pending decision. The delay line delivers nothing
+that was written before the reset (7.2.4), so no window of a burst cut by
+the reset reaches the main path.
+
 
 4.2 Acquisition loss budget
 ---------------------------

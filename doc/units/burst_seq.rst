@@ -175,7 +175,10 @@ found by its sequence number in its context or in the handover register. The
 gain and clock phase are then taken as the handover would give them at that
 point (context gain after an early truncation known by then, fallback
 phase when the clock line never came) and held on ``trial.gain`` and
-``trial.clk_phase``. The buffer is read at t0 + 135 and t0 + 136, and the two
+``trial.clk_phase``. At t0 + 136 ``trial.start`` is pulsed for one cycle
+with ``trial.pmd_tau``, ``trial.pmd_p1`` to ``trial.pmd_p3`` and
+``trial.pmd_weak`` of the burst as the handover would give them. The buffer
+is read at t0 + 135 and t0 + 136, and the two
 words replace the delay-line output at t0 + 137 and t0 + 138. Those cycles
 have ``valid`` high, ``sb.trial`` set, ``sb.cycle`` the snapshot index and
 every other sideband field zero. The delay-line data of those two cycles is
@@ -183,10 +186,12 @@ dropped, and the window state is not affected.
 
 At t0 + 150 the burst is looked up again, and a Stokes result that arrives
 in that cycle is taken from the Stokes port. At t0 + 151 ``trial.seed_valid``
-is pulsed for one cycle with ``a``, ``b`` and ``confident`` of that result,
-which are the values the handover will carry. No pulse is given when the
-snapshot was not placed, ``trial_enable`` is clear at t0 + 150, or no Stokes
-result has arrived (past the T_STK_DONE bound). A reset clears every record,
+is pulsed for one cycle with ``a``, ``b`` and ``confident`` of that result
+and the PMD fields, which are the values the handover will carry. The pulse
+requests the full seeds of the burst and is given whether the trial runs or
+not. No pulse is given when the burst is no longer found or no Stokes result
+has arrived (past the T_STK_DONE bound), and the tap update then builds the
+seed at the handover. A reset clears every record,
 so no snapshot or seed of a burst from before the reset is issued.
 
 The steps are listed with their cycles in the following table.
@@ -204,6 +209,8 @@ The steps are listed with their cycles in the following table.
      - live cycles written to the snapshot buffer
    * - t0 + 135
      - trial decided, gain and clock phase taken, buffer word 0 read
+   * - t0 + 136
+     - ``trial.start`` with the PMD fields
    * - t0 + 136
      - buffer word 1 read
    * - t0 + 137, t0 + 138
@@ -243,8 +250,8 @@ cycles are counted from t0.
      - 2
    * - Stokes result to handover register
      - 1 when the register is free
-   * - Snapshot cycles on ``dly`` / ``trial.seed_valid``
-     - t0 + 137 and t0 + 138 / t0 + 151
+   * - ``trial.start`` / snapshot cycles on ``dly`` / ``trial.seed_valid``
+     - t0 + 136 / t0 + 137 and t0 + 138 / t0 + 151
    * - Live bus to delay-line output
      - 160
    * - APB read to ``ack`` / APB write to ``ack``

@@ -62,11 +62,12 @@ input port, by the rules in the following table, taken in order.
      - 0
 
 A decision is pending from the cycle in which ``trial.decided`` is high for
-``TRIAL_HOLD`` = 4 cycles, that cycle included, and a newer decision
+``TRIAL_HOLD`` = 8 cycles, that cycle included, and a newer decision
 replaces it. Window cycle 0 ends the pending decision, and a decision that
 meets no window cycle 0 in that time is dropped. The fixed trial cycles put
-``trial.decided`` at t0 + 173 and window cycle 0 in the window stage at
-t0 + 173 to t0 + 175, so a decision always meets its own window. Every
+``trial.decided`` at t0 + 169 and window cycle 0 in the window stage at
+t0 + 173 to t0 + 175, 4 to 6 cycles later, so a decision always meets its
+own window and never the next one, which comes at least 76 cycles later. Every
 output cycle carries in ``sb.shift`` the shift that produced it, which
 replaces the incoming ``sb.shift``. A reset clears the pending decision and
 the window's shift.
@@ -86,6 +87,13 @@ taps) is always replaced at once, so no output cycle mixes two sets. The
 output ``sb.epoch`` is ``taps.epoch`` of the set that produced the cycle,
 stamped beside the products. Until the first load after reset the taps are
 zero and the stamped epoch is 0.
+
+The trial runs on two sets: the set of shift 0 is loaded at t0 + 152 for
+the replay cycles at the input at t0 + 150 and t0 + 151, and the set of
+shift h at t0 + 154 for those at t0 + 152 and t0 + 153 (4.1). The rule above
+gives each replay cycle its own set, and the equalizer needs no second use
+bank. The burst's seed is loaded in the cycle in which window cycle 0 is on
+``in``.
 
 The tap path is kept to one register so that the adaptive loops of the tap
 update close in as few cycles as possible (7.7.4). The tap update holds
@@ -155,6 +163,10 @@ The checker ``osd_mimo_sva`` holds the properties in the following table.
        ``TRIAL_HOLD`` cycles up to its window stage, or 0
    * - ``a_window_shift_held``
      - every later cycle of a window has the shift of its cycle 0
+   * - ``a_decided_before_window``
+     - after the last replay cycle at the input (snapshot 1, shift h), the
+       next window cycle 0 enters the input at least 2 cycles after a
+       ``trial.decided``, and never before it
 
 Verification notes
 ~~~~~~~~~~~~~~~~~~

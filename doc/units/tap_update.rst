@@ -2,10 +2,12 @@
 --------------
 
 ``osd_tap_update`` owns the 36 complex taps of the butterfly (4 filters of 9
-taps) and the seed epoch. Before a burst reaches the equalizer it loads the
-burst's trial seed and decides the half-symbol shift from the replayed
-snapshot (4.1). At each handover it loads a seed built from the Stokes
-estimate and the pre-compensation taps. Over the preamble it runs a delayed
+taps) and the seed epoch. Every seed carries the inverse of first-order PMD
+besides the Stokes matrix. Before a burst reaches the equalizer the unit
+loads the two trial tap sets, one for each half symbol, and decides the
+half-symbol shift from the replayed snapshot (4.1). It then builds the full
+seeds of both halves from the Stokes estimate, and at the handover it loads
+the one of the chosen half. Over the preamble it runs a delayed
 block CMA on the equalizer output with a two-step schedule, and over the
 payload a decision-directed LMS on the errors returned by carrier recovery.
 On a DP-16QAM burst a radius-directed LMS carries the taps from the end of
@@ -19,8 +21,8 @@ the healthy taps held its energy.
 Every tap write replaces the whole set. ``taps.load`` is high for one cycle
 in the cycle in which a new set is first presented on ``taps.re``,
 ``taps.im`` and ``taps.epoch``, and the three hold their values otherwise.
-The epoch advances by one at every seed load (trial, handover or re-seed)
-and never at a gradient step.
+The epoch advances by one at every seed load (each of the two trial loads,
+the handover and a re-seed) and never at a gradient step.
 
 7.7.1 Ports
 ~~~~~~~~~~~
@@ -42,8 +44,9 @@ Signals of an interface that are not listed are ignored.
      - seed filter, steps, modes and limits, read every cycle
    * - ``hov`` (snk)
      - ``valid``, ``acq.a_re``, ``acq.a_im``, ``acq.b_re``, ``acq.b_im``,
-       ``acq.confident``, ``sb.epoch``, ``sb.fmt``
-     - seed, live epoch (7.7.6) and format of the burst
+       ``acq.confident``, ``acq.pmd_tau``, ``acq.pmd_p1``, ``acq.pmd_p2``,
+       ``acq.pmd_p3``, ``acq.pmd_weak``, ``sb.epoch``, ``sb.fmt``
+     - seed matrix and PMD of the burst, live epoch (7.7.6) and format
    * - ``in`` (snk, ``osd_samp_if #(P, SMP_W)``)
      - ``valid``, ``x_re``, ``x_im``, ``y_re``, ``y_im``, ``sb.active``,
        ``sb.first``, ``sb.trial``, ``sb.cycle``
@@ -55,7 +58,7 @@ Signals of an interface that are not listed are ignored.
      - CMA source, trial replay and end of burst
    * - ``trial`` (tap)
      - all
-     - trial seed in, half-symbol decision out (7.7.2)
+     - trial start, full seed request, half-symbol decision out (7.7.2)
    * - ``err`` (snk)
      - all
      - decision-directed errors ``d - y`` at the equalizer output
@@ -97,66 +100,223 @@ Here s is the shift of the burst (7.7.3).
 7.7.2 Seeding and half-symbol trial
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``hov.acq.confident`` high the seed matrix is
-M = [[a, b], [-conj(b), conj(a)]] from ``hov.acq``, and otherwise the
-identity (a = 1, b = 0). Filter f = 2 r + c (0 xx, 1 xy, 2 yx, 3 yy) gets
-``h_f[k] = M[r][c] * precomp[k]``. With M in the Jones format (1.0 = 16384)
-and ``precomp`` in the tap format (1.0 = 8192), each part is
+Every seed inverts first-order PMD as well as the polarization rotation.
+With M the seed matrix, p = (s1, s2, s3) the principal state and tau the
+DGD of the burst, the taps are the pre-compensation filtered by
 
-``tap = floor((M * precomp)_part / 2^14)``, saturated to 16 bits.
+``a[j] M + d[j] M (p . sigma)``,
 
-The seed is loaded 4 cycles after ``hov.valid``, so ``taps.load`` is high in
-cycle t + 4 for a handover in cycle t, together with the incremented epoch.
-Window cycle 0 reaches the equalizer input at t + ``LAT_TIMING`` = t + 13,
-so the whole window runs on the new taps. Gradients of the previous burst
-that are still in flight carry the old epoch and are dropped.
+where a and d are half the sum and half the difference of an advance and a
+delay of tau / 2. The Pauli matrices follow the Stokes convention of the
+Stokes estimator (s3 = 2 Im(conj(x) y)), so
 
-The trial seed is built from ``trial.a``, ``trial.b`` and
-``trial.confident`` by the same rule and arithmetic. It is loaded
-``TRIAL_SEED_LAT`` = 3 cycles after ``trial.seed_valid`` with the
-incremented epoch, one cycle sooner than a handover seed because the trial
-port enters the seed builder without an input register. The signs of
--conj(b) and conj(a) are applied to the pre-compensation operand, which is
-kept negated in a register, so no negation stands in front of a multiplier.
-The negated copy saturates -32768 to 32767, so a ``precomp`` part of -32768
-gives a seed one LSB of M off the formula in the second row.
+``p . sigma = [[s1, s2 - j s3], [s2 + j s3, -s1]]``.
 
-One seed is built at a time, and a request in the same cycle is served in
-the order trial, handover, re-seed. The others are dropped, which cannot
-happen at legal burst spacing. A gradient step that meets a seed load in
-its cycle is dropped, and a step whose epoch is older than the current one
-is never written.
+The reading of the clock lines at the shifted half (clock phase + T/2,
+equalizer shift h) belongs to -Omega, and its seed is the same sum with d
+negated. Each seed therefore comes as a pair, the plus seed for shift 0 and
+the minus seed for shift h.
+
+PMD filter table
+^^^^^^^^^^^^^^^^
+
+The filters come from the constant table ``osd_tap_pmd_table_pkg``, which
+``osd_tap_pmd_table.py`` generates. The table has 129 entries, indexed by
+i = min(``pmd_tau``, 128), or 0 when ``pmd_weak`` is set. Entry i belongs to
+a delay of delta = i / 256 samples (tau / 2 at two samples per symbol), so
+entry 128 is half a sample.
+
+The delay filter g of entry i has five taps, j = -2 to 2, where a positive
+j takes an older sample. It is the least-squares fit of exp(-j w delta) on
+401 frequencies evenly spaced over 0 <= w <= 0.75 pi (the band of RRC 0.5 at
+two samples per symbol), with the sum of the taps held at exactly 1. The
+advance is g mirrored, so
+
+``a[j] = (g[-j] + g[j]) / 2``, ``d[j] = (g[-j] - g[j]) / 2``.
+
+The table holds a[0], a[1], a[2], d[1] and d[2], each rounded to 16 bits
+with 1.0 = 16384. The other taps follow from a[-j] = a[j], d[-j] = -d[j]
+and d[0] = 0. Entry 0 is a[0] = 16384 with every other value 0, which gives
+the seed without PMD.
+
+Filtered pre-compensation
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The table filters are convolved with ``precomp`` (tap format) within the
+nine taps, with taps of ``precomp`` outside 0 to 8 taken as zero. For tap
+k = 0 to 8 and each part
+
+``A[k] = sat16(floor(sum over j of a[j] precomp[k - j] / 2^14))``,
+
+``D[k] = sat16(floor(sum over j of d[j] precomp[k - j] / 2^14))``,
+
+both in the tap format. Entry 0 gives A = ``precomp`` and D = 0.
+
+Seed engine
+^^^^^^^^^^^
+
+One engine builds every seed. A job takes a matrix M (Jones format), the
+principal state p (1.0 = 16384), a table entry and one offset per filter
+(7.7.6, zero for the trial and the handover). It first forms the 2 x 2
+product
+
+``K = sat16(floor(M (p . sigma) / 2^14))``
+
+on the multipliers of the tap products, and then builds the taps one tap
+index per cycle. Filter f = 2 r + c (0 xx, 1 xy, 2 yx, 3 yy) gets, per part
+and with the complex products exact,
+
+``F+[k] = sat24(floor((A[k] M[r][c] + D[k] K[r][c]) / 2^6))``,
+
+``F-[k] = sat24(floor((A[k] M[r][c] - D[k] K[r][c]) / 2^6))``,
+
+in the accumulator format (1.0 = 2^21). Both sets come from the same
+products. They are written into two seed buffers, the plus buffer and the
+minus buffer, where tap k of filter f lands at tap k + o_f and taps with no
+source are zero. A tap load copies a whole buffer into the accumulators,
+so the taps seen by the equalizer are ``floor(F / 2^8)``.
+
+The job starting in cycle s runs as in the following table, with tap k in
+the cycles given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - s
+     - M, p and the table index registered
+   * - s + 1
+     - table entry read, products of M (p . sigma)
+   * - s + 2
+     - K summed, floored and saturated
+   * - s + 2 + k
+     - products of the table taps and ``precomp``
+   * - s + 3 + k, s + 4 + k
+     - A[k] and D[k] summed, floored and saturated
+   * - s + 5 + k
+     - products A[k] M and D[k] K, 32 in all
+   * - s + 6 + k
+     - F+[k] and F-[k] written into the buffers
+
+The last tap is written in cycle s + 14, and a load from the buffers can be
+presented on ``taps`` from s + 16. The engine holds 18 multipliers for the
+filtered pre-compensation and 32 for the tap products, all 16 x 16, and the
+2 x 2 product takes 24 of the 32 for one cycle. A trial, full-seed or
+handover request starts a job in its own cycle and ends the job in progress,
+whose loads are then not made. Requests in the same cycle are taken in the
+order trial, full seed, handover, and the others are dropped, which legal
+burst spacing never causes. A re-seed request starts a job only when no job
+is in progress and is dropped otherwise.
+
+The jobs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Request
+     - M
+     - p and entry
+     - Loads
+   * - Trial
+     - ``trial.start``
+     - identity
+     - ``trial.pmd_*``
+     - plus buffer 16 cycles after the request, minus buffer 18 cycles after
+   * - Full seed
+     - ``trial.seed_valid``
+     - from ``trial.a``, ``trial.b``, ``trial.confident``
+     - ``trial.pmd_*``
+     - none, the handover loads it
+   * - Handover
+     - ``hov.valid`` without a full seed since the last handover load
+     - from ``hov.acq``
+     - ``hov.acq.pmd_*``
+     - the chosen buffer 17 cycles after ``hov.valid``
+   * - Re-seed
+     - end of the match (7.7.6)
+     - matched estimate
+     - the burst's, from ``hov.acq.pmd_*``
+     - the burst's buffer 16 cycles after the request
+
+With ``confident`` high the matrix is M = [[a, b], [-conj(b), conj(a)]],
+and otherwise the identity (a = 1, b = 0). The negations are taken before
+M is registered and saturate -32768 to 32767. With the trial's identity,
+K = p . sigma and the trial taps are ``a[j] I + d[j] (p . sigma)`` and
+``a[j] I - d[j] (p . sigma)`` convolved with the pre-compensation. They hold
+no Stokes matrix, so the trial does not wait for the solver.
+
+Tap loads
+^^^^^^^^^
+
+Every load advances the epoch by one. The loads of a burst are made in the
+following order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - Cycle of ``taps.load``
+     - Buffer
+   * - Trial, shift 0
+     - ``trial.start`` + 16 (t0 + 152)
+     - plus
+   * - Trial, shift h
+     - ``trial.start`` + 18 (t0 + 154)
+     - minus
+   * - Handover
+     - ``hov.valid`` + 13 (t0 + 171 to t0 + 173), or ``hov.valid`` + 17
+       when the handover requested the job
+     - minus when the burst's decision is h, plus otherwise
+   * - Re-seed
+     - 34 cycles after the check result
+     - the burst's buffer
+
+The full seed is built from t0 + 151, and its buffers are complete at
+t0 + 165. The burst's decision is the last ``trial.decided`` since its
+``trial.start``, and a burst without one (trial off or skipped) runs at
+shift 0 and takes the plus buffer. The buffer is chosen in the cycle before
+the handover load, which is t0 + 170 at the earliest, one cycle after the
+latest decision. Window cycle 0 reaches the equalizer input in the cycle of
+the handover load (``hov.valid`` + 13), and the equalizer applies a load
+from up to two cycles after its input cycle (7.6), so the whole window
+runs on the burst's own seed. Every step from the previous burst that is
+still in flight carries an older epoch and is dropped. A handover that has to
+request its own job (no ``trial.seed_valid`` since the last handover load)
+loads 4 cycles later, so window cycles 0 and 1 pass on the previous set and
+their outputs, carrying its epoch, form no gradient.
+
+A gradient step that meets a load in its cycle is dropped, and a step whose
+epoch is older than the current one is never written.
 
 Half-symbol decision
 ^^^^^^^^^^^^^^^^^^^^
 
 The decision is formed from the four replay outputs of the trial on
 ``eq``. A replay output is a cycle with ``eq.valid`` and ``eq.sb.trial``
-high whose ``eq.sb.epoch`` equals the epoch of the last trial load. The
-epoch of the trial load is used rather than the current one, because the
-handover of the same burst loads its seed (t0 + 162 to t0 + 164) while the
-replay is still leaving the equalizer (t0 + 163 to t0 + 166).
+high whose ``eq.sb.epoch`` is that of the trial load for its shift: the
+shift 0 load for ``eq.sb.shift`` = 0 and the shift h load otherwise.
 
-For every replay output the unit takes every lane l of both
-polarizations, with l >= 3 when ``eq.sb.cycle`` is even (snapshot 0) and
-l <= P - 5 when it is odd (snapshot 1). In symbol codes each lane gives
+For every replay output the unit takes every lane l, with l >= 3 when
+``eq.sb.cycle`` is even (snapshot 0) and l <= P - 5 when it is odd (snapshot
+1). In symbol codes each lane gives the distance of the output power,
+summed over both polarizations, from its nominal value,
 
-``d = abs(y_re^2 + y_im^2 - 2^18)``.
+``d = abs(x_re^2 + x_im^2 + y_re^2 + y_im^2 - 2^19)``.
 
-The terms of outputs with ``eq.sb.shift`` = 0 are summed into D_0 and those
-of the outputs with ``eq.sb.shift`` = h into D_h. With the fourth replay
-output in cycle t, ``trial.decided`` is high in cycle t + 7 with
-``trial.shift`` = h when D_h < D_0 and 0 otherwise. At the fixed trial
-cycles this is t0 + 173 (``T_TRIAL_DECIDE``), exactly
-``T_TRIAL_DECIDE`` - ``T_TRIAL_SEED`` = 22 cycles after
-``trial.seed_valid``. Fewer than four replay outputs give no decision, and
-the burst then runs at shift 0. The sums are exact, so ties give 0.
+A unitary matrix applied after the equalizer leaves this score unchanged,
+which is why the trial taps need no Stokes matrix. The terms of outputs with
+``eq.sb.shift`` = 0 are summed into D_0 and those with ``eq.sb.shift`` = h
+into D_h. With the fourth replay output in cycle t, ``trial.decided`` is
+high in cycle t + 7 with ``trial.shift`` = h when D_h < D_0 and 0
+otherwise. At the fixed trial cycles this is t0 + 169 (``T_TRIAL_DECIDE``),
+exactly 33 cycles after ``trial.start``. Fewer than four replay outputs give
+no decision. The sums are exact, so ties give 0.
 
 The seven cycles are used as in the following table. Each lane slot l keeps
 the signed sum of its terms over the four outputs (shift h counted up,
-shift 0 down), so the last output needs only the lane tree. The tree takes
-three stages at P = 64 and two at P = 8, and the decision is read at the
-fixed seventh cycle in both builds.
+shift 0 down), so the last output needs only the lane tree.
 
 .. list-table::
    :header-rows: 1
@@ -166,9 +326,10 @@ fixed seventh cycle in both builds.
    * - 1
      - squares of the lane parts
    * - 2
-     - abs(y)^2 and its distance from 2^18, lanes outside the snapshot set to 0
+     - output power of both polarizations, lanes outside the snapshot set
+       to 0
    * - 3
-     - both polarizations added into the lane slot
+     - distance from 2^19 added into the lane slot
    * - 4 to 6
      - lane tree, two levels per stage (P = 64 uses all three)
    * - 7
@@ -181,7 +342,7 @@ The shift s of a burst is the one that the equalizer applies (7.6). The
 unit repeats the equalizer's rule two cycles after ``in``, where the
 equalizer has its window stage and the RAM word below is written. A
 decision stays pending
-from its ``trial.decided`` cycle for ``TRIAL_HOLD`` = 4 cycles. A cycle with
+from its ``trial.decided`` cycle for ``TRIAL_HOLD`` = 8 cycles. A cycle with
 ``in.valid``, ``sb.active`` and ``sb.first`` high and ``sb.trial`` low is
 window cycle 0, which takes the pending shift (0 without one) for every
 cycle of its window and ends the pending decision. A reset clears the
@@ -642,6 +803,10 @@ the energy ``E = sum of e[k]`` and the first moment
 tested in that order. That is M / E rounded to whole taps and limited to
 +/-2. The offset is ready with the check result of the same taps.
 
+The offsets of the first check result of the epoch of each handover load
+are kept as the offsets of the burst's seed (7.7.6). The trial loads and
+re-seeds do not change them.
+
 7.7.6 Re-seeding
 ~~~~~~~~~~~~~~~~
 
@@ -649,20 +814,29 @@ A re-seed starts when a check result of the current epoch is singular or
 divergent, ``reseed_enable`` is set, the burst is in the equalizer (from its
 handover seed load until ``eq`` shows the window's last cycle), no re-seed is
 in progress, and at least 64 cycles have passed since the last seed load.
-The new seed is loaded 21 cycles after the result, with ``evt.tap_reseed``
-high in the cycle of ``taps.load``. A trial load ends the burst's time in
-the equalizer for this rule, and a trial seed or a handover aborts a
-re-seed in progress, so no re-seed of the previous burst is loaded after a
-trial load.
+The new seed is loaded 34 cycles after the result, with ``evt.tap_reseed``
+high in the cycle of ``taps.load``. The next burst's ``trial.start`` ends
+the burst's time in the equalizer for this rule and aborts a re-seed in
+progress, in the match or in the seed engine, so no re-seed of the previous
+burst is loaded after it.
+
+A re-seed keeps the burst's half-symbol shift, its skew and its Omega. The
+shift is applied at the equalizer input and is not changed by a seed load.
+Omega is kept because the seed is built with the burst's own principal
+state and table entry (``hov.acq.pmd_*`` of its handover) and loaded from
+the buffer of the burst's half, the minus buffer when the burst runs at
+shift h and the plus buffer otherwise. The skew between the polarizations
+on the skewed half is part of that filter. Any delay that the taps have
+learned since the handover is kept by moving each path as described below.
 
 The source matrix is the newest confident payload estimate of the burst,
 built as M = [[a, b], [-conj(b), conj(a)]] from ``reseed``, or the handover
-seed of the burst when there is none. Estimates with ``confident`` low are
-ignored. Because the live stream leads the equalizer, an estimate can name a
-burst that has not reached the equalizer yet. An estimate belongs to the
-burst whose ``hov.sb.epoch`` equals its ``reseed.epoch``. One estimate for a
-later burst is held and becomes the burst's estimate at that burst's
-handover.
+seed matrix of the burst when there is none. Estimates with ``confident``
+low are ignored. Because the live stream leads the equalizer, an estimate
+can name a burst that has not reached the equalizer yet. An estimate
+belongs to the burst whose ``hov.sb.epoch`` equals its ``reseed.epoch``.
+One estimate for a later burst is held and becomes the burst's estimate at
+that burst's handover.
 
 When a healthy DC response H is stored, the source M is matched to it before
 loading. The correlations ``c_ij = sum over b of H[i][b] conj(M[j][b])`` are
@@ -676,15 +850,19 @@ before the order test and the phase, so the phase of a matched row also
 carries up to sqrt(2) / abs(c) radians of quantization, with abs(c) in those
 units (0.05 degrees at 1,560). The result keeps the order and the phase of
 each equalizer output, so carrier recovery and the pilots see no exchange.
-Without a stored response M is loaded as it is.
+Without a stored response M is loaded as it is. The match ends 18 cycles
+after the result and starts the seed engine (7.7.2).
 
-The seed is built as in 7.7.2 from the matched M, except that filter f
-takes the pre-compensation moved by the stored energy offset o_f of that
-path, ``h_f[k] = M[r][c] * precomp[k - o_f]`` with taps outside 0 to 8
-taken as zero. Each path is thereby centred where the healthy taps held its
-energy, so the burst keeps its half-symbol shift (applied at the equalizer
-input and unchanged by a re-seed) and the relative delay of its paths to
-the nearest tap. Without a stored response every offset is 0.
+Each path f is moved by the offset
+
+``o_f = max(-2, min(2, e_f - e0_f))``,
+
+where e_f is the energy offset of the last healthy taps (7.7.5) and e0_f
+that of the burst's handover seed, taken from the first check result of
+the handover load's epoch. A path whose taps have kept the seed's energy
+centre is therefore not moved. The engine writes tap k of filter f at tap
+k + o_f with taps outside 0 to 8 dropped and the emptied taps zero. Without
+a stored response every offset is 0.
 
 7.7.7 Events and reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -697,8 +875,10 @@ Reset clears the epoch to zero, the handover flag, the burst and mode flags,
 the burst format (to QPSK), the radius-directed stop, the last equalizer
 cycle and the bound B (to 32), both estimate slots, the healthy response,
 the hold-off, the re-seed sequence, the replay count, the pending decision,
-the burst shift and the valid bits of every pipeline. The tap accumulators
-and the sample RAM are not cleared. ``taps.load`` stays low until the first handover,
+the burst's decision and half, the full-seed flag, the trial loads in
+progress, the seed engine's job, the burst shift and the valid bits of
+every pipeline. The tap accumulators, the seed buffers, the burst's PMD
+fields and the sample RAM are not cleared. ``taps.load`` stays low until the first handover,
 and until then ``taps.re`` and ``taps.im`` are undefined. No gradient is
 accepted before that handover, and no RAM word is read that was not written
 since reset.
@@ -718,7 +898,8 @@ table.
      - a tap write that keeps the epoch comes from an accepted error or
        equalizer cycle 7 cycles earlier that carried that same epoch
    * - ``a_seed_after_handover``
-     - ``hov.valid`` is followed 4 cycles later by a load with the next epoch
+     - ``hov.valid`` after a full seed request is followed ``HOV_SEED_LAT``
+       = 13 cycles later by a load with the next epoch
    * - ``a_epoch_with_load``
      - the epoch changes only with ``taps.load``
    * - ``a_reseed_loads``
@@ -726,10 +907,16 @@ table.
    * - ``a_dd_on_write``
      - ``evt.tap_dd`` rises only with a tap write
    * - ``a_trial_load``
-     - ``trial.seed_valid`` is followed ``TRIAL_SEED_LAT`` cycles later by a
-       load with the next epoch
+     - ``trial.start`` is followed ``TRIAL_LOAD_LAT`` = 16 and 18 cycles
+       later by loads, each with the next epoch
    * - ``a_trial_deadline``
-     - ``trial.decided`` comes exactly 22 cycles after ``trial.seed_valid``
+     - ``trial.decided`` comes exactly 33 cycles after ``trial.start``
+   * - ``a_decided_before_window``
+     - window cycle 0 of a burst with a trial reaches ``in`` at least 2
+       cycles after its ``trial.decided``, and no trial is then undecided
+   * - ``a_handover_half``
+     - the handover load takes the minus buffer exactly when the burst's
+       decision was h
    * - ``a_trial_shift_range``
      - ``trial.shift`` is -1, 0 or +1
    * - ``a_one_source``
@@ -753,10 +940,16 @@ is used and every re-seed falls back to the handover seed. The stability
 and lag figures of 7.7.4 are derived from the loop model, not measured by
 the project's tests.
 
-A re-seed keeps the delay of each path only to the nearest tap and loses
-the shape that the healthy taps had taken against DGD, because it rebuilds
-every path from the pre-compensation. A re-seed that keeps the healthy tap
-set and turns it by the change between the old and the new Stokes estimate
-would keep both, but it needs a stored tap set from before the fault and a
-reference for the old estimate that describes the adapted taps, and it is
-not built.
+A re-seed rebuilds every path from the pre-compensation and the burst's
+first-order PMD filter, so it keeps Omega as estimated at the handover and
+any further delay of each path only to the nearest tap. Second-order PMD
+and a change of the principal state during the burst that the healthy taps
+had learned are lost. A re-seed that keeps the healthy tap set and turns it
+by the change between the old and the new Stokes estimate would keep them,
+but it needs a stored tap set from before the fault and a reference for the
+old estimate that describes the adapted taps, and it is not built.
+
+The PMD filters have five taps and are cut with the pre-compensation to
+nine. The fit of the delay filter leaves an error of 3.7% rms of the band at
+half a sample and 1.3% at an eighth of a sample, as printed by the table
+generator.

@@ -242,21 +242,18 @@ t0 + 137 and t0 + 138 with ``sb.trial`` set, and the burst's gain and clock
 phase on ``trial.gain`` and ``trial.clk_phase``. The timing unit interpolates
 them like any other cycle, with that gain and with o = 2 tau of that phase.
 The tracking offset, the burst gain and the tracking loop are not changed,
-and the two cycles enter the tracker as guard cycles. They leave ``out`` at
-t0 + 150 and t0 + 151 as ordinary guard cycles (``valid`` high, sideband
-clear) and are copied into the hold register as they leave. The window of
-the interpolator reaches into the cycles before and after the snapshot, so
-the first output sample of snapshot 0 and the last four of snapshot 1 are
-formed partly from guard samples.
+and the two cycles enter the tracker as guard cycles. The window of the
+interpolator reaches into the cycles before and after the snapshot, so the
+first output sample of snapshot 0 and the last four of snapshot 1 are formed
+partly from guard samples.
 
-The hold register keeps both output cycles of all four lanes, 2 x 4 x 2P
-samples of SMP_W bits (12,288 bits at P = 64 and 1,536 bits at P = 8),
-and the sign of the second shift. It is full from t0 + 152. When
-``trial.seed_valid`` is asserted with the hold register full, or with
-snapshot 1 on the output register and snapshot 0 held (the seed at t0 + 151
-meets snapshot 1 there), the held cycles
-are replayed on ``out`` from ``TRIAL_SEED_LAT`` cycles later, in the four
-cycles listed below. The hold register is empty after the replay.
+The two cycles leave ``out`` at t0 + 150 and t0 + 151 as the first half of
+the replay, with ``sb.shift`` = 0, and are copied into the hold register as
+they leave. In the next two cycles the held cycles leave again with
+``sb.shift`` = h, so the replay needs no pulse from another unit. The hold
+register keeps both output cycles of all four lanes, 2 x 4 x 2P samples of
+SMP_W bits (12,288 bits at P = 64 and 1,536 bits at P = 8), and the sign of
+the second shift.
 
 .. list-table::
    :header-rows: 1
@@ -265,49 +262,31 @@ cycles listed below. The hold register is empty after the replay.
      - Content
      - ``sb.cycle``
      - ``sb.shift``
-   * - t0 + 154
-     - snapshot 0
+   * - t0 + 150
+     - snapshot 0, interpolated
      - 0
      - 0
-   * - t0 + 155
-     - snapshot 1
+   * - t0 + 151
+     - snapshot 1, interpolated
      - 1
      - 0
-   * - t0 + 156
-     - snapshot 0
+   * - t0 + 152
+     - snapshot 0, held
      - 0
      - h
-   * - t0 + 157
-     - snapshot 1
+   * - t0 + 153
+     - snapshot 1, held
      - 1
      - h
 
 Here h = +1 when o < 1 sample (clock phase below 0x8000) and h = -1
 otherwise. Replay cycles have ``valid`` high, ``sb.trial`` set and every other
-sideband field zero. They take the place of the cycles that left the delay
-line at t0 + 141 to t0 + 144, which are guard cycles at legal spacing
-because the previous window has left the delay line by t0 + 135. A seed
-pulse that finds the hold register empty starts no replay. A reset empties
+sideband field zero. The held cycles take the place of the cycles that left
+the delay line at t0 + 139 and t0 + 140, which are guard cycles at legal
+spacing because the previous window has left the delay line by t0 + 135 and
+the burst's own window starts at t0 + 158 or later. The second half starts
+only when snapshot 1 follows snapshot 0 directly on ``out``. A reset empties
 the hold register and ends a replay in progress.
-
-The steps are listed with their cycles in the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Step
-   * - t0 + 137, t0 + 138
-     - snapshot cycles on ``dly``, trial gain and offset selected
-   * - t0 + 150, t0 + 151
-     - interpolated snapshot on ``out`` as guard cycles, copied to the hold
-       register
-   * - t0 + 152
-     - hold register full
-   * - t0 + 151
-     - ``trial.seed_valid``
-   * - t0 + 154 to t0 + 157
-     - replay on ``out``
 
 Slow tracking
 ~~~~~~~~~~~~~
