@@ -145,10 +145,6 @@ cycle by which its result is ready. The names are the constants of
      - stokes
      - shared solver
      - t0 + 150 (``T_STK_DONE``)
-   * - Principal state and DGD from the clock lines (``acq.pmd_*``)
-     - timing
-     - t0 + 2 to t0 + 30
-     - t0 + 70 (``T_PMD_DONE``)
    * - Snapshot of the preamble (``T_SNAP_FIRST``, ``SNAP_CYCLES``)
      - burst_seq
      - t0 + 4 and t0 + 5
