@@ -185,19 +185,22 @@ the cycles given.
    * - Cycle
      - Step
    * - s
-     - M, p and the table index registered
+     - M, p . sigma and the table entry registered
    * - s + 1
-     - table entry read, products of M (p . sigma)
-   * - s + 2
+     - products of M (p . sigma)
+   * - s + 2, s + 3
      - K summed, floored and saturated
-   * - s + 2 + k
+   * - s + 1 + k
      - products of the table taps and ``precomp``
-   * - s + 3 + k, s + 4 + k
+   * - s + 2 + k, s + 3 + k
      - A[k] and D[k] summed, floored and saturated
-   * - s + 5 + k
+   * - s + 4 + k
      - products A[k] M and D[k] K, 32 in all
+   * - s + 5 + k
+     - complex parts of both products
    * - s + 6 + k
-     - F+[k] and F-[k] written into the buffers
+     - F+[k] and F-[k] summed, floored, saturated and written into the
+       buffers
 
 The last tap is written in cycle s + 14, and a load from the buffers can be
 presented on ``taps`` from s + 16. The engine holds 18 multipliers for the
