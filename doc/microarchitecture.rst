@@ -364,15 +364,18 @@ Seed epochs. With e the epoch of the previous burst's last load, the trial
 loads carry e + 1 (shift 0) and e + 2 (shift h), the handover load e + 3,
 and every re-seed of the burst one more. Decision-directed and CMA steps of
 the previous burst that land after t0 + 152 are therefore dropped. The
-trial start at t0 + 136 ends the previous burst's time for the re-seed
-rule and aborts a re-seed in progress, so no re-seed of the previous burst
-is loaded after it. Its gradient steps are still written until the first
-trial load.
+trial start at t0 + 136 (or, without a trial, the full-seed request or the
+handover) ends the previous burst's time for the re-seed rule and aborts a
+re-seed in progress, and a re-seed whose epoch has passed is not loaded, so
+no re-seed of the previous burst is loaded after it. Its gradient steps are
+still written until the first trial load.
 
 Isolation. Trial cycles never leave the NCO, so no carrier, monitor or LLR
 logic sees them. A burst without a trial (``trial_enable`` clear, or the
-previous window late) has no trial loads and no decision, runs at shift 0
-and takes the plus buffer at the handover.
+previous window late) has no trial loads and no decision, runs at shift 0,
+and its seed carries no PMD filter, because the half of its clock phase was
+not checked. The handover takes the buffer by the equalizer's own rule for
+the pending decision, so the seed and the applied shift always agree.
 
 Trial port. The signals of ``osd_trial_if`` are listed in the following
 table. The PMD fields have the formats of the handover (``osd_acq_t``).

@@ -93,7 +93,8 @@ the replay cycles at the input at t0 + 150 and t0 + 151, and the set of
 shift h at t0 + 154 for those at t0 + 152 and t0 + 153 (4.1). The rule above
 gives each replay cycle its own set, and the equalizer needs no second use
 bank. The burst's seed is loaded in the cycle in which window cycle 0 is on
-``in``.
+``in``, except when the tap update has to build it at the handover (tap
+update, 7.7.9).
 
 The tap path is kept to one register so that the adaptive loops of the tap
 update close in as few cycles as possible (7.7.4). The tap update holds

@@ -205,12 +205,15 @@ the cycles given.
 The last tap is written in cycle s + 14, and a load from the buffers can be
 presented on ``taps`` from s + 16. The engine holds 18 multipliers for the
 filtered pre-compensation and 32 for the tap products, all 16 x 16, and the
-2 x 2 product takes 24 of the 32 for one cycle. A trial, full-seed or
-handover request starts a job in its own cycle and ends the job in progress,
-whose loads are then not made. Requests in the same cycle are taken in the
-order trial, full seed, handover, and the others are dropped, which legal
-burst spacing never causes. A re-seed request starts a job only when no job
-is in progress and is dropped otherwise.
+2 x 2 product takes 24 of the 32 for one cycle. A job is in progress from
+its start s to its last write in s + 14. A trial, full-seed or handover
+request starts a job in its own cycle and ends the job in progress, whose
+buffers are then incomplete and not loaded. The loads of a job that has
+completed (the trial's second load, the handover's) are made at their
+cycles whatever job starts in between. Requests in the same cycle are taken
+in the order trial, full seed, handover, and the others are dropped, which
+legal burst spacing never causes. A re-seed request starts a job only when
+no job is in progress and is dropped otherwise.
 
 The jobs are listed in the following table.
 
@@ -230,18 +233,23 @@ The jobs are listed in the following table.
    * - Full seed
      - ``trial.seed_valid``
      - from ``trial.a``, ``trial.b``, ``trial.confident``
-     - ``trial.pmd_*``
+     - ``trial.pmd_*``, entry 0 without a trial start
      - none, the handover loads it
    * - Handover
      - ``hov.valid`` without a full seed since the last handover load
      - from ``hov.acq``
-     - ``hov.acq.pmd_*``
+     - ``hov.acq.pmd_*``, entry 0 without a trial start
      - the chosen buffer 17 cycles after ``hov.valid``
    * - Re-seed
      - end of the match (7.7.6)
      - matched estimate
-     - the burst's, from ``hov.acq.pmd_*``
+     - the burst's, as at its handover
      - the burst's buffer 16 cycles after the request
+
+A burst takes the PMD filter of its table entry only when its trial has
+started (``trial.start`` since the last handover load). Without a trial the
+half of its clock phase is not checked, and the filter of the wrong reading
+would double the DGD, so its seeds use entry 0.
 
 With ``confident`` high the matrix is M = [[a, b], [-conj(b), conj(a)]],
 and otherwise the identity (a = 1, b = 0). The negations are taken before
@@ -277,11 +285,16 @@ following order.
      - the burst's buffer
 
 The full seed is built from t0 + 151, and its buffers are complete at
-t0 + 165. The burst's decision is the last ``trial.decided`` since its
-``trial.start``, and a burst without one (trial off or skipped) runs at
-shift 0 and takes the plus buffer. The buffer is chosen in the cycle before
-the handover load, which is t0 + 170 at the earliest, one cycle after the
-latest decision. Window cycle 0 reaches the equalizer input in the cycle of
+t0 + 165. The buffer is chosen ``HOV_SEED_LAT`` - 1 = 12 cycles after
+``hov.valid`` (t0 + 170 at the earliest, one cycle after the decision) by
+the rule of the equalizer (7.6), three cycles ahead of the window stage: the
+minus buffer when a ``trial.decided`` with shift h came in that cycle or in
+the 4 cycles before, so that it is still pending when window cycle 0 reaches
+the window stage, and the plus buffer otherwise. Every ``trial.start`` and
+every choice clears the decision, so a decision is never taken by a later
+burst. A burst without a decision (trial off, skipped, or fewer than four
+replay outputs) runs at shift 0 and takes the plus buffer. The half is kept
+for the burst's re-seeds. Window cycle 0 reaches the equalizer input in the cycle of
 the handover load (``hov.valid`` + 13), and the equalizer applies a load
 from up to two cycles after its input cycle (7.6), so the whole window
 runs on the burst's own seed. Every step from the previous burst that is
@@ -806,9 +819,11 @@ the energy ``E = sum of e[k]`` and the first moment
 tested in that order. That is M / E rounded to whole taps and limited to
 +/-2. The offset is ready with the check result of the same taps.
 
-The offsets of the first check result of the epoch of each handover load
-are kept as the offsets of the burst's seed (7.7.6). The trial loads and
-re-seeds do not change them.
+A path whose energy E is zero (a cross path of an identity seed without
+PMD, for example) has no centre and gets the offset 0. The offsets of the
+first check result of the epoch of each handover load are kept as the
+offsets of the burst's seed (7.7.6). The trial loads and re-seeds do not
+change them.
 
 7.7.6 Re-seeding
 ~~~~~~~~~~~~~~~~
@@ -816,12 +831,14 @@ re-seeds do not change them.
 A re-seed starts when a check result of the current epoch is singular or
 divergent, ``reseed_enable`` is set, the burst is in the equalizer (from its
 handover seed load until ``eq`` shows the window's last cycle), no re-seed is
-in progress, and at least 64 cycles have passed since the last seed load.
-The new seed is loaded 34 cycles after the result, with ``evt.tap_reseed``
-high in the cycle of ``taps.load``. The next burst's ``trial.start`` ends
-the burst's time in the equalizer for this rule and aborts a re-seed in
-progress, in the match or in the seed engine, so no re-seed of the previous
-burst is loaded after it.
+in progress, the seed engine is idle, and at least 64 cycles have passed
+since the last seed load. The new seed is loaded 34 cycles after the result,
+with ``evt.tap_reseed`` high in the cycle of ``taps.load``. The next burst's
+``trial.start``, ``trial.seed_valid`` or ``hov.valid``, whichever comes
+first, ends the burst's time in the equalizer for this rule and aborts a
+re-seed in progress, in the match or in the seed engine. A re-seed also
+carries the epoch of its check result and is not loaded when the epoch has
+changed since, so no re-seed of one burst is ever loaded over another.
 
 A re-seed keeps the burst's half-symbol shift, its skew and its Omega. The
 shift is applied at the equalizer input and is not changed by a seed load.
@@ -881,10 +898,10 @@ the hold-off, the re-seed sequence, the replay count, the pending decision,
 the burst's decision and half, the full-seed flag, the trial loads in
 progress, the seed engine's job, the burst shift and the valid bits of
 every pipeline. The tap accumulators, the seed buffers, the burst's PMD
-fields and the sample RAM are not cleared. ``taps.load`` stays low until the first handover,
-and until then ``taps.re`` and ``taps.im`` are undefined. No gradient is
-accepted before that handover, and no RAM word is read that was not written
-since reset.
+fields and the sample RAM are not cleared. ``taps.load`` stays low until the first
+trial or handover load, and until then ``taps.re`` and ``taps.im`` are
+undefined. No gradient is accepted before the first handover load, and no
+RAM word is read that was not written since reset.
 
 7.7.8 Assertions
 ~~~~~~~~~~~~~~~~
@@ -951,6 +968,15 @@ had learned are lost. A re-seed that keeps the healthy tap set and turns it
 by the change between the old and the new Stokes estimate would keep them,
 but it needs a stored tap set from before the fault and a reference for the
 old estimate that describes the adapted taps, and it is not built.
+
+A handover that has to build its own seed (no ``trial.seed_valid``, when
+the Stokes result comes after t0 + 150) loads at ``hov.valid`` + 17.
+Window cycles 0 and 1 then pass the equalizer on the previous set, and the
+frequency search (from window cycle 1) and frame sync see them. This case
+lies past the deadline of the Stokes solver and is not covered further.
+
+A burst whose trial started but gave no decision takes the plus buffer with
+its PMD filter, although its half was not checked.
 
 The PMD filters have five taps and are cut with the pre-compensation to
 nine. The fit of the delay filter leaves an error of 3.7% rms of the band at
