@@ -68,17 +68,23 @@ module osd_burst_seq_ctx
     output osd_acq_t              take_acq,
 
     // half-symbol trial
-    output logic                                  snap_valid,
-    output logic                                  snap_index,
-    output logic        [        3:0][HALF_W-1:0] snap_word,
-    output logic        [ GAIN_W-1:0]             trial_gain,
-    output logic        [PHASE_W-1:0]             trial_clk_phase,
-    output logic                                  seed_valid,
-    output logic signed [JONES_W-1:0]             seed_a_re,
-    output logic signed [JONES_W-1:0]             seed_a_im,
-    output logic signed [JONES_W-1:0]             seed_b_re,
-    output logic signed [JONES_W-1:0]             seed_b_im,
-    output logic                                  seed_confident,
+    output logic                                    snap_valid,
+    output logic                                    snap_index,
+    output logic        [          3:0][HALF_W-1:0] snap_word,
+    output logic        [   GAIN_W-1:0]             trial_gain,
+    output logic        [  PHASE_W-1:0]             trial_clk_phase,
+    output logic                                    trial_start,
+    output logic        [PMD_TAU_W-1:0]             trial_pmd_tau,
+    output logic signed [  JONES_W-1:0]             trial_pmd_p1,
+    output logic signed [  JONES_W-1:0]             trial_pmd_p2,
+    output logic signed [  JONES_W-1:0]             trial_pmd_p3,
+    output logic                                    trial_pmd_weak,
+    output logic                                    seed_valid,
+    output logic signed [  JONES_W-1:0]             seed_a_re,
+    output logic signed [  JONES_W-1:0]             seed_a_im,
+    output logic signed [  JONES_W-1:0]             seed_b_re,
+    output logic signed [  JONES_W-1:0]             seed_b_im,
+    output logic                                    seed_confident,
 
     output logic [NCTX-1:0]      busy,
     output logic [NCTX-1:0][7:0] age
@@ -298,6 +304,11 @@ module osd_burst_seq_ctx
   localparam int AGE_READ = T_SNAP_INTERP - 2;
   localparam int AGE_SEED = T_TRIAL_SEED - 1;
 
+  // the start pulse is registered from the snapshot read step
+  if (AGE_READ + 1 != T_TRIAL_START) begin : g_start_check
+    $error("osd_burst_seq_ctx: trial start is not one cycle after the snapshot read");
+  end
+
   // The previous window must leave the delay-line bus before t0 + 136, that
   // is, its last live cycle is at most t0 - 25. The limit is kept against
   // t_detect, which lies LAT_FE cycles before t0.
@@ -458,6 +469,27 @@ module osd_burst_seq_ctx
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Trial start at t0 + T_TRIAL_START, PMD fields with the start and the seed
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      trial_start <= 1'b0;
+    end else begin
+      trial_start <= |at_read && trial_enable && rec_clear[look_ctx] && look_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|at_read || |at_seed) begin
+      trial_pmd_tau  <= look.pmd_tau;
+      trial_pmd_p1   <= look.pmd_p1;
+      trial_pmd_p2   <= look.pmd_p2;
+      trial_pmd_p3   <= look.pmd_p3;
+      trial_pmd_weak <= look.pmd_weak;
+    end
+  end
+
   assign snap_valid = |at_snap;
   assign snap_index = at_snap[1] ? rec_age[1] == 8'(AGE_READ + 2) : rec_age[0] == 8'(AGE_READ + 2);
   assign snap_word  = at_snap[1] ? snap_rdata[1] : snap_rdata[0];
@@ -466,12 +498,13 @@ module osd_burst_seq_ctx
   // Trial seed at t0 + T_TRIAL_SEED
   // ---------------------------------------------------------------------------
   // A result delivered in the cycle of the lookup is taken from the Stokes
-  // port, because the context records it only one cycle later.
+  // port, because the context records it only one cycle later. The seed is
+  // requested for every burst still found, whether its trial runs or not.
   always_ff @(posedge clk) begin
     if (rst) begin
       seed_valid <= 1'b0;
     end else begin
-      seed_valid <= |at_seed && rec_go[look_ctx] && trial_enable && look_found && look_stk_done;
+      seed_valid <= |at_seed && look_found && look_stk_done;
     end
   end
 
@@ -492,7 +525,6 @@ module osd_burst_seq_ctx
   assign unused = ^{src.seq, src.onu, src.clk_ctx, src.clk_ctx_valid, src.clk_done, src.pmd_done,
                     alloc_event, look.seq, look.onu, look.clk_ctx, look.clk_ctx_valid, look.clk_done,
                     look.clk_fallback, look.freq, look.freq_valid, look.conf_ratio, look.pdl,
-                    look.pmd_done, look.pmd_tau, look.pmd_p1, look.pmd_p2, look.pmd_p3,
-                    look.pmd_weak};
+                    look.pmd_done};
 
 endmodule

@@ -88,12 +88,15 @@ package osd_pkg;
   // ---------------------------------------------------------------------------
   localparam int T_SNAP_FIRST = 4;  // first live cycle kept in the snapshot
   localparam int SNAP_CYCLES = 2;  // live cycles per snapshot
+  localparam int T_TRIAL_START = 136;  // trial.start, trial taps built
   localparam int T_SNAP_INTERP = 137;  // snapshot on the delay-line bus
-  localparam int T_TRIAL_SEED = 151;  // trial.seed_valid
-  localparam int TRIAL_SEED_LAT = 3;  // trial.seed_valid to taps.load and replay
+  localparam int T_TRIAL_SEED = 151;  // trial.seed_valid, full seeds built
+  localparam int TRIAL_LOAD_LAT = 16;  // trial.start to the shift 0 load
+  localparam int TRIAL_LOAD_GAP = 2;  // shift 0 load to the shift h load
   localparam int TRIAL_CYCLES = 2 * SNAP_CYCLES;  // replay cycles, both halves
-  localparam int T_TRIAL_DECIDE = 173;  // latest trial.decided
-  localparam int TRIAL_HOLD = 4;  // cycles a decision waits for window cycle 0
+  localparam int T_TRIAL_DECIDE = 169;  // trial.decided
+  localparam int TRIAL_HOLD = 8;  // cycles a decision waits for window cycle 0
+  localparam int HOV_SEED_LAT = 13;  // hov.valid to the handover seed load
 
   // ---------------------------------------------------------------------------
   // Report queue

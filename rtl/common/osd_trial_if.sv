@@ -6,24 +6,40 @@ interface osd_trial_if;
   import osd_pkg::*;
 
   // snapshot interpolation, valid in cycles with dly.sb.trial set
-  logic        [ GAIN_W-1:0] gain;
-  logic        [PHASE_W-1:0] clk_phase;
+  logic        [   GAIN_W-1:0] gain;
+  logic        [  PHASE_W-1:0] clk_phase;
 
-  // trial seed, one-cycle pulse
-  logic                      seed_valid;
-  logic signed [JONES_W-1:0] a_re;
-  logic signed [JONES_W-1:0] a_im;
-  logic signed [JONES_W-1:0] b_re;
-  logic signed [JONES_W-1:0] b_im;
-  logic                      confident;
+  // trial start, one-cycle pulse
+  logic                        start;
+
+  // PMD of the burst, valid with start and with seed_valid
+  logic        [PMD_TAU_W-1:0] pmd_tau;
+  logic signed [  JONES_W-1:0] pmd_p1;
+  logic signed [  JONES_W-1:0] pmd_p2;
+  logic signed [  JONES_W-1:0] pmd_p3;
+  logic                        pmd_weak;
+
+  // full seed request, one-cycle pulse
+  logic                        seed_valid;
+  logic signed [  JONES_W-1:0] a_re;
+  logic signed [  JONES_W-1:0] a_im;
+  logic signed [  JONES_W-1:0] b_re;
+  logic signed [  JONES_W-1:0] b_im;
+  logic                        confident;
 
   // half-symbol decision, one-cycle pulse
-  logic                      decided;
-  logic signed [        1:0] shift;
+  logic                        decided;
+  logic signed [          1:0] shift;
 
   modport seq(
       output gain,
       output clk_phase,
+      output start,
+      output pmd_tau,
+      output pmd_p1,
+      output pmd_p2,
+      output pmd_p3,
+      output pmd_weak,
       output seed_valid,
       output a_re,
       output a_im,
@@ -31,8 +47,14 @@ interface osd_trial_if;
       output b_im,
       output confident
   );
-  modport timing(input gain, input clk_phase, input seed_valid);
+  modport timing(input gain, input clk_phase);
   modport tap(
+      input start,
+      input pmd_tau,
+      input pmd_p1,
+      input pmd_p2,
+      input pmd_p3,
+      input pmd_weak,
       input seed_valid,
       input a_re,
       input a_im,

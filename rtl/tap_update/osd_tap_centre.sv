@@ -115,7 +115,10 @@ module osd_tap_centre (
       twice = CMP_W'(m_4[f]) <<< 1;
       one   = CMP_W'(es_4[f]);
       three = CMP_W'(es_4[f]) + (CMP_W'(es_4[f]) <<< 1);
-      if (twice >= three) begin
+      // an empty path has no centre and is not moved
+      if (es_4[f] == '0) begin
+        off_5[f] <= 3'sd0;
+      end else if (twice >= three) begin
         off_5[f] <= 3'sd2;
       end else if (twice >= one) begin
         off_5[f] <= 3'sd1;

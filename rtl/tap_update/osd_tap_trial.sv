@@ -24,18 +24,18 @@ module osd_tap_trial #(
   // Formats and stages
   // ---------------------------------------------------------------------------
   localparam int SQ_W = 2 * SYM_W - 1;  // one squared part
-  localparam int Q_W = SQ_W + 1;  // abs(y)^2
+  localparam int Q_W = SQ_W + 3;  // abs(y_x)^2 + abs(y_y)^2
   localparam int D_W = Q_W;  // dispersion term, unsigned
   localparam int S_W = D_W + 4;  // slot accumulator, signed
   localparam int LEVELS = $clog2(P);
   localparam int TREE_STAGES = (LEVELS + 1) / 2;
   localparam int T_W = S_W + LEVELS;
-  localparam logic [Q_W-1:0] RADIUS = Q_W'(1) << (2 * SYM_FRAC);
+  localparam logic [Q_W-1:0] RADIUS = Q_W'(2) << (2 * SYM_FRAC);
 
   // The decision leaves at a fixed cycle after the last replay output, so
   // that it is always T_TRIAL_DECIDE cycles after t0.
-  localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_SEED - TRIAL_SEED_LAT
-                              - (TRIAL_CYCLES - 1) - LAT_MIMO;
+  localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_SNAP_INTERP - (SNAP_CYCLES - 1) - LAT_TIMING
+                              - SNAP_CYCLES - LAT_MIMO;
   localparam int TOTAL_LAT = 3 + TREE_STAGES;
 
   if (TOTAL_LAT > DECIDE_LAT) begin : g_latency_check
@@ -44,21 +44,20 @@ module osd_tap_trial #(
 
   typedef logic signed [SYM_W-1:0] sym_t;
   typedef logic [SQ_W-1:0] sq_t;
-  typedef logic [D_W-1:0] d_t;
   typedef logic signed [S_W-1:0] s_t;
   typedef logic signed [T_W-1:0] t_t;
 
   // ---------------------------------------------------------------------------
   // Replay outputs of the current trial
   // ---------------------------------------------------------------------------
-  logic                        take;
-  logic        [          2:0] count_q;
-  logic                        last;
-  logic        [          2:1] valid_q;
-  logic        [DECIDE_LAT:1]  last_q;
-  logic        [          2:1] plus_q;
-  logic                        snap_1;
-  logic signed [          1:0] step_q;
+  logic                       take;
+  logic        [         2:0] count_q;
+  logic                       last;
+  logic        [         2:1] valid_q;
+  logic        [DECIDE_LAT:1] last_q;
+  logic        [         2:1] plus_q;
+  logic                       snap_1;
+  logic signed [         1:0] step_q;
 
   assign take = eq_valid && eq_trial && eq_current;
   assign last = take && count_q == 3'(TRIAL_CYCLES - 1);
@@ -91,8 +90,8 @@ module osd_tap_trial #(
   // Squares, then the distance of abs(y)^2 from unit radius
   // ---------------------------------------------------------------------------
   sym_t [1:0][P-1:0][1:0] y_in;
-  sq_t  [1:0][P-1:0][1:0] sq_1;
-  d_t   [1:0][P-1:0]      d_2;
+  sq_t [1:0][P-1:0][1:0] sq_1;
+  logic [P-1:0][Q_W-1:0] q_2;
 
   assign y_in = eq_y;
 
@@ -111,18 +110,15 @@ module osd_tap_trial #(
     return snapshot ? (l <= P - 5) : (l >= 3);
   endfunction
 
+  // output power of both polarizations, a lane outside the snapshot at the
+  // nominal power so that its distance is zero
   always_ff @(posedge clk) begin
-    for (int o = 0; o < 2; o++) begin
-      for (int l = 0; l < P; l++) begin
-        logic [Q_W-1:0] q;
-        q = Q_W'(sq_1[o][l][0]) + Q_W'(sq_1[o][l][1]);
-        if (!lane_used(l, snap_1)) begin
-          d_2[o][l] <= '0;
-        end else if (q >= RADIUS) begin
-          d_2[o][l] <= q - RADIUS;
-        end else begin
-          d_2[o][l] <= RADIUS - q;
-        end
+    for (int l = 0; l < P; l++) begin
+      if (!lane_used(l, snap_1)) begin
+        q_2[l] <= RADIUS;
+      end else begin
+        q_2[l] <= (Q_W'(sq_1[0][l][0]) + Q_W'(sq_1[0][l][1]))
+                  + (Q_W'(sq_1[1][l][0]) + Q_W'(sq_1[1][l][1]));
       end
     end
   end
@@ -137,9 +133,9 @@ module osd_tap_trial #(
       slot_q <= '0;
     end else if (valid_q[2]) begin
       for (int l = 0; l < P; l++) begin
-        s_t pair;
-        pair = S_W'(d_2[0][l]) + S_W'(d_2[1][l]);
-        slot_q[l] <= plus_q[2] ? slot_q[l] + pair : slot_q[l] - pair;
+        s_t distance;
+        distance = (q_2[l] >= RADIUS) ? S_W'(q_2[l] - RADIUS) : S_W'(RADIUS - q_2[l]);
+        slot_q[l] <= plus_q[2] ? slot_q[l] + distance : slot_q[l] - distance;
       end
     end
   end

@@ -32,10 +32,11 @@ module osd_tap_update #(
   localparam int HOLD = 64;  // cycles without re-seed after a load
   localparam int HOLD_W = $clog2(HOLD + 1);
 
-  // seed kinds at the seed builder
-  localparam logic [1:0] KIND_HANDOVER = 2'd0;
-  localparam logic [1:0] KIND_RESEED = 2'd1;
-  localparam logic [1:0] KIND_TRIAL = 2'd2;
+  // jobs of the seed engine
+  localparam logic [1:0] JOB_TRIAL = 2'd0;
+  localparam logic [1:0] JOB_FULL = 2'd1;
+  localparam logic [1:0] JOB_HANDOVER = 2'd2;
+  localparam logic [1:0] JOB_RESEED = 2'd3;
 
   typedef logic signed [JONES_W-1:0] jones_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -57,20 +58,6 @@ module osd_tap_update #(
     m[1][0][1] = b_im;
     m[1][1][0] = a_re;
     m[1][1][1] = neg_sat(a_im);
-    return m;
-  endfunction
-
-  // [[a, b], [b, a]], the form the seed builder takes with su2 set
-  function automatic matrix_t raw_matrix(jones_t a_re, jones_t a_im, jones_t b_re, jones_t b_im);
-    matrix_t m;
-    m[0][0][0] = a_re;
-    m[0][0][1] = a_im;
-    m[0][1][0] = b_re;
-    m[0][1][1] = b_im;
-    m[1][0][0] = b_re;
-    m[1][0][1] = b_im;
-    m[1][1][0] = a_re;
-    m[1][1][1] = a_im;
     return m;
   endfunction
 
@@ -100,7 +87,6 @@ module osd_tap_update #(
   logic                                  hov_fmt_q;
   logic                                  fmt_next_q;
   matrix_t                               hov_seed_q;
-  matrix_t                               hov_raw_q;
   matrix_t                               seed0_q;
   logic                                  rs_valid_q;
   logic    [EPOCH_W-1:0]                 rs_epoch_q;
@@ -116,10 +102,8 @@ module osd_tap_update #(
   always_ff @(posedge clk) begin
     if (hov.acq.confident) begin
       hov_seed_q <= seed_matrix(hov.acq.a_re, hov.acq.a_im, hov.acq.b_re, hov.acq.b_im);
-      hov_raw_q  <= raw_matrix(hov.acq.a_re, hov.acq.a_im, hov.acq.b_re, hov.acq.b_im);
     end else begin
       hov_seed_q <= seed_matrix(ONE, '0, '0, '0);
-      hov_raw_q  <= raw_matrix(ONE, '0, '0, '0);
     end
     hov_epoch_q <= hov.sb.epoch;
     hov_fmt_q   <= hov.sb.fmt;
@@ -296,10 +280,11 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // Half-symbol decision
   // ---------------------------------------------------------------------------
-  // The handover of the same burst loads its seed while the replay is still
-  // leaving the equalizer, so the replay is matched to the trial's own epoch.
+  // Each half of the replay runs on its own trial load, so an output counts
+  // only with the epoch of the load for its shift.
   logic                                             trial_load;
   logic        [EPOCH_W-1:0]                        trial_epoch_q;
+  logic                                             trial_current;
   logic signed [        1:0][P-1:0][1:0][SYM_W-1:0] trial_y;
 
   always_ff @(posedge clk) begin
@@ -307,6 +292,9 @@ module osd_tap_update #(
       trial_epoch_q <= epoch_q + EPOCH_W'(1);
     end
   end
+
+  assign trial_current = eq.sb.shift == '0 ? eq.sb.epoch == trial_epoch_q
+                                           : eq.sb.epoch == trial_epoch_q + EPOCH_W'(1);
 
   always_comb begin
     for (int l = 0; l < P; l++) begin
@@ -325,7 +313,7 @@ module osd_tap_update #(
       .clear      (trial_load),
       .eq_valid   (eq.valid),
       .eq_trial   (eq.sb.trial),
-      .eq_current (eq.sb.epoch == trial_epoch_q),
+      .eq_current (trial_current),
       .eq_snapshot(eq.sb.cycle[0]),
       .eq_shift   (eq.sb.shift),
       .eq_y       (trial_y),
@@ -390,30 +378,94 @@ module osd_tap_update #(
   assign chk_current = chk_valid && chk_epoch == epoch_q && in_burst_q;
 
   // ---------------------------------------------------------------------------
-  // Re-seed trigger, matching and seeding
+  // Burst PMD and the seed's own path centres
   // ---------------------------------------------------------------------------
-  logic                                               match_busy;
-  logic                                               match_done;
-  matrix_t                                            match_out;
-  logic                                               abort;
-  logic                                               trigger;
-  logic                                               seed_start;
-  logic        [      1:0]                            seed_kind;
-  logic                                               seed_su2;
-  matrix_t                                            seed_jones;
-  logic signed [NFILT-1:0][      2:0]                 seed_offset;
-  logic signed [NFILT-1:0][      2:0]                 offset_q;
-  logic                                               seed_done;
-  logic        [      1:0]                            seed_done_kind;
-  logic        [      1:0]                            seed_flight_q;
-  logic signed [NFILT-1:0][NTAPS-1:0][1:0][ACC_W-1:0] seed_taps;
-  matrix_t                                            trial_raw;
+  // The burst keeps its principal state, DGD and half for its re-seeds. The
+  // path centres of its seed, from the first check result of the handover
+  // epoch, are the reference for the centres that the taps learn later.
+  logic signed [          2:0][JONES_W-1:0] hov_state_q;
+  logic        [PMD_TAU_W-1:0]              hov_tau_q;
+  logic                                     hov_weak_q;
+  logic signed [          2:0][JONES_W-1:0] burst_state_q;
+  logic        [PMD_TAU_W-1:0]              burst_tau_q;
+  logic                                     burst_filter_q;
+  logic                                     burst_minus_q;
+  logic signed [    NFILT-1:0][        2:0] seed_offset_q;
+  logic                                     seed_offset_wait_q;
+  logic                                     trial_on_q;
 
-  // a trial or a handover ends every re-seed in progress
-  assign abort = hov_valid_q || trial.seed_valid;
+  always_ff @(posedge clk) begin
+    hov_state_q <= {hov.acq.pmd_p3, hov.acq.pmd_p2, hov.acq.pmd_p1};
+    hov_tau_q   <= hov.acq.pmd_tau;
+    hov_weak_q  <= hov.acq.pmd_weak;
+    if (hov_valid_q) begin
+      burst_state_q <= hov_state_q;
+      burst_tau_q   <= hov_tau_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Half of the handover
+  // ---------------------------------------------------------------------------
+  // The buffer is chosen HOV_SEED_LAT - 1 cycles after hov.valid, SEL_LEAD
+  // cycles before window cycle 0 reaches the equalizer's window stage. A
+  // decision is taken by the rule of the equalizer, pending for TRIAL_HOLD
+  // cycles, so the buffer and the applied shift always agree.
+  localparam int SEL_CYCLE = HOV_SEED_LAT - 1;
+  localparam int SEL_LEAD = LAT_TIMING + 2 - SEL_CYCLE;
+  localparam int DEC_AGE_MAX = TRIAL_HOLD - 2 - SEL_LEAD;
+  localparam int AGE_W = $clog2(TRIAL_HOLD + 1);
+
+  logic [SEL_CYCLE-1:0] hov_pipe_q;
+  logic                 hov_select;
+  logic                 dec_valid_q;
+  logic                 dec_minus_q;
+  logic [    AGE_W-1:0] dec_age_q;
+  logic                 half_minus;
+
+  assign hov_select = hov_pipe_q[SEL_CYCLE-1];
+  assign half_minus = decided ? decided_shift != '0
+                    : dec_valid_q && dec_minus_q && dec_age_q <= AGE_W'(DEC_AGE_MAX);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hov_pipe_q  <= '0;
+      dec_valid_q <= 1'b0;
+      dec_minus_q <= 1'b0;
+      dec_age_q   <= '0;
+    end else begin
+      hov_pipe_q <= {hov_pipe_q[SEL_CYCLE-2:0], hov.valid};
+      if (dec_age_q != '1) begin
+        dec_age_q <= dec_age_q + AGE_W'(1);
+      end
+      if (decided) begin
+        dec_valid_q <= 1'b1;
+        dec_minus_q <= decided_shift != '0;
+        dec_age_q   <= '0;
+      end
+      if (trial.start || hov_select) begin
+        dec_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Re-seed trigger and matching
+  // ---------------------------------------------------------------------------
+  // The next burst's trial start, full-seed request or handover ends every
+  // re-seed in progress, and a re-seed whose epoch has passed is not loaded.
+  logic                           match_busy;
+  logic                           match_done;
+  matrix_t                        match_out;
+  logic                           abort;
+  logic                           trigger;
+  logic signed [  NFILT-1:0][2:0] offset_q;
+  logic        [EPOCH_W-1:0]      reseed_epoch_q;
+  logic                           job_busy;
+
+  assign abort = trial.start || trial.seed_valid || hov_valid_q;
   assign trigger = chk_current && (chk_singular || chk_diverge) && cfg.cfg.reseed_enable
-                   && hold_q == '0 && !match_busy && !match_done && seed_flight_q == '0
-                   && !abort;
+                   && hold_q == '0 && !match_busy && !match_done && !job_busy && !abort;
 
   osd_tap_match u_match (
       .clk       (clk),
@@ -429,63 +481,171 @@ module osd_tap_update #(
       .jones_out (match_out)
   );
 
-  // offsets of the response the match was started on
+  // path moves learned since the handover seed, limited to two taps
   always_ff @(posedge clk) begin
     if (trigger) begin
-      offset_q <= dc_valid_q ? offset_healthy_q : '0;
+      reseed_epoch_q <= chk_epoch;
+      for (int f = 0; f < NFILT; f++) begin
+        logic signed [3:0] move;
+        move = 4'($signed(offset_healthy_q[f])) - 4'($signed(seed_offset_q[f]));
+        if (!dc_valid_q) begin
+          offset_q[f] <= '0;
+        end else if (move > 4'sd2) begin
+          offset_q[f] <= 3'sd2;
+        end else if (move < -4'sd2) begin
+          offset_q[f] <= -3'sd2;
+        end else begin
+          offset_q[f] <= 3'(move);
+        end
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Seed engine requests
+  // ---------------------------------------------------------------------------
+  // Trial, full seed and handover start a job whatever is in progress. A
+  // re-seed only finds the engine idle.
+  logic                                                     full_req_q;
+  logic                                                     job_start;
+  logic        [          1:0]                              job_kind;
+  logic        [          1:0]                              job_kind_q;
+  matrix_t                                                  job_jones;
+  logic signed [          2:0][JONES_W-1:0]                 job_state;
+  logic        [PMD_TAU_W-1:0]                              job_tau;
+  logic                                                     job_filter;
+  logic signed [    NFILT-1:0][        2:0]                 job_offset;
+  logic                                                     job_ready;
+  logic signed [    NFILT-1:0][  NTAPS-1:0][1:0][ACC_W-1:0] buf_plus;
+  logic signed [    NFILT-1:0][  NTAPS-1:0][1:0][ACC_W-1:0] buf_minus;
+  logic                                                     own_job;
+  matrix_t                                                  trial_seed;
+
+  assign own_job = hov_valid_q && !full_req_q;
 
   always_comb begin
     if (trial.confident) begin
-      trial_raw = raw_matrix(trial.a_re, trial.a_im, trial.b_re, trial.b_im);
+      trial_seed = seed_matrix(trial.a_re, trial.a_im, trial.b_re, trial.b_im);
     end else begin
-      trial_raw = raw_matrix(ONE, '0, '0, '0);
+      trial_seed = seed_matrix(ONE, '0, '0, '0);
     end
   end
 
-  // trial first, then the handover, then a re-seed
   always_comb begin
-    seed_start  = 1'b1;
-    seed_su2    = 1'b1;
-    seed_jones  = trial_raw;
-    seed_kind   = KIND_TRIAL;
-    seed_offset = '0;
-    if (trial.seed_valid) begin
-      seed_kind = KIND_TRIAL;
-    end else if (hov_valid_q) begin
-      seed_kind  = KIND_HANDOVER;
-      seed_jones = hov_raw_q;
+    job_start  = 1'b1;
+    job_kind   = JOB_TRIAL;
+    job_jones  = seed_matrix(ONE, '0, '0, '0);
+    job_state  = {trial.pmd_p3, trial.pmd_p2, trial.pmd_p1};
+    job_tau    = trial.pmd_tau;
+    job_filter = !trial.pmd_weak;
+    job_offset = '0;
+    if (trial.start) begin
+      job_kind = JOB_TRIAL;
+    end else if (trial.seed_valid) begin
+      job_kind   = JOB_FULL;
+      job_jones  = trial_seed;
+      job_filter = !trial.pmd_weak && trial_on_q;
+    end else if (own_job) begin
+      job_kind   = JOB_HANDOVER;
+      job_jones  = hov_seed_q;
+      job_state  = hov_state_q;
+      job_tau    = hov_tau_q;
+      job_filter = !hov_weak_q && trial_on_q;
     end else begin
-      seed_start  = match_done;
-      seed_kind   = KIND_RESEED;
-      seed_su2    = 1'b0;
-      seed_jones  = match_out;
-      seed_offset = offset_q;
+      job_start  = match_done && !job_busy;
+      job_kind   = JOB_RESEED;
+      job_jones  = match_out;
+      job_state  = burst_state_q;
+      job_tau    = burst_tau_q;
+      job_filter = burst_filter_q;
+      job_offset = offset_q;
     end
   end
 
   osd_tap_seed #(
       .ACC_W(ACC_W)
   ) u_seed (
-      .clk       (clk),
-      .rst       (rst),
-      .start     (seed_start),
-      .start_kind(seed_kind),
-      .su2       (seed_su2),
-      .offset    (seed_offset),
-      .jones     (seed_jones),
-      .precomp   (cfg.cfg.precomp),
-      .done      (seed_done),
-      .done_kind (seed_done_kind),
-      .seed      (seed_taps)
+      .clk      (clk),
+      .rst      (rst),
+      .start    (job_start),
+      .offset   (job_offset),
+      .jones    (job_jones),
+      .state    (job_state),
+      .tau      (job_tau),
+      .filter_on(job_filter),
+      .precomp  (cfg.cfg.precomp),
+      .busy     (job_busy),
+      .ready    (job_ready),
+      .plus     (buf_plus),
+      .minus    (buf_minus)
   );
 
   always_ff @(posedge clk) begin
+    if (job_start) begin
+      job_kind_q <= job_kind;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Seed loads
+  // ---------------------------------------------------------------------------
+  // The shift h load of the trial follows TRIAL_LOAD_GAP cycles after the
+  // shift 0 load, whatever job the engine has started since.
+  logic                      seed_load;
+  logic                      reseed_load;
+  logic                      handover_load;
+  logic                      trial_minus_load;
+  logic                      load_minus;
+  logic [TRIAL_LOAD_GAP-1:0] trial_gap_q;
+
+  assign trial_load = job_ready && job_kind_q == JOB_TRIAL;
+  assign trial_minus_load = trial_gap_q[TRIAL_LOAD_GAP-1] && !trial_load;
+  assign handover_load    = ((hov_select && full_req_q) || (job_ready && job_kind_q == JOB_HANDOVER))
+                            && !trial_load && !trial_minus_load;
+  assign reseed_load      = job_ready && job_kind_q == JOB_RESEED && reseed_epoch_q == epoch_q
+                            && in_burst_q && !trial_minus_load && !handover_load;
+  assign seed_load = trial_load || trial_minus_load || handover_load || reseed_load;
+  assign load_minus       = trial_minus_load || (handover_load && (full_req_q ? half_minus : burst_minus_q))
+                            || (reseed_load && burst_minus_q);
+
+  always_ff @(posedge clk) begin
     if (rst) begin
-      seed_flight_q <= '0;
+      trial_gap_q        <= '0;
+      full_req_q         <= 1'b0;
+      trial_on_q         <= 1'b0;
+      burst_filter_q     <= 1'b0;
+      burst_minus_q      <= 1'b0;
+      seed_offset_wait_q <= 1'b0;
     end else begin
-      seed_flight_q <= {seed_flight_q[0], seed_start};
+      trial_gap_q <= {trial_gap_q[TRIAL_LOAD_GAP-2:0], trial_load};
+      if (trial.start) begin
+        trial_on_q <= 1'b1;
+      end
+      if (trial.seed_valid) begin
+        full_req_q <= 1'b1;
+      end
+
+      // the half is fixed when the buffer is chosen, also for a late own job
+      if (hov_select) begin
+        burst_minus_q  <= half_minus;
+        burst_filter_q <= trial_on_q && !hov_weak_q;
+      end
+
+      if (handover_load) begin
+        full_req_q         <= 1'b0;
+        trial_on_q         <= 1'b0;
+        seed_offset_wait_q <= 1'b1;
+      end
+
+      if (seed_offset_wait_q && chk_valid && chk_epoch == epoch_q) begin
+        seed_offset_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seed_offset_wait_q && chk_valid && chk_epoch == epoch_q) begin
+      seed_offset_q <= chk_offset;
     end
   end
 
@@ -495,19 +655,12 @@ module osd_tap_update #(
   localparam logic signed [ACC_W+1:0] ACC_MAX = (ACC_W + 2)'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [ACC_W+1:0] ACC_MIN = -(ACC_W + 2)'(1 << (ACC_W - 1));
 
-  logic                               seed_load;
-  logic                               reseed_load;
-  logic                               handover_load;
   logic                               grad_write;
   acc_t   [NFILT-1:0][NTAPS-1:0][1:0] acc_step;
   delta_t [NFILT-1:0][NTAPS-1:0][1:0] delta_s;
 
-  assign trial_load    = seed_done && seed_done_kind == KIND_TRIAL;
-  assign handover_load = seed_done && seed_done_kind == KIND_HANDOVER;
-  assign reseed_load   = seed_done && seed_done_kind == KIND_RESEED;
-  assign seed_load     = seed_done;
-  assign grad_write    = delta_valid && delta_epoch == epoch_q && !seed_load;
-  assign delta_s       = delta;
+  assign grad_write = delta_valid && delta_epoch == epoch_q && !seed_load;
+  assign delta_s    = delta;
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
@@ -532,8 +685,8 @@ module osd_tap_update #(
   end
 
   always_ff @(posedge clk) begin
-    if (seed_done) begin
-      acc_q <= seed_taps;
+    if (seed_load) begin
+      acc_q <= load_minus ? buf_minus : buf_plus;
     end else if (grad_write) begin
       acc_q <= acc_step;
     end
@@ -587,9 +740,8 @@ module osd_tap_update #(
         hold_q  <= HOLD_W'(HOLD);
       end
 
-      // The trial taps belong to the next burst, so the previous burst gets
-      // no re-seed after them.
-      if (trial_load) begin
+      // The next burst's trial or seed requests end this burst's re-seeds.
+      if (abort) begin
         in_burst_q <= 1'b0;
       end
 

@@ -56,8 +56,8 @@ module osd_timing #(
   // Burst tag and sideband delay
   // ---------------------------------------------------------------------------
   // The tag toggles at every handover and marks the cycles of each burst for
-  // the tracking loop. A snapshot cycle continues as a guard cycle with a
-  // clear sideband, and its trial mark and index travel apart.
+  // the tracking loop. A snapshot cycle travels with a clear sideband, and
+  // its trial mark and index travel apart to the output register.
   logic burst_tag;
   logic entry_tag;
   logic entry_snap;
@@ -179,7 +179,6 @@ module osd_timing #(
   logic [1:0][3:0][NS-1:0][SMP_W-1:0] trial_hold;
   logic                               hold_low;
   logic                               hold_half;
-  logic                               hold_full;
   logic                               out_snap;
   logic                               out_index;
   logic                               snap_half;
@@ -207,46 +206,29 @@ module osd_timing #(
   // ---------------------------------------------------------------------------
   // Trial replay
   // ---------------------------------------------------------------------------
-  // Replay starts TRIAL_SEED_LAT cycles after the trial seed, snapshot 0 and
-  // 1 at shift 0, then both at shift h.
-  localparam int STEP_W = $clog2(TRIAL_SEED_LAT + TRIAL_CYCLES + 1);
-  localparam int STEP_FIRST = TRIAL_SEED_LAT - 1;
-  localparam int STEP_LAST = STEP_FIRST + TRIAL_CYCLES - 1;
+  // The snapshot leaves at shift 0, and right after snapshot 1 the held
+  // cycles leave again at shift h.
+  logic    replay_first;
+  logic    replay_second_q;
+  logic    replay;
+  logic    item;
+  osd_sb_t replay_sb;
+  osd_sb_t snap_sb;
 
-  logic    [STEP_W-1:0] step;
-  logic                 replay;
-  logic    [       1:0] item;
-  osd_sb_t              replay_sb;
-
-  assign replay = step >= STEP_W'(STEP_FIRST) && step <= STEP_W'(STEP_LAST);
-  assign item   = 2'(step - STEP_W'(STEP_FIRST));
+  assign replay_first = out_snap && out_index && hold_half;
+  assign replay       = replay_first || replay_second_q;
+  assign item         = replay_second_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      step      <= '0;
-      hold_half <= 1'b0;
-      hold_full <= 1'b0;
-      hold_low  <= 1'b0;
+      replay_second_q <= 1'b0;
+      hold_half       <= 1'b0;
+      hold_low        <= 1'b0;
     end else begin
-      // The seed can meet snapshot 1 on the output register, because the
-      // main path is two cycles longer than the seed's lead over the replay.
-      if (trial.seed_valid && (hold_full || (out_snap && out_index && hold_half))) begin
-        step <= STEP_W'(1);
-      end else if (step == STEP_W'(STEP_LAST)) begin
-        step <= '0;
-      end else if (step != '0) begin
-        step <= step + STEP_W'(1);
-      end
-
+      replay_second_q <= replay_first;
+      hold_half       <= out_snap && !out_index;
       if (out_snap && !out_index) begin
-        hold_half <= 1'b1;
-        hold_full <= 1'b0;
-        hold_low  <= !snap_half;
-      end else if (out_snap && out_index) begin
-        hold_full <= hold_half;
-        hold_half <= 1'b0;
-      end else if (step == STEP_W'(STEP_LAST)) begin
-        hold_full <= 1'b0;
+        hold_low <= !snap_half;
       end
     end
   end
@@ -254,10 +236,11 @@ module osd_timing #(
   always_comb begin
     replay_sb       = '0;
     replay_sb.trial = 1'b1;
-    replay_sb.cycle = CYC_W'(item[0]);
-    if (item[1]) begin
-      replay_sb.shift = hold_low ? 2'sd1 : -2'sd1;
-    end
+    replay_sb.cycle = CYC_W'(item);
+    replay_sb.shift = hold_low ? 2'sd1 : -2'sd1;
+    snap_sb         = '0;
+    snap_sb.trial   = 1'b1;
+    snap_sb.cycle   = CYC_W'(index_pipe[LAT_TIMING-2]);
   end
 
   // ---------------------------------------------------------------------------
@@ -270,6 +253,9 @@ module osd_timing #(
     end else if (replay) begin
       out.valid <= 1'b1;
       out.sb    <= replay_sb;
+    end else if (snap_pipe[LAT_TIMING-2]) begin
+      out.valid <= valid_pipe[LAT_TIMING-2];
+      out.sb    <= snap_sb;
     end else begin
       out.valid <= valid_pipe[LAT_TIMING-2];
       out.sb    <= sb_pipe[LAT_TIMING-2];
@@ -277,7 +263,7 @@ module osd_timing #(
   end
 
   always_ff @(posedge clk) begin
-    out_data <= replay ? trial_hold[item[0]] : data_pipe[DATA_REGS-1];
+    out_data <= replay ? trial_hold[item] : data_pipe[DATA_REGS-1];
   end
 
   assign out.x_re = out_data[0];
