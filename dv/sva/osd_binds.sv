@@ -26,6 +26,7 @@ bind osd_top osd_burst_seq_sva u_burst_seq_sva (
     .dly_last        (dly.sb.last),
     .dly_cycle       (dly.sb.cycle),
     .dly_trial       (dly.sb.trial),
+    .trial_start     (trial.start),
     .seed_valid      (trial.seed_valid),
     .trial_enable    (cfg.cfg.trial_enable),
     .ram_read        (u_burst_seq.ram_read),
@@ -99,8 +100,6 @@ bind osd_top osd_timing_sva #(
     .hov_valid   (hov.valid),
     .out_valid   (smp.valid),
     .out_sb      (smp.sb),
-    .seed_valid  (trial.seed_valid),
-    .hold_full   (u_timing.hold_full),
     .track_offset(u_timing.offset),
     .track_centre(u_timing.centre)
 );
@@ -143,6 +142,7 @@ bind osd_top osd_mimo_sva u_mimo_sva (
     .taps_epoch   (taps.epoch),
     .taps_re      (taps.re),
     .use_re       (u_mimo.tap_use_re),
+    .trial_start  (trial.start),
     .trial_decided(trial.decided),
     .trial_shift  (trial.shift),
     .out_valid    (eq.valid),

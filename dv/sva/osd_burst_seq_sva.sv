@@ -26,6 +26,7 @@ module osd_burst_seq_sva
     input logic                  dly_last,
     input logic [     CYC_W-1:0] dly_cycle,
     input logic                  dly_trial,
+    input logic                  trial_start,
     input logic                  seed_valid,
     input logic                  trial_enable,
     input logic                  ram_read,
@@ -157,16 +158,16 @@ module osd_burst_seq_sva
   // ---------------------------------------------------------------------------
   // Half-symbol trial
   // ---------------------------------------------------------------------------
-  // Window cycle 0 reaches the equalizer's window stage LAT_TIMING + 2 cycles
-  // after the handover, and the decision may come T_TRIAL_DECIDE -
-  // T_TRIAL_SEED cycles after the seed, so the handover must follow the seed
-  // by at least SEED_TO_HOV. It comes at most DELAY_CYCLES - T_TRIAL_SEED
-  // cycles after the seed, because window cycle 0 never lies after t0.
-  localparam int EQ_WINDOW_STAGE = 2;
-  localparam int SEED_TO_HOV = T_TRIAL_DECIDE - T_TRIAL_SEED - LAT_TIMING - EQ_WINDOW_STAGE;
+  // The handover chooses its seed HOV_SEED_LAT - 1 cycles after hov.valid,
+  // which must come after the decision at T_TRIAL_DECIDE, so the handover
+  // follows the seed by at least SEED_TO_HOV. It comes at most DELAY_CYCLES -
+  // T_TRIAL_SEED cycles after the seed, because window cycle 0 never lies
+  // after t0.
+  localparam int SEED_TO_HOV = T_TRIAL_DECIDE - T_TRIAL_SEED - (HOV_SEED_LAT - 1) + 1;
   localparam int SEED_TO_HOV_MAX = DELAY_CYCLES - T_TRIAL_SEED;
   localparam int JOB_TO_SNAP = T_SNAP_INTERP - T_JOB_START;
   localparam int JOB_TO_SEED = T_TRIAL_SEED - T_JOB_START;
+  localparam int JOB_TO_START = T_TRIAL_START - T_JOB_START;
 
   logic snap_first;
 
@@ -183,15 +184,18 @@ module osd_burst_seq_sva
       dly_active
   ) ##1 dly_trial && dly_cycle == CYC_W'(1) ##1 !dly_active);
 
-  // Trial seed exactly at t0 + T_TRIAL_SEED, after the burst's snapshot
+  // Trial start exactly at t0 + T_TRIAL_START, with the snapshot after it
+  a_start_cycle :
+  assert property (@(posedge clk) disable iff (rst) trial_start |-> $past(acq_start, JOB_TO_START));
+  a_start_enabled :
+  assert property (@(posedge clk) disable iff (rst) trial_start |-> trial_enable);
+  a_start_snap :
+  assert property (@(posedge clk) disable iff (rst)
+    trial_start |-> ##(T_SNAP_INTERP - T_TRIAL_START) snap_first);
+
+  // Full seed request exactly at t0 + T_TRIAL_SEED
   a_seed_cycle :
   assert property (@(posedge clk) disable iff (rst) seed_valid |-> $past(acq_start, JOB_TO_SEED));
-  a_seed_after_snap :
-  assert property (@(posedge clk) disable iff (rst) seed_valid |-> $past(
-      snap_first, T_TRIAL_SEED - T_SNAP_INTERP
-  ));
-  a_seed_enabled :
-  assert property (@(posedge clk) disable iff (rst) seed_valid |-> trial_enable);
 
   // The decision can reach the equalizer by window cycle 0
   a_seed_in_time :

@@ -13,6 +13,7 @@ module osd_mimo_sva
     input logic        [EPOCH_W-1:0]                       taps_epoch,
     input logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] taps_re,
     input logic signed [  NFILT-1:0][NTAPS-1:0][TAP_W-1:0] use_re,
+    input logic                                            trial_start,
     input logic                                            trial_decided,
     input logic signed [        1:0]                       trial_shift,
     input logic                                            out_valid,
@@ -145,6 +146,35 @@ module osd_mimo_sva
   assert property (@(posedge clk) disable iff (rst)
     out_valid && out_sb.active && !out_sb.first && !out_sb.trial && window_seen
     |-> out_sb.shift == window_shift);
+
+  // ---------------------------------------------------------------------------
+  // Decision ahead of the window
+  // ---------------------------------------------------------------------------
+  // A trial started up to START_TO_WINDOW cycles before window cycle 0 enters
+  // the input has decided, at least DECIDE_MARGIN cycles before.
+  localparam int START_TO_WINDOW = 40;
+  localparam int DECIDE_MARGIN = 2;
+  localparam int AGE_W = 6;
+
+  logic             trial_open;
+  logic [AGE_W-1:0] trial_age;
+
+  osd_trial_watch #(
+      .AGE_W(AGE_W)
+  ) u_trial_watch (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (trial_start),
+      .decided(trial_decided),
+      .open   (trial_open),
+      .age    (trial_age)
+  );
+
+  a_decided_before_window :
+  assert property (@(posedge clk) disable iff (rst)
+    in_valid && in_sb.active && in_sb.first && !in_sb.trial
+    |-> !(trial_open && trial_age <= AGE_W'(START_TO_WINDOW))
+        && !trial_decided && dec_hist[DECIDE_MARGIN-2:0] == '0);
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (rst) out_valid |-> out_sb.shift != -2'sd2);

@@ -22,14 +22,19 @@ module osd_tap_update_sva #(
     // sources taken by the unit, bound by name
     input logic               take_dd,
     input logic               take_cma,
-    input logic               take_rde
+    input logic               take_rde,
+    // seed loads of the unit, bound by name
+    input logic               handover_load,
+    input logic               load_minus,
+    input logic               full_req_q
 );
 
   import osd_pkg::*;
 
   localparam int GRAD_LAT = 7;  // source at the port to tap write
-  localparam int SEED_LAT = 4;  // handover to seed load
-  localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_SEED;  // trial seed to decision
+  localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_START;  // trial start to decision
+  localparam int WINDOW_LAT = 40;  // trial start to its own window cycle 0, at most
+  localparam int AGE_W = 6;
 
   // ---------------------------------------------------------------------------
   // Gradient sources seen at the ports, delayed to their tap write
@@ -62,7 +67,7 @@ module osd_tap_update_sva #(
 
   a_seed_after_handover :
   assert property (@(posedge clk) disable iff (rst)
-    hov.valid |-> ##SEED_LAT taps.load && taps.epoch == $past(
+    hov.valid && full_req_q |-> ##HOV_SEED_LAT taps.load && taps.epoch == $past(
       taps.epoch
   ) + EPOCH_W'(1));
 
@@ -82,19 +87,19 @@ module osd_tap_update_sva #(
   // Source schedule
   // ---------------------------------------------------------------------------
   // The burst format, the radius-directed stop and the first decision-directed
-  // cycle are tracked from the ports. The format changes at the handover seed
-  // load, and the stop and the bound at every handover or re-seed load.
-  logic [SEED_LAT-1:0] hov_pipe;
-  logic [SEED_LAT-1:0] fmt_pipe;
-  logic                burst_qam;
-  logic                rde_stopped;
-  logic                rde_stop_now;
-  logic                eq_burst;
-  logic [   CYC_W-1:0] eq_last;
-  logic [   CYC_W-1:0] reseed_cycle;
-  logic [     CYC_W:0] dd16_base;
-  logic [     CYC_W:0] dd16_base_now;
-  logic [     CYC_W:0] dd16_first;
+  // cycle are tracked from the ports and the unit's handover load. The format
+  // changes at the handover seed load, and the stop and the bound at every
+  // handover or re-seed load.
+  logic             hov_fmt;
+  logic             burst_qam;
+  logic             rde_stopped;
+  logic             rde_stop_now;
+  logic             eq_burst;
+  logic [CYC_W-1:0] eq_last;
+  logic [CYC_W-1:0] reseed_cycle;
+  logic [  CYC_W:0] dd16_base;
+  logic [  CYC_W:0] dd16_base_now;
+  logic [  CYC_W:0] dd16_first;
 
   assign eq_burst = eq.valid && eq.sb.active && !eq.sb.trial;
   assign reseed_cycle = eq_burst ? eq.sb.cycle : eq_last;
@@ -106,13 +111,11 @@ module osd_tap_update_sva #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      hov_pipe    <= '0;
       burst_qam   <= 1'b0;
       rde_stopped <= 1'b0;
       eq_last     <= '0;
       dd16_base   <= (CYC_W + 1)'(T_PAYLOAD);
     end else begin
-      hov_pipe <= {hov_pipe[SEED_LAT-2:0], hov.valid};
       if (take_dd) begin
         rde_stopped <= 1'b1;
       end
@@ -123,8 +126,8 @@ module osd_tap_update_sva #(
         rde_stopped <= 1'b0;
         dd16_base   <= dd16_base_now;
       end
-      if (hov_pipe[SEED_LAT-2]) begin
-        burst_qam   <= fmt_pipe[SEED_LAT-2];
+      if (handover_load) begin
+        burst_qam   <= hov_fmt;
         rde_stopped <= 1'b0;
         eq_last     <= '0;
         dd16_base   <= (CYC_W + 1)'(T_PAYLOAD);
@@ -133,7 +136,9 @@ module osd_tap_update_sva #(
   end
 
   always_ff @(posedge clk) begin
-    fmt_pipe <= {fmt_pipe[SEED_LAT-2:0], hov.sb.fmt};
+    if (hov.valid) begin
+      hov_fmt <= hov.sb.fmt;
+    end
   end
 
   a_one_source :
@@ -167,17 +172,65 @@ module osd_tap_update_sva #(
   // ---------------------------------------------------------------------------
   // Half-symbol trial
   // ---------------------------------------------------------------------------
+  // two loads, each with the next epoch
   a_trial_load :
   assert property (@(posedge clk) disable iff (rst)
-    trial.seed_valid |-> ##TRIAL_SEED_LAT taps.load && taps.epoch == $past(
+    trial.start |-> ##TRIAL_LOAD_LAT taps.load && taps.epoch == $past(
+      taps.epoch
+  ) + EPOCH_W'(1) ##TRIAL_LOAD_GAP taps.load && taps.epoch == $past(
       taps.epoch
   ) + EPOCH_W'(1));
 
-  // the decision is never later than its fixed cycle after the trial seed
+  // the decision comes at its fixed cycle after the trial start
   a_trial_deadline :
   assert property (@(posedge clk) disable iff (rst) trial.decided |-> $past(
-      trial.seed_valid, DECIDE_LAT
+      trial.start, DECIDE_LAT
   ));
+
+  // Window cycle 0 reaches the equalizer input at least two cycles after the
+  // decision of its own trial, which is then never outstanding.
+  logic             trial_open;
+  logic [AGE_W-1:0] trial_age;
+  logic             in_window_first;
+
+  assign in_window_first = in.valid && in.sb.active && in.sb.first && !in.sb.trial;
+
+  osd_trial_watch #(
+      .AGE_W(AGE_W)
+  ) u_trial_watch (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (trial.start),
+      .decided(trial.decided),
+      .open   (trial_open),
+      .age    (trial_age)
+  );
+
+  a_decided_before_window :
+  assert property (@(posedge clk) disable iff (rst)
+    in_window_first |-> !(trial_open && trial_age <= AGE_W'(WINDOW_LAT)) && !trial.decided
+                        && !$past(
+      trial.decided
+  ));
+
+  // The handover load took the minus buffer exactly when the equalizer runs
+  // the burst at shift h.
+  logic handover_seen;
+  logic handover_minus;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      handover_seen <= 1'b0;
+    end else if (handover_load) begin
+      handover_seen  <= 1'b1;
+      handover_minus <= load_minus;
+    end
+  end
+
+  a_handover_half :
+  assert property (@(posedge clk) disable iff (rst)
+    eq.valid && eq.sb.active && eq.sb.first && !eq.sb.trial && handover_seen
+    |-> (eq.sb.shift != '0) == handover_minus);
 
   a_trial_shift_range :
   assert property (@(posedge clk) disable iff (rst) trial.decided |-> trial.shift != -2'sd2);
@@ -210,7 +263,8 @@ module osd_tap_update_sva #(
                     err.y_im, reseed.valid, reseed.epoch, reseed.cycle, reseed.a_re,
                     reseed.a_im, reseed.b_re, reseed.b_im, reseed.confident, hov.sb, hov.acq,
                     taps.re, taps.im, cfg.cfg, trial.a_re, trial.a_im, trial.b_re, trial.b_im,
-                    trial.confident};
+                    trial.confident, trial.seed_valid, trial.pmd_tau, trial.pmd_p1, trial.pmd_p2,
+                    trial.pmd_p3, trial.pmd_weak};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -16,8 +16,6 @@ module osd_timing_sva #(
     input logic                    hov_valid,
     input logic                    out_valid,
     input osd_pkg::osd_sb_t        out_sb,
-    input logic                    seed_valid,
-    input logic                    hold_full,
     input logic signed      [18:0] track_offset,
     input logic signed      [18:0] track_centre
 );
@@ -56,8 +54,8 @@ module osd_timing_sva #(
   a_idle_after_reset :
   assert property (@(posedge clk) disable iff (rst) !settled[LAT_TIMING-1] |-> !out_valid);
 
-  // Fixed latency with the sideband. A snapshot cycle leaves as a guard cycle
-  // with a clear sideband, and replay cycles take the place of guard cycles.
+  // Fixed latency with the sideband. A snapshot cycle leaves as the first
+  // half of the replay, and the second half takes the place of guard cycles.
   osd_sb_t dly_sb_seen;
 
   assign dly_sb_seen = dly_sb.trial ? '0 : dly_sb;
@@ -77,26 +75,24 @@ module osd_timing_sva #(
   // ---------------------------------------------------------------------------
   // Trial replay
   // ---------------------------------------------------------------------------
-  // The seed at t0 + 151 meets snapshot 1 on the output register, so the
-  // hold is full from the cycle after it.
-  a_seed_finds_hold :
-  assert property (@(posedge clk) disable iff (rst) seed_valid |=> hold_full);
-
+  // Both snapshots at shift 0, then both again at shift h
   a_replay_order :
   assert property (@(posedge clk) disable iff (rst)
-    seed_valid |-> ##TRIAL_SEED_LAT
-      out_valid && out_sb.trial && out_sb.cycle == '0 && out_sb.shift == '0 ##1
-      out_valid && out_sb.trial && out_sb.cycle == CYC_W'(1) && out_sb.shift == '0 ##1
+    out_valid && out_sb.trial && out_sb.cycle == '0 && out_sb.shift == '0 ##1
+    out_valid && out_sb.trial && out_sb.cycle == CYC_W'(1) && out_sb.shift == '0 |=>
       out_valid && out_sb.trial && out_sb.cycle == '0 && out_sb.shift != '0 ##1
       out_valid && out_sb.trial && out_sb.cycle == CYC_W'(1) && out_sb.shift == $past(
       out_sb.shift
   ));
 
-  a_replay_after_seed :
+  // The shift 0 half is the interpolated snapshot itself
+  a_replay_from_snapshot :
   assert property (@(posedge clk) disable iff (rst)
-    out_sb.trial && out_sb.cycle == '0 && out_sb.shift == '0 |-> $past(
-      seed_valid, TRIAL_SEED_LAT
-  ));
+    settled[LAT_TIMING-1] && out_sb.trial && out_sb.shift == '0 |-> $past(
+      dly_valid && dly_sb.trial, LAT_TIMING
+  ) && $past(
+      dly_sb.cycle, LAT_TIMING
+  ) == out_sb.cycle);
 
   a_replay_not_active :
   assert property (@(posedge clk) disable iff (rst) out_sb.trial |-> !out_sb.active);
