@@ -10,7 +10,7 @@ MODEL_VLT_INC := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/
 MODEL_CFLAGS  := -O2 -std=gnu11 -Wall -Wextra -I$(MODEL_DIR) -I$(MODEL_VLT_INC)
 MODEL_LDLIBS  := -lm -lpthread
 
-MODEL_CORE    := $(addprefix $(MODEL_DIR)/,osd_model_math.c osd_model_gen.c osd_model_rx.c osd_model_dpi.c)
+MODEL_CORE    := $(addprefix $(MODEL_DIR)/,osd_model_math.c osd_model_gen.c osd_model_rx.c osd_model_pmd.c osd_model_dpi.c)
 MODEL_OBJS    := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_CORE))
 MODEL_HDRS    := $(MODEL_DIR)/osd_model.h
 

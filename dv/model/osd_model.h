@@ -37,7 +37,10 @@ enum {
   OSD_TRUE_S3     = 5,
   OSD_TRUE_PDL    = 6,
   OSD_TRUE_DGD    = 7,
-  OSD_TRUE_START  = 8
+  OSD_TRUE_START  = 8,
+  OSD_TRUE_PSP1   = 9,
+  OSD_TRUE_PSP2   = 10,
+  OSD_TRUE_PSP3   = 11
 };
 
 // -----------------------------------------------------------------------------
@@ -154,6 +157,7 @@ void     osd_render_analog(const osd_burst_t *const *bursts, int count, uint32_t
                            double floor_rms, int64_t first, int len, double *lanes[4]);
 
 // pre-compensation taps
+void     osd_precomp_fit(int p, double cd_ps_nm, double advance_sym, osd_cplx taps[OSD_NTAPS]);
 void     osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]);
 int      osd_precomp_code(int p, double cd_ps_nm, int k, int part);
 
@@ -250,6 +254,10 @@ typedef struct {
   int    oracle_normal;
   int    oracle_freq;
   int    oracle_half;
+
+  // first-order PMD in the seed
+  int    pmd_mode;        // OSD_PMD_OFF, _EXACT or _TRUTH
+  int    trial_score;     // 0 summed output power on the PMD filter, 1 each output on the full seed
 } osd_rx_cfg_t;
 
 typedef struct {
@@ -296,7 +304,16 @@ typedef struct {
   long    ls_count;
   int     acquired;
   int     loss;
+
+  // first-order PMD
+  osd_cplx clk_line[4];     // clock lines C0 .. C3
+  double  pmd_dgd;          // DGD in the seed, symbols
+  double  pmd_p[3];         // principal state in the seed
+  double  pmd_dgd_err;      // against the truth, symbols
+  double  pmd_angle_deg;    // principal state against the truth
 } osd_rx_result_t;
+
+enum { OSD_PMD_OFF = 0, OSD_PMD_EXACT = 1, OSD_PMD_TRUTH = 2 };
 
 void   osd_freq_default(osd_freq_search_t *s);
 double osd_freq_search(const osd_freq_search_t *s, const osd_cplx *sums);
@@ -308,5 +325,17 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
                        const osd_burst_t *truth, osd_rx_result_t *res);
 int  osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res);
 int  osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, osd_rx_result_t *res);
+osd_cplx osd_interp_cubic(const osd_cplx *v, int64_t len, double pos);
+
+// first-order PMD
+void osd_pmd_filters_exact(int p, double cd_ps_nm, double dgd_sym, osd_cplx a[OSD_NTAPS], osd_cplx d[OSD_NTAPS]);
+void osd_pmd_taps(const osd_cplx m[4], const osd_cplx a[OSD_NTAPS], const osd_cplx d[OSD_NTAPS], const double pv[3],
+                  int sign, osd_cplx h[4][OSD_NTAPS]);
+void osd_pmd_estimate_exact(const osd_cplx line[4], double tau, double *dgd_sym, double pv[3]);
+int  osd_pmd_trial(int p, osd_cplx *const in[2], int64_t start, double gain, double tau, int score_mode,
+                   const osd_cplx taps[2][4][OSD_NTAPS], double score[2]);
+void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_cplx m[4], osd_rx_result_t *res,
+                  osd_cplx seed[2][4][OSD_NTAPS], osd_cplx trial[2][4][OSD_NTAPS]);
+void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res);
 
 #endif

@@ -398,6 +398,16 @@ void osd_burst_free(osd_burst_t *b) {
 // -----------------------------------------------------------------------------
 // Truth
 // -----------------------------------------------------------------------------
+// Stokes vector v turned by the channel's rotation up to the given symbol
+static double rotated_state(const osd_burst_t *b, const double v[3], double symbol, int i) {
+  if (b->rot_rad_s == 0.0) return v[i];
+  double angle = b->rot_rad_s * symbol / osd_symbol_rate(b->p);
+  const double *k = b->rot_axis;
+  double cross[3] = {k[1] * v[2] - k[2] * v[1], k[2] * v[0] - k[0] * v[2], k[0] * v[1] - k[1] * v[0]};
+  double dot = k[0] * v[0] + k[1] * v[1] + k[2] * v[2];
+  return v[i] * cos(angle) + cross[i] * sin(angle) + k[i] * dot * (1.0 - cos(angle));
+}
+
 double osd_burst_true(const osd_burst_t *b, int what) {
   double rs = osd_symbol_rate(b->p);
   double pos = (double)b->start_sample + b->frac;
@@ -417,16 +427,21 @@ double osd_burst_true(const osd_burst_t *b, int what) {
     }
     case OSD_TRUE_S1:
     case OSD_TRUE_S2:
-    case OSD_TRUE_S3: {
-      if (b->rot_rad_s == 0.0) return b->normal[what - OSD_TRUE_S1];
+    case OSD_TRUE_S3:
       // state rotated to the middle of the Stokes window (preamble symbol 9 P)
-      double angle = b->rot_rad_s * (9.0 * b->p) / rs;
-      const double *k = b->rot_axis;
-      const double *v = b->normal;
-      double cross[3] = {k[1] * v[2] - k[2] * v[1], k[2] * v[0] - k[0] * v[2], k[0] * v[1] - k[1] * v[0]};
-      double dot = k[0] * v[0] + k[1] * v[1] + k[2] * v[2];
-      int i = what - OSD_TRUE_S1;
-      return v[i] * cos(angle) + cross[i] * sin(angle) + k[i] * dot * (1.0 - cos(angle));
+      return rotated_state(b, b->normal, 9.0 * b->p, what - OSD_TRUE_S1);
+    case OSD_TRUE_PSP1:
+    case OSD_TRUE_PSP2:
+    case OSD_TRUE_PSP3: {
+      // slow principal state at the receiver, rotated to the middle of the clock window
+      osd_cplx u[2] = {conj(b->psp_basis[0][0]), conj(b->psp_basis[0][1])}, v[2], w[2];
+      for (int r = 0; r < 2; r++) v[r] = b->pdl[r][0] * u[0] + b->pdl[r][1] * u[1];
+      for (int r = 0; r < 2; r++) w[r] = b->jones[r][0] * v[0] + b->jones[r][1] * v[1];
+      double s[3];
+      osd_stokes_of(w[0], w[1], s);
+      double n = sqrt(s[0] * s[0] + s[1] * s[1] + s[2] * s[2]);
+      for (int i = 0; i < 3; i++) s[i] /= n;
+      return rotated_state(b, s, 16.0 * b->p, what - OSD_TRUE_PSP1);
     }
     case OSD_TRUE_PDL:
       return b->pdl_db;
@@ -486,7 +501,9 @@ void osd_render_adc(const osd_burst_t *const *bursts, int count, uint32_t seed, 
 // -----------------------------------------------------------------------------
 #define PRECOMP_GRID 4096
 
-void osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]) {
+// The taps also advance the signal by advance_sym symbols, and the cursor is
+// taken on a pulse delayed by the same amount, so a PMD filter keeps unit gain.
+void osd_precomp_fit(int p, double cd_ps_nm, double advance_sym, osd_cplx taps[OSD_NTAPS]) {
   double rs = osd_symbol_rate(p);
   double cd_coef = M_PI * OSD_LAMBDA_M * OSD_LAMBDA_M * (cd_ps_nm * 1e-3) / OSD_LIGHT_M_S;
   osd_cplx a[OSD_NTAPS * OSD_NTAPS];
@@ -500,7 +517,7 @@ void osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]) {
     double f = -1.0 + (g + 0.5) * df;
     double rrc = osd_rrc_amplitude(f);
     double w = rrc * rrc + 1e-3;
-    osd_cplx target = rrc * cexp(-I * cd_coef * (f * rs) * (f * rs));
+    osd_cplx target = rrc * cexp(-I * cd_coef * (f * rs) * (f * rs)) * cexp(2.0 * M_PI * I * f * advance_sym);
     osd_cplx e[OSD_NTAPS];
     for (int k = 0; k < OSD_NTAPS; k++) e[k] = cexp(-I * M_PI * f * (k - 4));
     for (int k = 0; k < OSD_NTAPS; k++) {
@@ -510,16 +527,19 @@ void osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]) {
   }
   osd_solve_cplx(OSD_NTAPS, a, rhs);
 
-  // main cursor of pulse, dispersion and taps at the symbol centre
+  // main cursor of pulse, dispersion, delay and taps at the symbol centre
   osd_cplx cursor = 0.0;
   for (int g = 0; g < PRECOMP_GRID; g++) {
     double f = -1.0 + (g + 0.5) * df;
     osd_cplx resp = 0.0;
     for (int k = 0; k < OSD_NTAPS; k++) resp += rhs[k] * cexp(-I * M_PI * f * (k - 4));
-    cursor += osd_rrc_amplitude(f) * cexp(I * cd_coef * (f * rs) * (f * rs)) * resp * df;
+    cursor += osd_rrc_amplitude(f) * cexp(I * cd_coef * (f * rs) * (f * rs)) * cexp(-2.0 * M_PI * I * f * advance_sym) *
+              resp * df;
   }
   for (int k = 0; k < OSD_NTAPS; k++) taps[k] = rhs[k] / cursor;
 }
+
+void osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]) { osd_precomp_fit(p, cd_ps_nm, 0.0, taps); }
 
 int osd_precomp_code(int p, double cd_ps_nm, int k, int part) {
   osd_cplx taps[OSD_NTAPS];

@@ -53,6 +53,8 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->fb_gain = 1.0 / 32.0;
   cfg->trial_enable = 1;
   cfg->dd_enable = 1;
+  cfg->pmd_mode = OSD_PMD_OFF;
+  cfg->trial_score = 1;
   osd_freq_default(&cfg->frq);
   osd_rx_set_qam_cfg(cfg, OSD_QAM_CFG_RESET);
 }
@@ -141,6 +143,8 @@ static osd_cplx interp(const osd_cplx *v, int64_t len, double pos) {
   double c3 = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
   return c0 * v[i - 1] + c1 * v[i] + c2 * v[i + 1] + c3 * v[i + 2];
 }
+
+osd_cplx osd_interp_cubic(const osd_cplx *v, int64_t len, double pos) { return interp(v, len, pos); }
 
 // windowed sinc over 32 points, for the interpolator study only
 static osd_cplx interp_sinc(const osd_cplx *v, int64_t len, double pos) {
@@ -304,6 +308,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     if (creal(c[0] * cexp(-I * angle)) < 0.0) tau += 0.5;
     tau = fmod(tau, 1.0);
     if (tau < 0) tau += 1.0;
+    for (int k = 0; k < 4; k++) res->clk_line[k] = c[k];
     res->line_level = sqrt(cabs(zc)) / s0_sum;
     res->clk_weak = res->line_level < cfg->clk_line_min;
     res->tau = res->clk_weak ? cfg->ctx_tau : tau;
@@ -376,58 +381,26 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   }
 
   // ---------------------------------------------------------------------------
-  // Seeded taps
+  // Seeded taps, with the PMD filter of each half
   // ---------------------------------------------------------------------------
-  osd_cplx pc[OSD_NTAPS];
-  osd_precomp_taps(p, cfg->cd_ps_nm, pc);
-  for (int k = 0; k < OSD_NTAPS; k++) pc[k] = (round(creal(pc[k]) * 8192.0) + I * round(cimag(pc[k]) * 8192.0)) / 8192.0;
   osd_cplx h[4][OSD_NTAPS];
-  osd_cplx seed[4] = {seed_a, seed_b, -conj(seed_b), conj(seed_a)};
-  for (int f = 0; f < 4; f++)
-    for (int k = 0; k < OSD_NTAPS; k++) h[f][k] = seed[f] * pc[k];
+  osd_cplx seed_taps[2][4][OSD_NTAPS], trial_taps[2][4][OSD_NTAPS];
+  const osd_cplx seed[4] = {seed_a, seed_b, -conj(seed_b), conj(seed_a)};
+  osd_pmd_seed(cfg, truth, seed, res, seed_taps, trial_taps);
   const int stride = p / cfg->ng;
 
   // ---------------------------------------------------------------------------
   // Half-symbol trial on the snapshot of t0 + 4 and t0 + 5
   // ---------------------------------------------------------------------------
-  // The snapshot holds its two cycles only, so lanes whose Farrow or equalizer
-  // window leaves it are not scored.
   int shift = 0;
   if (cfg->trial_enable && !(cfg->oracle_half && truth)) {
-    const int snap = 2 * ns;
-    const double offset = 2.0 * tau;
-    const int other = offset < 1.0 ? 1 : -1;
-    osd_cplx *raw = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)snap);
-    osd_cplx *held[2];
-    for (int pol = 0; pol < 2; pol++) {
-      held[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)snap);
-      for (int i = 0; i < snap; i++) raw[i] = in[pol][(t0 + 4) * ns + i - first];
-      for (int i = 0; i < snap; i++) held[pol][i] = gain * interp(raw, snap, i + offset);
-    }
-    double score[2] = {0.0, 0.0};
-    for (int pass = 0; pass < 2; pass++) {
-      int s = pass ? other : 0;
-      for (int cyc = 0; cyc < 2; cyc++)
-        for (int l = 0; l < p; l++) {
-          if ((cyc == 0 && l < 3) || (cyc == 1 && l > p - 5)) continue;
-          int n = cyc * p + l;
-          osd_cplx out[2] = {0, 0};
-          for (int k = 0; k < OSD_NTAPS; k++) {
-            int m = 2 * n + 4 - k + s;
-            out[0] += h[0][k] * held[0][m] + h[1][k] * held[1][m];
-            out[1] += h[2][k] * held[0][m] + h[3][k] * held[1][m];
-          }
-          for (int r = 0; r < 2; r++) score[pass] += fabs(creal(out[r] * conj(out[r])) - 1.0);
-        }
-    }
+    double score[2];
+    shift = osd_pmd_trial(p, in, (t0 + 4) * ns - first, gain, tau, cfg->trial_score, trial_taps, score);
     res->trial_d0 = score[0];
     res->trial_dh = score[1];
-    if (score[1] < score[0]) shift = other;
     res->trial_done = 1;
-    free(raw);
-    free(held[0]);
-    free(held[1]);
   }
+  memcpy(h, seed_taps[shift != 0], sizeof(h));
   res->shift = shift;
 
   // ---------------------------------------------------------------------------
@@ -816,6 +789,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     for (int a = 0; a < 3; a++) dot += res->normal[a] * truth->normal[a];
     res->normal_err_deg = acos(fmin(1.0, fabs(dot))) * 180.0 / M_PI;
     res->tau_err = wrap_half(tau + shift / 2.0 - osd_burst_true(truth, OSD_TRUE_TAU));
+    osd_pmd_judge(truth, res);
     double pos0 = (double)(truth->start_sample - win0) + truth->frac;
     double first_true = (pos0 - 2.0 * tau - shift) / 2.0;
     double reach = 0.6 + truth->dgd_sym / 2.0;

@@ -72,6 +72,8 @@ typedef struct {
   int      dd_delay;
   int      rde_delay;
   int      verbose;
+  int      pmd_mode;
+  int      trial_score;
 } settings_t;
 
 typedef struct {
@@ -155,7 +157,9 @@ static void run_one(int index, record_t *rec) {
   if (cfg.frq_set) rx.frq = cfg.frq;
   rx.oracle_normal = cfg.oracle_normal;
   rx.oracle_freq = cfg.oracle_freq;
-  rx.oracle_half = cfg.oracle_half;
+  rx.oracle_half = cfg.oracle_half || cfg.pmd_mode == OSD_PMD_TRUTH;
+  if (cfg.pmd_mode >= 0) rx.pmd_mode = cfg.pmd_mode;
+  if (cfg.trial_score >= 0) rx.trial_score = cfg.trial_score;
   rx.trial_enable = !cfg.trial_off;
   rx.interp_sinc = cfg.interp_sinc;
   rx.adapt_off = cfg.adapt_off;
@@ -226,6 +230,9 @@ static double percentile(double *sorted, int n, double q) {
 static double summarize(const char *title, int *members, int n) {
   double *ferr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
   double *nerr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
+  double *perr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
+  double d2 = 0.0;
+  int np = 0;
   int acquired = 0, detected = 0, sync = 0, slipped = 0, weak = 0, confident = 0, placed_out = 0;
   int shifted = 0, half_wrong = 0, freq_out = 0;
   int lost[OSD_LOSS_CAUSES] = {0};
@@ -266,10 +273,13 @@ static double summarize(const char *title, int *members, int n) {
     ferr[nf++] = fabs(r->freq_err_hz);
     f2 += r->freq_err_hz * r->freq_err_hz;
     nerr[nn++] = r->normal_err_deg;
+    d2 += r->pmd_dgd_err * r->pmd_dgd_err;
+    if (records[members[i]].dgd > 0.0) perr[np++] = r->pmd_angle_deg;
     n2 += r->normal_err_deg * r->normal_err_deg;
   }
   qsort(ferr, (size_t)nf, sizeof(double), cmp_double);
   qsort(nerr, (size_t)nn, sizeof(double), cmp_double);
+  qsort(perr, (size_t)np, sizeof(double), cmp_double);
   double rate = n ? (double)acquired / n : 0.0;
   printf("%s\n", title);
   printf("  bursts                  %d\n", n);
@@ -298,8 +308,16 @@ static double summarize(const char *title, int *members, int n) {
   printf("  normal error rms        %.3f deg\n", nn ? sqrt(n2 / nn) : 0.0);
   printf("  normal error 99 %%       %.3f deg\n", percentile(nerr, nn, 0.99));
   printf("  normal error max        %.3f deg\n", nn ? nerr[nn - 1] : 0.0);
+  if (cfg.pmd_mode > 0) {
+    double a2 = 0.0;
+    for (int i = 0; i < np; i++) a2 += perr[i] * perr[i];
+    printf("  PMD DGD error rms       %.4f symbol\n", nn ? sqrt(d2 / nn) : 0.0);
+    printf("  PMD state error rms     %.2f deg\n", np ? sqrt(a2 / np) : 0.0);
+    printf("  PMD state error 99 %%    %.2f deg\n", percentile(perr, np, 0.99));
+  }
   free(ferr);
   free(nerr);
+  free(perr);
   return rate;
 }
 
@@ -402,6 +420,8 @@ static void usage(void) {
           "          [--window first,last] [--nco cycle]\n"
           "  truth in place of an estimate:\n"
           "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
+          "          [-P] first-order PMD in the seed, with the clock phase and half symbol\n"
+          "  PMD in the seed: [--pmd 0|1|2] off, estimate, truth  [--trial-score 0|1] summed power, each output\n"
           "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
           "          [--rde-cycles n] [--bps-half n]\n"
           "  payload studies: [--rotation rad_per_s] [--no-dd] radius-directed error to the end,\n"
@@ -438,6 +458,7 @@ int main(int argc, char **argv) {
   cfg.cma_fast_cycles = -1;
   cfg.qam_cfg = OSD_QAM_CFG_RESET;
   cfg.rde_shift = cfg.dd16_shift = cfg.rde_cycles = cfg.bps_half = -1;
+  cfg.pmd_mode = cfg.trial_score = -1;
   osd_freq_default(&cfg.frq);
 
   int esn0_set = 0;
@@ -468,6 +489,9 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-Q")) cfg.oracle_freq = 1;
     else if (!strcmp(a, "-U")) cfg.oracle_half = 1;
     else if (!strcmp(a, "-X")) cfg.trial_off = 1;
+    else if (!strcmp(a, "-P")) cfg.pmd_mode = OSD_PMD_TRUTH;
+    else if (!strcmp(a, "--pmd")) cfg.pmd_mode = atoi(v), bad = cfg.pmd_mode < 0 || cfg.pmd_mode > 2, i++;
+    else if (!strcmp(a, "--trial-score")) cfg.trial_score = atoi(v), bad = cfg.trial_score < 0 || cfg.trial_score > 1, i++;
     else if (!strcmp(a, "-V")) cfg.vv_half = atoi(v), i++;
     else if (!strcmp(a, "-G")) cfg.fb_gain = atof(v), i++;
     else if (!strcmp(a, "-E")) cfg.even_split = 1;

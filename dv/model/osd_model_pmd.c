@@ -1,0 +1,146 @@
+// =============================================================================
+// osd_model_pmd.c : first-order PMD estimate, seed and trial
+// =============================================================================
+
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "osd_model.h"
+
+// -----------------------------------------------------------------------------
+// Filter pair in double precision
+// -----------------------------------------------------------------------------
+// a and d are half the sum and half the difference of the pre-compensation
+// advanced and delayed by DGD / 2, each fitted over the nine taps on its own.
+void osd_pmd_filters_exact(int p, double cd_ps_nm, double dgd_sym, osd_cplx a[OSD_NTAPS], osd_cplx d[OSD_NTAPS]) {
+  osd_cplx advance[OSD_NTAPS], delay[OSD_NTAPS];
+  osd_precomp_fit(p, cd_ps_nm, dgd_sym / 2.0, advance);
+  osd_precomp_fit(p, cd_ps_nm, -dgd_sym / 2.0, delay);
+  for (int k = 0; k < OSD_NTAPS; k++) {
+    a[k] = (advance[k] + delay[k]) / 2.0;
+    d[k] = (advance[k] - delay[k]) / 2.0;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Taps m (a I + sign d (p . sigma)), m in row order xx, xy, yx, yy
+// -----------------------------------------------------------------------------
+void osd_pmd_taps(const osd_cplx m[4], const osd_cplx a[OSD_NTAPS], const osd_cplx d[OSD_NTAPS], const double pv[3],
+                  int sign, osd_cplx h[4][OSD_NTAPS]) {
+  // p . sigma with sigma3 the Pauli Y matrix, as in the Stokes mapping
+  const osd_cplx ps[4] = {pv[0], pv[1] - I * pv[2], pv[1] + I * pv[2], -pv[0]};
+  osd_cplx mp[4];
+  for (int r = 0; r < 2; r++)
+    for (int c = 0; c < 2; c++) mp[2 * r + c] = m[2 * r] * ps[c] + m[2 * r + 1] * ps[2 + c];
+  for (int f = 0; f < 4; f++)
+    for (int k = 0; k < OSD_NTAPS; k++) h[f][k] = m[f] * a[k] + sign * mp[f] * d[k];
+}
+
+// -----------------------------------------------------------------------------
+// Estimate from the clock lines, double precision
+// -----------------------------------------------------------------------------
+// The lines are turned by the clock phase of the chosen half, so the trace is
+// cos(pi DGD) and the vector part j sin(pi DGD) p.
+void osd_pmd_estimate_exact(const osd_cplx line[4], double tau, double *dgd_sym, double pv[3]) {
+  osd_cplx turn = cexp(-2.0 * M_PI * I * tau);
+  double trace = fabs(creal(line[0] * turn));
+  double v[3], norm = 0.0;
+  for (int i = 0; i < 3; i++) {
+    v[i] = cimag(line[i + 1] * turn);
+    norm += v[i] * v[i];
+  }
+  norm = sqrt(norm);
+  *dgd_sym = atan2(norm, trace) / M_PI;
+  for (int i = 0; i < 3; i++) pv[i] = norm > 0.0 ? v[i] / norm : (i == 0);
+}
+
+// -----------------------------------------------------------------------------
+// Half-symbol trial on the held snapshot of t0 + 4 and t0 + 5
+// -----------------------------------------------------------------------------
+// The snapshot holds its two cycles only, so lanes whose Farrow or equalizer
+// window leaves it are not scored. Score 0 is the dispersion of the output
+// power summed over both polarizations, score 1 that of each output.
+int osd_pmd_trial(int p, osd_cplx *const in[2], int64_t start, double gain, double tau, int score_mode,
+                  const osd_cplx taps[2][4][OSD_NTAPS], double score[2]) {
+  const int ns = 2 * p;
+  const int snap = 2 * ns;
+  const double offset = 2.0 * tau;
+  const int other = offset < 1.0 ? 1 : -1;
+  osd_cplx *raw = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)snap);
+  osd_cplx *held[2];
+  for (int pol = 0; pol < 2; pol++) {
+    held[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)snap);
+    for (int i = 0; i < snap; i++) raw[i] = in[pol][start + i];
+    for (int i = 0; i < snap; i++) held[pol][i] = gain * osd_interp_cubic(raw, snap, i + offset);
+  }
+
+  score[0] = score[1] = 0.0;
+  for (int pass = 0; pass < 2; pass++) {
+    const int s = pass ? other : 0;
+    const osd_cplx(*h)[OSD_NTAPS] = taps[pass];
+    for (int cyc = 0; cyc < 2; cyc++)
+      for (int l = 0; l < p; l++) {
+        if ((cyc == 0 && l < 3) || (cyc == 1 && l > p - 5)) continue;
+        int n = cyc * p + l;
+        osd_cplx out[2] = {0, 0};
+        for (int k = 0; k < OSD_NTAPS; k++) {
+          int m = 2 * n + 4 - k + s;
+          out[0] += h[0][k] * held[0][m] + h[1][k] * held[1][m];
+          out[1] += h[2][k] * held[0][m] + h[3][k] * held[1][m];
+        }
+        double px = creal(out[0] * conj(out[0])), py = creal(out[1] * conj(out[1]));
+        score[pass] += score_mode ? fabs(px - 1.0) + fabs(py - 1.0) : fabs(px + py - 2.0);
+      }
+  }
+  free(raw);
+  free(held[0]);
+  free(held[1]);
+  return score[1] < score[0] ? other : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Seed and trial taps of a burst
+// -----------------------------------------------------------------------------
+// seed[s] is the handover seed and trial[s] the trial filter at shift 0 (s = 0)
+// and at the other half (s = 1), whose reading of the clock lines is -Omega.
+void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_cplx m[4], osd_rx_result_t *res,
+                  osd_cplx seed[2][4][OSD_NTAPS], osd_cplx trial[2][4][OSD_NTAPS]) {
+  osd_cplx pc[OSD_NTAPS], a[OSD_NTAPS], d[OSD_NTAPS];
+  osd_precomp_taps(cfg->p, cfg->cd_ps_nm, pc);
+  for (int k = 0; k < OSD_NTAPS; k++) {
+    pc[k] = (round(creal(pc[k]) * 8192.0) + I * round(cimag(pc[k]) * 8192.0)) / 8192.0;
+    a[k] = pc[k];
+    d[k] = 0.0;
+  }
+  double pv[3] = {1.0, 0.0, 0.0};
+  double dgd = 0.0;
+
+  if (cfg->pmd_mode == OSD_PMD_TRUTH && truth) {
+    dgd = osd_burst_true(truth, OSD_TRUE_DGD);
+    for (int i = 0; i < 3; i++) pv[i] = osd_burst_true(truth, OSD_TRUE_PSP1 + i);
+  } else if (cfg->pmd_mode == OSD_PMD_EXACT && !res->clk_weak) {
+    osd_pmd_estimate_exact(res->clk_line, res->tau, &dgd, pv);
+  }
+  if (cfg->pmd_mode != OSD_PMD_OFF && dgd > 0.0) osd_pmd_filters_exact(cfg->p, cfg->cd_ps_nm, dgd, a, d);
+  res->pmd_dgd = dgd;
+  for (int i = 0; i < 3; i++) res->pmd_p[i] = pv[i];
+
+  const osd_cplx identity[4] = {1.0, 0.0, 0.0, 1.0};
+  for (int s = 0; s < 2; s++) {
+    osd_pmd_taps(m, a, d, pv, s ? -1 : 1, seed[s]);
+    osd_pmd_taps(cfg->trial_score ? m : identity, a, d, pv, s ? -1 : 1, trial[s]);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Estimate in the seed against the channel
+// -----------------------------------------------------------------------------
+// The other half reads -Omega, so the state is compared with the sign of the
+// half that the trial chose.
+void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res) {
+  double sign = res->shift ? -1.0 : 1.0, dot = 0.0;
+  for (int i = 0; i < 3; i++) dot += sign * res->pmd_p[i] * osd_burst_true(truth, OSD_TRUE_PSP1 + i);
+  res->pmd_dgd_err = res->pmd_dgd - osd_burst_true(truth, OSD_TRUE_DGD);
+  res->pmd_angle_deg = acos(fmax(-1.0, fmin(1.0, dot))) * 180.0 / M_PI;
+}
