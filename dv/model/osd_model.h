@@ -258,6 +258,7 @@ typedef struct {
   // first-order PMD in the seed
   int    pmd_mode;        // OSD_PMD_OFF, _EXACT or _TRUTH
   int    trial_score;     // 0 summed output power on the PMD filter, 1 each output on the full seed
+  int    offset_fix;      // OSD_FIX_NONE, _ESTIMATE or _CONTEXT
 } osd_rx_cfg_t;
 
 typedef struct {
@@ -315,6 +316,9 @@ typedef struct {
 
 enum { OSD_PMD_OFF = 0, OSD_PMD_EXACT = 1, OSD_PMD_TRUTH = 2 };
 
+// correction of the PMD rotation and the dispersion group delay at the offset
+enum { OSD_FIX_NONE = 0, OSD_FIX_ESTIMATE = 1, OSD_FIX_CONTEXT = 2 };
+
 void   osd_freq_default(osd_freq_search_t *s);
 double osd_freq_search(const osd_freq_search_t *s, const osd_cplx *sums);
 void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p);
@@ -337,5 +341,7 @@ int  osd_pmd_trial(int p, osd_cplx *const in[2], int64_t start, double gain, dou
 void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_cplx m[4], osd_rx_result_t *res,
                   osd_cplx seed[2][4][OSD_NTAPS], osd_cplx trial[2][4][OSD_NTAPS]);
 void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res);
+double osd_pmd_offset_fix(const osd_rx_result_t *res, int shift, double f_turns, int p, double cd_ps_nm,
+                          osd_cplx h[4][OSD_NTAPS]);
 
 #endif

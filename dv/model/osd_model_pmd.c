@@ -144,3 +144,30 @@ void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res) {
   res->pmd_dgd_err = res->pmd_dgd - osd_burst_true(truth, OSD_TRUE_DGD);
   res->pmd_angle_deg = acos(fmax(-1.0, fmin(1.0, dot))) * 180.0 / M_PI;
 }
+
+// -----------------------------------------------------------------------------
+// Correction at the frequency offset
+// -----------------------------------------------------------------------------
+// The seed is centred on the oscillator, so at an offset f it leaves the
+// rotation exp(j pi f Omega . sigma) and the dispersion group delay at f.
+// The taps are right-multiplied by the inverse rotation, and the returned
+// step in samples moves the interpolator by the group delay.
+double osd_pmd_offset_fix(const osd_rx_result_t *res, int shift, double f_turns, int p, double cd_ps_nm,
+                          osd_cplx h[4][OSD_NTAPS]) {
+  double alpha = M_PI * f_turns * res->pmd_dgd * (shift ? -1.0 : 1.0);
+  const double *pv = res->pmd_p;
+  const osd_cplx ps[4] = {pv[0], pv[1] - I * pv[2], pv[1] + I * pv[2], -pv[0]};
+  osd_cplx rot[4];
+  for (int i = 0; i < 4; i++) rot[i] = (i == 0 || i == 3 ? cos(alpha) : 0.0) - I * sin(alpha) * ps[i];
+  for (int k = 0; k < OSD_NTAPS; k++)
+    for (int r = 0; r < 2; r++) {
+      osd_cplx u = h[2 * r][k], v = h[2 * r + 1][k];
+      h[2 * r][k] = u * rot[0] + v * rot[2];
+      h[2 * r + 1][k] = u * rot[1] + v * rot[3];
+    }
+
+  double rs = osd_symbol_rate(p);
+  double delay_s = OSD_LAMBDA_M * OSD_LAMBDA_M * (cd_ps_nm * 1e-3) * (f_turns * rs) / OSD_LIGHT_M_S;
+  const char *sign = getenv("OSD_GD_SIGN");
+  return (sign ? atof(sign) : 1.0) * 2.0 * delay_s * rs;
+}

@@ -186,6 +186,15 @@ static int loss_cause(const osd_rx_result_t *res, const osd_burst_t *truth) {
   return OSD_LOSS_CONVERGENCE;
 }
 
+static void farrow(const osd_rx_cfg_t *cfg, osd_cplx *const in[2], int64_t len, double base, double gain, int from,
+                   int to, osd_cplx *z[2]) {
+  for (int pol = 0; pol < 2; pol++)
+    for (int m = from; m < to; m++) {
+      double pos = base + m;
+      z[pol][m] = gain * (cfg->interp_sinc ? interp_sinc(in[pol], len, pos) : interp(in[pol], len, pos));
+    }
+}
+
 void osd_rx_run(const osd_rx_cfg_t *cfg, int length, int8_t *const lanes[4], int64_t first, int len,
                 const osd_burst_t *truth, osd_rx_result_t *res) {
   double *analog[4];
@@ -372,13 +381,9 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   // ---------------------------------------------------------------------------
   const int zoff = 8;
   const int zlen = nwin * ns + 16;
-  for (int pol = 0; pol < 2; pol++) {
-    z[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)zlen);
-    for (int m = 0; m < zlen; m++) {
-      double pos = (double)(win0 - first) + (m - zoff) + 2.0 * tau;
-      z[pol][m] = gain * (cfg->interp_sinc ? interp_sinc(in[pol], len, pos) : interp(in[pol], len, pos));
-    }
-  }
+  double farrow_base = (double)(win0 - first) - zoff + 2.0 * tau;
+  for (int pol = 0; pol < 2; pol++) z[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)zlen);
+  farrow(cfg, in, len, farrow_base, gain, 0, zlen, z);
 
   // ---------------------------------------------------------------------------
   // Seeded taps, with the PMD filter of each half
@@ -469,6 +474,14 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   for (int c = 0; c < nwin; c++) {
     for (int f = 0; f < 4; f++)
       for (int k = 0; k < OSD_NTAPS; k++) h[f][k] += pending[c][f][k];
+
+    // PMD rotation and group delay at the frequency offset, once it is known
+    if (cfg->offset_fix && c == (cfg->offset_fix == OSD_FIX_CONTEXT ? 0 : nco_valid)) {
+      double f_turns = cfg->offset_fix == OSD_FIX_CONTEXT && truth ? osd_burst_true(truth, OSD_TRUE_FREQ) : res->freq_est;
+      farrow_base += osd_pmd_offset_fix(res, shift, f_turns, p, cfg->cd_ps_nm, h);
+      int from = 2 * c * p + zoff - 8;
+      farrow(cfg, in, len, farrow_base, gain, from < 0 ? 0 : from, zlen, z);
+    }
 
     // butterfly at the burst's shift
     for (int l = 0; l < p; l++) {

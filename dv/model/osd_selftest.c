@@ -54,7 +54,8 @@ static double lane_power(const osd_burst_t *b, int lane, int lo, int hi) {
   return acc / (hi - lo);
 }
 
-static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) {
+// ISI of pulse, dispersion and taps, the pulse delayed by delay_sym symbols
+static double isi_delayed_db(int p, double cd, double delay_sym, const osd_cplx taps[OSD_NTAPS], double *cursor) {
   double rs = osd_symbol_rate(p);
   double coef = M_PI * OSD_LAMBDA_M * OSD_LAMBDA_M * (cd * 1e-3) / OSD_LIGHT_M_S;
   double main2 = 0.0, rest = 0.0;
@@ -65,15 +66,21 @@ static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) {
       double f = -1.0 + (g + 0.5) * 2.0 / grid;
       osd_cplx resp = 0.0;
       for (int k = 0; k < OSD_NTAPS; k++) resp += taps[k] * cexp(-I * M_PI * f * (k - 4));
-      r += osd_rrc_amplitude(f) * cexp(I * coef * (f * rs) * (f * rs)) * resp * cexp(2.0 * M_PI * I * f * n) *
-           (2.0 / grid);
+      r += osd_rrc_amplitude(f) * cexp(I * coef * (f * rs) * (f * rs)) * resp *
+           cexp(2.0 * M_PI * I * f * (n - delay_sym)) * (2.0 / grid);
     }
     double m = creal(r * conj(r));
-    if (n == 0) main2 = m;
-    else rest += m;
+    if (n == 0) {
+      main2 = m;
+      if (cursor) *cursor = cabs(r);
+    } else {
+      rest += m;
+    }
   }
   return 10.0 * log10(rest / main2);
 }
+
+static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) { return isi_delayed_db(p, cd, 0.0, taps, NULL); }
 
 // -----------------------------------------------------------------------------
 // Sequences
@@ -441,6 +448,68 @@ static void test_receiver(void) {
   osd_burst_free(&a);
 }
 
+// -----------------------------------------------------------------------------
+// First-order PMD: filter pair, seed and estimate
+// -----------------------------------------------------------------------------
+static void rx_burst(osd_burst_t *b, const osd_rx_cfg_t *cfg, osd_rx_result_t *r) {
+  int ns = 2 * b->p;
+  int64_t first = (b->start_sample / ns - 40) * ns;
+  int len = (b->length + 88) * ns;
+  int8_t *lanes[4];
+  for (int i = 0; i < 4; i++) lanes[i] = (int8_t *)malloc((size_t)len);
+  const osd_burst_t *list[1] = {b};
+  osd_burst_generate(b);
+  osd_render_adc(list, 1, 5, b->floor_rms, first, len, lanes);
+  osd_rx_run(cfg, b->length, lanes, first, len, b, r);
+  for (int i = 0; i < 4; i++) free(lanes[i]);
+}
+
+static void test_pmd(void) {
+  // the slow state is delayed by DGD / 2 and sees a + d, the fast one a - d
+  osd_cplx a[OSD_NTAPS], d[OSD_NTAPS], slow[OSD_NTAPS], fast[OSD_NTAPS];
+  double worst = -99.0, gain_err = 0.0;
+  for (int i = 1; i <= 4; i++) {
+    double dgd = 0.125 * i, cursor;
+    osd_pmd_filters_exact(64, 340.0, dgd, a, d);
+    for (int k = 0; k < OSD_NTAPS; k++) {
+      slow[k] = a[k] + d[k];
+      fast[k] = a[k] - d[k];
+    }
+    worst = fmax(worst, isi_delayed_db(64, 340.0, dgd / 2.0, slow, &cursor));
+    gain_err = fmax(gain_err, fabs(cursor - 1.0));
+    worst = fmax(worst, isi_delayed_db(64, 340.0, -dgd / 2.0, fast, &cursor));
+    gain_err = fmax(gain_err, fabs(cursor - 1.0));
+  }
+  check(worst < -25.0, "PMD filter pair: ISI of each state to 0.5", "%.1f dB", worst);
+  check(gain_err < 1e-6, "PMD filter pair: unit cursor", "%.2e", gain_err);
+
+  // seed alone on a noiseless burst at half a symbol with an even split
+  osd_burst_t b;
+  osd_rx_cfg_t cfg;
+  osd_rx_result_t off, on;
+  double snr_gain = 0.0, snr_on = 0.0;
+  for (int i = 0; i < 2; i++) {
+    burst_init(&b, 64, 64, 300.0, 41 + i);
+    b.dgd_sym = 0.5;
+    b.psp_set = 1;
+    b.psp[0] = 0.0;
+    b.psp[1] = i ? 0.6 : 1.0;
+    b.psp[2] = i ? 0.8 : 0.0;
+    osd_rx_default_cfg(&cfg, 64);
+    cfg.adapt_off = 1;
+    cfg.oracle_normal = cfg.oracle_freq = cfg.oracle_half = 1;
+    cfg.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
+    rx_burst(&b, &cfg, &off);
+    cfg.pmd_mode = OSD_PMD_TRUTH;
+    rx_burst(&b, &cfg, &on);
+    snr_gain = i ? fmin(snr_gain, on.eff_snr_db - off.eff_snr_db) : on.eff_snr_db - off.eff_snr_db;
+    snr_on = i ? fmin(snr_on, on.eff_snr_db) : on.eff_snr_db;
+    osd_burst_free(&b);
+  }
+  check(snr_on > 22.0, "true Omega seed inverts DGD 0.5, seed alone", "%.2f dB", snr_on);
+  check(snr_gain > 10.0, "true Omega seed gain over no PMD seed", "%.2f dB", snr_gain);
+}
+
 int main(void) {
   test_sequences();
   test_payload();
@@ -450,6 +519,7 @@ int main(void) {
   test_dpi();
   test_freq_search();
   test_receiver();
+  test_pmd();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -74,6 +74,8 @@ typedef struct {
   int      verbose;
   int      pmd_mode;
   int      trial_score;
+  int      offset_fix;
+  int      offset_fixed;
 } settings_t;
 
 typedef struct {
@@ -106,6 +108,7 @@ static void run_one(int index, record_t *rec) {
   b.esn0_db = cfg.esn0_db;
   b.power_db = (osd_rng_uniform(&rng) - 0.5) * cfg.spread_db;
   b.freq_hz = (2.0 * osd_rng_uniform(&rng) - 1.0) * cfg.freq_max_hz;
+  if (cfg.offset_fixed) b.freq_hz = cfg.freq_max_hz;
   b.linewidth_hz = cfg.linewidth_hz;
   b.dgd_sym = cfg.dgd_fixed ? cfg.dgd_max : osd_rng_uniform(&rng) * cfg.dgd_max;
   b.pdl_db = cfg.pdl_db;
@@ -160,6 +163,7 @@ static void run_one(int index, record_t *rec) {
   rx.oracle_half = cfg.oracle_half || cfg.pmd_mode == OSD_PMD_TRUTH;
   if (cfg.pmd_mode >= 0) rx.pmd_mode = cfg.pmd_mode;
   if (cfg.trial_score >= 0) rx.trial_score = cfg.trial_score;
+  rx.offset_fix = cfg.offset_fix;
   rx.trial_enable = !cfg.trial_off;
   rx.interp_sinc = cfg.interp_sinc;
   rx.adapt_off = cfg.adapt_off;
@@ -422,6 +426,8 @@ static void usage(void) {
           "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
           "          [-P] first-order PMD in the seed, with the clock phase and half symbol\n"
           "  PMD in the seed: [--pmd 0|1|2] off, estimate, truth  [--trial-score 0|1] summed power, each output\n"
+          "          [--offset hz] every burst at this offset  [--offset-fix 0|1|2] PMD rotation and group delay\n"
+          "          at the offset not corrected, corrected from the estimate, or from the context (true offset)\n"
           "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
           "          [--rde-cycles n] [--bps-half n]\n"
           "  payload studies: [--rotation rad_per_s] [--no-dd] radius-directed error to the end,\n"
@@ -490,6 +496,8 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-U")) cfg.oracle_half = 1;
     else if (!strcmp(a, "-X")) cfg.trial_off = 1;
     else if (!strcmp(a, "-P")) cfg.pmd_mode = OSD_PMD_TRUTH;
+    else if (!strcmp(a, "--offset")) cfg.freq_max_hz = atof(v), cfg.offset_fixed = 1, i++;
+    else if (!strcmp(a, "--offset-fix")) cfg.offset_fix = atoi(v), bad = cfg.offset_fix < 0 || cfg.offset_fix > 2, i++;
     else if (!strcmp(a, "--pmd")) cfg.pmd_mode = atoi(v), bad = cfg.pmd_mode < 0 || cfg.pmd_mode > 2, i++;
     else if (!strcmp(a, "--trial-score")) cfg.trial_score = atoi(v), bad = cfg.trial_score < 0 || cfg.trial_score > 1, i++;
     else if (!strcmp(a, "-V")) cfg.vv_half = atoi(v), i++;
