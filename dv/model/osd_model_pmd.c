@@ -168,6 +168,5 @@ double osd_pmd_offset_fix(const osd_rx_result_t *res, int shift, double f_turns,
 
   double rs = osd_symbol_rate(p);
   double delay_s = OSD_LAMBDA_M * OSD_LAMBDA_M * (cd_ps_nm * 1e-3) * (f_turns * rs) / OSD_LIGHT_M_S;
-  const char *sign = getenv("OSD_GD_SIGN");
-  return (sign ? atof(sign) : 1.0) * 2.0 * delay_s * rs;
+  return 2.0 * delay_s * rs;
 }
