@@ -259,6 +259,7 @@ typedef struct {
   int    pmd_mode;        // OSD_PMD_OFF, _EXACT or _TRUTH
   int    trial_score;     // 0 summed output power on the PMD filter, 1 each output on the full seed
   int    offset_fix;      // OSD_FIX_NONE, _ESTIMATE or _CONTEXT
+  int    pmd_table;       // filters from the tap update's table and seed engine, else exact
 } osd_rx_cfg_t;
 
 typedef struct {
@@ -340,6 +341,9 @@ int  osd_pmd_trial(int p, osd_cplx *const in[2], int64_t start, double gain, dou
                    const osd_cplx taps[2][4][OSD_NTAPS], double score[2]);
 void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_cplx m[4], osd_rx_result_t *res,
                   osd_cplx seed[2][4][OSD_NTAPS], osd_cplx trial[2][4][OSD_NTAPS]);
+void osd_pmd_table_entry(int i, int a[3], int d[3]);
+void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const int precomp[OSD_NTAPS][2],
+                         int taps[2][4][OSD_NTAPS][2]);
 void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res);
 double osd_pmd_offset_fix(const osd_rx_result_t *res, int shift, double f_turns, int p, double cd_ps_nm,
                           osd_cplx h[4][OSD_NTAPS]);

@@ -76,6 +76,7 @@ typedef struct {
   int      trial_score;
   int      offset_fix;
   int      offset_fixed;
+  int      pmd_table;
 } settings_t;
 
 typedef struct {
@@ -164,6 +165,7 @@ static void run_one(int index, record_t *rec) {
   if (cfg.pmd_mode >= 0) rx.pmd_mode = cfg.pmd_mode;
   if (cfg.trial_score >= 0) rx.trial_score = cfg.trial_score;
   rx.offset_fix = cfg.offset_fix;
+  if (cfg.pmd_table >= 0) rx.pmd_table = cfg.pmd_table;
   rx.trial_enable = !cfg.trial_off;
   rx.interp_sinc = cfg.interp_sinc;
   rx.adapt_off = cfg.adapt_off;
@@ -426,6 +428,7 @@ static void usage(void) {
           "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
           "          [-P] first-order PMD in the seed, with the clock phase and half symbol\n"
           "  PMD in the seed: [--pmd 0|1|2] off, estimate, truth  [--trial-score 0|1] summed power, each output\n"
+          "          [--pmd-table 0|1] exact filters, or the tap update's table and seed engine\n"
           "          [--offset hz] every burst at this offset  [--offset-fix 0|1|2] PMD rotation and group delay\n"
           "          at the offset not corrected, corrected from the estimate, or from the context (true offset)\n"
           "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
@@ -464,7 +467,7 @@ int main(int argc, char **argv) {
   cfg.cma_fast_cycles = -1;
   cfg.qam_cfg = OSD_QAM_CFG_RESET;
   cfg.rde_shift = cfg.dd16_shift = cfg.rde_cycles = cfg.bps_half = -1;
-  cfg.pmd_mode = cfg.trial_score = -1;
+  cfg.pmd_mode = cfg.trial_score = cfg.pmd_table = -1;
   osd_freq_default(&cfg.frq);
 
   int esn0_set = 0;
@@ -496,6 +499,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-U")) cfg.oracle_half = 1;
     else if (!strcmp(a, "-X")) cfg.trial_off = 1;
     else if (!strcmp(a, "-P")) cfg.pmd_mode = OSD_PMD_TRUTH;
+    else if (!strcmp(a, "--pmd-table")) cfg.pmd_table = atoi(v), bad = cfg.pmd_table < 0 || cfg.pmd_table > 1, i++;
     else if (!strcmp(a, "--offset")) cfg.freq_max_hz = atof(v), cfg.offset_fixed = 1, i++;
     else if (!strcmp(a, "--offset-fix")) cfg.offset_fix = atoi(v), bad = cfg.offset_fix < 0 || cfg.offset_fix > 2, i++;
     else if (!strcmp(a, "--pmd")) cfg.pmd_mode = atoi(v), bad = cfg.pmd_mode < 0 || cfg.pmd_mode > 2, i++;
