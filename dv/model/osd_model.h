@@ -260,6 +260,7 @@ typedef struct {
   int    trial_score;     // 0 summed output power on the PMD filter, 1 each output on the full seed
   int    offset_fix;      // OSD_FIX_NONE, _ESTIMATE or _CONTEXT
   int    pmd_table;       // filters from the tap update's table and seed engine, else exact
+  int    estimates_only;  // stops after the seed, for estimator studies
 } osd_rx_cfg_t;
 
 typedef struct {
@@ -309,13 +310,19 @@ typedef struct {
 
   // first-order PMD
   osd_cplx clk_line[4];     // clock lines C0 .. C3
+  double  pmd_entry[8];     // Rxx, Ryy, Re Rxy, Im Rxy, Qxx, Qyy, Re Qxy, Im Qxy
+  double  pmd_power;        // sum of abs(x)^2 + abs(y)^2 over the same samples
+  int     pmd_tau_code;     // estimate of the timing unit, LSB 2^-8 symbol
+  int     pmd_p_code[3];    // 1.0 = 16384
   double  pmd_dgd;          // DGD in the seed, symbols
   double  pmd_p[3];         // principal state in the seed
   double  pmd_dgd_err;      // against the truth, symbols
-  double  pmd_angle_deg;    // principal state against the truth
+  double  pmd_angle_deg;    // principal state in the seed against the truth
+  double  pmd_est_angle_deg; // the same on the half of the clock phase
 } osd_rx_result_t;
 
-enum { OSD_PMD_OFF = 0, OSD_PMD_EXACT = 1, OSD_PMD_TRUTH = 2 };
+enum { OSD_PMD_OFF = 0, OSD_PMD_EXACT = 1, OSD_PMD_TRUTH = 2, OSD_PMD_FIXED = 3 };
+#define OSD_PMD_ENTRIES 8
 
 // correction of the PMD rotation and the dispersion group delay at the offset
 enum { OSD_FIX_NONE = 0, OSD_FIX_ESTIMATE = 1, OSD_FIX_CONTEXT = 2 };
@@ -342,6 +349,9 @@ int  osd_pmd_trial(int p, osd_cplx *const in[2], int64_t start, double gain, dou
 void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_cplx m[4], osd_rx_result_t *res,
                   osd_cplx seed[2][4][OSD_NTAPS], osd_cplx trial[2][4][OSD_NTAPS]);
 void osd_pmd_table_entry(int i, int a[3], int d[3]);
+void osd_pmd_line_entries(const osd_cplx *x, const osd_cplx *y, int64_t start, int cycles, int p,
+                          osd_rx_result_t *res);
+void osd_pmd_estimate_fixed(const osd_rx_result_t *res, int *tau_code, int p_code[3]);
 void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const int precomp[OSD_NTAPS][2],
                          int taps[2][4][OSD_NTAPS][2]);
 void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res);

@@ -8,6 +8,13 @@
 
 #include "osd_model.h"
 
+static int64_t floor_shift(int64_t v, int n) { return v >= 0 ? v >> n : -((-v + (1LL << n) - 1) >> n); }
+
+static int64_t saturate(int64_t v, int bits) {
+  int64_t top = (1LL << (bits - 1)) - 1;
+  return v > top ? top : (v < -top - 1 ? -top - 1 : v);
+}
+
 // -----------------------------------------------------------------------------
 // Filter pair in double precision
 // -----------------------------------------------------------------------------
@@ -65,13 +72,6 @@ void osd_pmd_table_entry(int i, int a[3], int d[3]) {
 // -----------------------------------------------------------------------------
 // Seed engine of the tap update, bit exact
 // -----------------------------------------------------------------------------
-static int64_t floor_shift(int64_t v, int n) { return v >= 0 ? v >> n : -((-v + (1LL << n) - 1) >> n); }
-
-static int64_t saturate(int64_t v, int bits) {
-  int64_t top = (1LL << (bits - 1)) - 1;
-  return v > top ? top : (v < -top - 1 ? -top - 1 : v);
-}
-
 // m and pv in Jones codes (1.0 = 16384) as re, im pairs, precomp in tap codes,
 // taps[s] for the plus (s = 0) and minus (s = 1) buffers in tap codes
 void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const int precomp[OSD_NTAPS][2],
@@ -158,6 +158,134 @@ void osd_pmd_estimate_exact(const osd_cplx line[4], double tau, double *dgd_sym,
   norm = sqrt(norm);
   *dgd_sym = atan2(norm, trace) / M_PI;
   for (int i = 0; i < 3; i++) pv[i] = norm > 0.0 ? v[i] / norm : (i == 0);
+}
+
+// -----------------------------------------------------------------------------
+// Line matrix entries of the timing unit
+// -----------------------------------------------------------------------------
+// Samples 0 to P - 1 of each cycle from start, with sample P as the partner of
+// P - 1. The quadrature entries keep the upper cross term, as the hardware.
+void osd_pmd_line_entries(const osd_cplx *x, const osd_cplx *y, int64_t start, int cycles, int p,
+                          osd_rx_result_t *res) {
+  double e[OSD_PMD_ENTRIES] = {0};
+  double power = 0.0;
+  for (int c = 0; c < cycles; c++)
+    for (int l = 0; l < p; l++) {
+      int64_t i = start + 2LL * p * c + l;
+      double sign = (l & 1) ? -1.0 : 1.0;
+      osd_cplx xa = x[i], ya = y[i], xb = x[i + 1], yb = y[i + 1];
+      osd_cplx rxy = xa * conj(ya), qxy = xa * conj(yb);
+      e[0] += sign * creal(xa * conj(xa));
+      e[1] += sign * creal(ya * conj(ya));
+      e[2] += sign * creal(rxy);
+      e[3] += sign * cimag(rxy);
+      e[4] += sign * creal(xa * conj(xb));
+      e[5] += sign * creal(ya * conj(yb));
+      e[6] += sign * creal(qxy);
+      e[7] += sign * cimag(qxy);
+      power += creal(xa * conj(xa) + ya * conj(ya));
+    }
+  memcpy(res->pmd_entry, e, sizeof(e));
+  res->pmd_power = power;
+}
+
+// -----------------------------------------------------------------------------
+// Estimate of the timing unit, bit exact from the line entries
+// -----------------------------------------------------------------------------
+static const int cordic_atan[8] = {8192, 4836, 2555, 1297, 651, 326, 163, 81};
+
+static int64_t wrap_bits(int64_t v, int bits) {
+  int64_t span = 1LL << bits;
+  v &= span - 1;
+  return v >= span / 2 ? v - span : v;
+}
+
+// vectoring (mode 1) leaves the angle of (x, y) in z, rotation (mode 0) turns
+// (x, y) by the 16-bit angle a
+static void cordic(int vectoring, int64_t *x, int64_t *y, int a, int64_t *z_out) {
+  int64_t z = 0, u = *x, v = *y;
+  if (vectoring) {
+    if (u < 0) {
+      u = ~u;
+      v = ~v;
+      z = 0x8000;
+    }
+  } else {
+    int q = (((a >> 14) & 3) + ((a >> 13) & 1)) & 3;
+    int64_t t;
+    switch (q) {
+      case 1: t = u; u = ~v; v = t; break;
+      case 2: u = ~u; v = ~v; break;
+      case 3: t = u; u = v; v = ~t; break;
+      default: break;
+    }
+    z = wrap_bits(a, 14);
+  }
+  for (int i = 0; i < 8; i++) {
+    int d = vectoring ? (v < 0 ? 1 : -1) : (z >= 0 ? 1 : -1);
+    int64_t nu = u - d * (v >> i);
+    int64_t nv = v + d * (u >> i);
+    u = wrap_bits(nu, 30);
+    v = wrap_bits(nv, 30);
+    z -= d * cordic_atan[i];
+  }
+  *x = u;
+  *y = v;
+  if (z_out) *z_out = wrap_bits(z, 16);
+}
+
+void osd_pmd_estimate_fixed(const osd_rx_result_t *res, int *tau_code, int p_code[3]) {
+  // normalization of the entries to 16 bits with one bit of headroom
+  int shift = 0;
+  while (floor(res->pmd_power / ldexp(1.0, shift)) >= 16384.0) shift++;
+  int64_t n[OSD_PMD_ENTRIES];
+  for (int k = 0; k < OSD_PMD_ENTRIES; k++) n[k] = saturate((int64_t)floor(res->pmd_entry[k] / ldexp(1.0, shift)), 16);
+
+  // line components (re, im) in 17 bits, times 2^7
+  int64_t line[4][2] = {{n[0] + n[1], n[4] + n[5]},
+                        {n[0] - n[1], n[4] - n[5]},
+                        {2 * n[2], 2 * n[6]},
+                        {-2 * n[3], -2 * n[7]}};
+  int phase = (int)(lround(res->tau * 65536.0) & 0xFFFF);
+  int minus_psi = ~phase & 0xFFFF;
+  int64_t u[4], w;
+  for (int c = 0; c < 4; c++) {
+    int64_t xr = line[c][0] * 128, yr = line[c][1] * 128;
+    cordic(0, &xr, &yr, minus_psi, NULL);
+    u[c] = c ? yr : xr;
+  }
+  w = u[0];
+
+  // gain passes and vectoring of v
+  int64_t u3 = u[3], zero = 0, r12 = u[1], y12 = u[2], phi, chi, theta;
+  cordic(0, &u3, &zero, 0, NULL);
+  cordic(1, &r12, &y12, 0, &phi);
+  int64_t w2 = w, wy = 0;
+  cordic(0, &w2, &wy, 0, NULL);
+  int64_t r = r12, y3 = u3;
+  cordic(1, &r, &y3, 0, &chi);
+  int64_t w3 = w2;
+  wy = 0;
+  cordic(0, &w3, &wy, 0, NULL);
+  int64_t g1 = 1546707, g2 = 0;
+  cordic(0, &g1, &g2, (int)(chi & 0xFFFF), NULL);
+  int64_t tx = w3 < 0 ? ~w3 : w3, ty = r;
+  cordic(1, &tx, &ty, 0, &theta);
+  int64_t e1 = g1, e2 = 0, e3 = g2, e3y = 0;
+  cordic(0, &e1, &e2, (int)(phi & 0xFFFF), NULL);
+  cordic(0, &e3, &e3y, 0, NULL);
+
+  if (res->clk_weak) {
+    *tau_code = 0;
+    p_code[0] = 16384;
+    p_code[1] = p_code[2] = 0;
+    return;
+  }
+  int64_t t = (theta + 64) >> 7;
+  *tau_code = (int)(t < 0 ? 0 : (t > 128 ? 128 : t));
+  p_code[0] = (int)((e1 + 128) >> 8);
+  p_code[1] = (int)((e2 + 128) >> 8);
+  p_code[2] = (int)((e3 + 128) >> 8);
 }
 
 // -----------------------------------------------------------------------------
@@ -251,6 +379,10 @@ void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_c
     for (int i = 0; i < 3; i++) pv[i] = osd_burst_true(truth, OSD_TRUE_PSP1 + i);
   } else if (cfg->pmd_mode == OSD_PMD_EXACT && !res->clk_weak) {
     osd_pmd_estimate_exact(res->clk_line, res->tau, &dgd, pv);
+  } else if (cfg->pmd_mode == OSD_PMD_FIXED) {
+    osd_pmd_estimate_fixed(res, &res->pmd_tau_code, res->pmd_p_code);
+    dgd = res->pmd_tau_code / 256.0;
+    for (int i = 0; i < 3; i++) pv[i] = res->pmd_p_code[i] / 16384.0;
   }
   res->pmd_dgd = dgd;
   for (int i = 0; i < 3; i++) res->pmd_p[i] = pv[i];
@@ -271,13 +403,21 @@ void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_c
 // -----------------------------------------------------------------------------
 // Estimate in the seed against the channel
 // -----------------------------------------------------------------------------
-// The other half reads -Omega, so the state is compared with the sign of the
-// half that the trial chose.
+// The other half reads -Omega, so the state in the seed is compared with the
+// sign of the half that the trial chose, and the estimate itself with the
+// sign of the half of its clock phase.
+static double state_angle(const osd_burst_t *truth, const double pv[3], double sign) {
+  double dot = 0.0;
+  for (int i = 0; i < 3; i++) dot += sign * pv[i] * osd_burst_true(truth, OSD_TRUE_PSP1 + i);
+  return acos(fmax(-1.0, fmin(1.0, dot))) * 180.0 / M_PI;
+}
+
 void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res) {
-  double sign = res->shift ? -1.0 : 1.0, dot = 0.0;
-  for (int i = 0; i < 3; i++) dot += sign * res->pmd_p[i] * osd_burst_true(truth, OSD_TRUE_PSP1 + i);
+  double phase_err = res->tau - osd_burst_true(truth, OSD_TRUE_TAU);
+  phase_err -= round(phase_err);
   res->pmd_dgd_err = res->pmd_dgd - osd_burst_true(truth, OSD_TRUE_DGD);
-  res->pmd_angle_deg = acos(fmax(-1.0, fmin(1.0, dot))) * 180.0 / M_PI;
+  res->pmd_angle_deg = state_angle(truth, res->pmd_p, res->shift ? -1.0 : 1.0);
+  res->pmd_est_angle_deg = state_angle(truth, res->pmd_p, fabs(phase_err) > 0.25 ? -1.0 : 1.0);
 }
 
 // -----------------------------------------------------------------------------

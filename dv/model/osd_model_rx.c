@@ -322,6 +322,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     res->clk_weak = res->line_level < cfg->clk_line_min;
     res->tau = res->clk_weak ? cfg->ctx_tau : tau;
   }
+  osd_pmd_line_entries(x, y, (t0 + 2) * ns - first, 29, p, res);
   if (cfg->oracle_half && truth) res->tau = osd_burst_true(truth, OSD_TRUE_TAU);
   double tau = res->tau;
 
@@ -407,6 +408,10 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   }
   memcpy(h, seed_taps[shift != 0], sizeof(h));
   res->shift = shift;
+  if (cfg->estimates_only) {
+    if (truth) osd_pmd_judge(truth, res);
+    goto done;
+  }
 
   // ---------------------------------------------------------------------------
   // Per-burst state

@@ -77,6 +77,7 @@ typedef struct {
   int      offset_fix;
   int      offset_fixed;
   int      pmd_table;
+  int      estimates_only;
 } settings_t;
 
 typedef struct {
@@ -166,6 +167,7 @@ static void run_one(int index, record_t *rec) {
   if (cfg.trial_score >= 0) rx.trial_score = cfg.trial_score;
   rx.offset_fix = cfg.offset_fix;
   if (cfg.pmd_table >= 0) rx.pmd_table = cfg.pmd_table;
+  rx.estimates_only = cfg.estimates_only;
   rx.trial_enable = !cfg.trial_off;
   rx.interp_sinc = cfg.interp_sinc;
   rx.adapt_off = cfg.adapt_off;
@@ -237,8 +239,9 @@ static double summarize(const char *title, int *members, int n) {
   double *ferr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
   double *nerr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
   double *perr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
-  double d2 = 0.0;
-  int np = 0;
+  double *eerr = (double *)malloc(sizeof(double) * (size_t)(n + 1));
+  double d2 = 0.0, d1 = 0.0;
+  int np = 0, pmd_weak = 0;
   int acquired = 0, detected = 0, sync = 0, slipped = 0, weak = 0, confident = 0, placed_out = 0;
   int shifted = 0, half_wrong = 0, freq_out = 0;
   int lost[OSD_LOSS_CAUSES] = {0};
@@ -280,12 +283,18 @@ static double summarize(const char *title, int *members, int n) {
     f2 += r->freq_err_hz * r->freq_err_hz;
     nerr[nn++] = r->normal_err_deg;
     d2 += r->pmd_dgd_err * r->pmd_dgd_err;
-    if (records[members[i]].dgd > 0.0) perr[np++] = r->pmd_angle_deg;
+    d1 += r->pmd_dgd_err;
+    pmd_weak += r->clk_weak;
+    if (records[members[i]].dgd > 0.0) {
+      eerr[np] = r->pmd_est_angle_deg;
+      perr[np++] = r->pmd_angle_deg;
+    }
     n2 += r->normal_err_deg * r->normal_err_deg;
   }
   qsort(ferr, (size_t)nf, sizeof(double), cmp_double);
   qsort(nerr, (size_t)nn, sizeof(double), cmp_double);
   qsort(perr, (size_t)np, sizeof(double), cmp_double);
+  qsort(eerr, (size_t)np, sizeof(double), cmp_double);
   double rate = n ? (double)acquired / n : 0.0;
   printf("%s\n", title);
   printf("  bursts                  %d\n", n);
@@ -315,15 +324,22 @@ static double summarize(const char *title, int *members, int n) {
   printf("  normal error 99 %%       %.3f deg\n", percentile(nerr, nn, 0.99));
   printf("  normal error max        %.3f deg\n", nn ? nerr[nn - 1] : 0.0);
   if (cfg.pmd_mode > 0) {
-    double a2 = 0.0;
-    for (int i = 0; i < np; i++) a2 += perr[i] * perr[i];
-    printf("  PMD DGD error rms       %.4f symbol\n", nn ? sqrt(d2 / nn) : 0.0);
-    printf("  PMD state error rms     %.2f deg\n", np ? sqrt(a2 / np) : 0.0);
-    printf("  PMD state error 99 %%    %.2f deg\n", percentile(perr, np, 0.99));
+    double a2 = 0.0, e2 = 0.0;
+    for (int i = 0; i < np; i++) {
+      a2 += perr[i] * perr[i];
+      e2 += eerr[i] * eerr[i];
+    }
+    printf("  PMD DGD error rms, mean %.4f, %.4f symbol\n", nn ? sqrt(d2 / nn) : 0.0, nn ? d1 / nn : 0.0);
+    printf("  PMD state error rms     %.2f deg estimate, %.2f deg seed\n", np ? sqrt(e2 / np) : 0.0,
+           np ? sqrt(a2 / np) : 0.0);
+    printf("  PMD state error 99 %%    %.2f deg estimate, %.2f deg seed\n", percentile(eerr, np, 0.99),
+           percentile(perr, np, 0.99));
+    printf("  PMD lines weak          %d\n", pmd_weak);
   }
   free(ferr);
   free(nerr);
   free(perr);
+  free(eerr);
   return rate;
 }
 
@@ -427,8 +443,9 @@ static void usage(void) {
           "  truth in place of an estimate:\n"
           "          [-T] normal  [-Q] frequency  [-U] clock phase with the half symbol\n"
           "          [-P] first-order PMD in the seed, with the clock phase and half symbol\n"
-          "  PMD in the seed: [--pmd 0|1|2] off, estimate, truth  [--trial-score 0|1] summed power, each output\n"
+          "  PMD in the seed: [--pmd 0|1|2|3] off, exact estimate, truth, fixed-point estimate  [--trial-score 0|1] summed power, each output\n"
           "          [--pmd-table 0|1] exact filters, or the tap update's table and seed engine\n"
+          "          [--estimates-only] receiver stops after the seed and the trial\n"
           "          [--offset hz] every burst at this offset  [--offset-fix 0|1|2] PMD rotation and group delay\n"
           "          at the offset not corrected, corrected from the estimate, or from the context (true offset)\n"
           "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
@@ -500,9 +517,10 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "-X")) cfg.trial_off = 1;
     else if (!strcmp(a, "-P")) cfg.pmd_mode = OSD_PMD_TRUTH;
     else if (!strcmp(a, "--pmd-table")) cfg.pmd_table = atoi(v), bad = cfg.pmd_table < 0 || cfg.pmd_table > 1, i++;
+    else if (!strcmp(a, "--estimates-only")) cfg.estimates_only = 1;
     else if (!strcmp(a, "--offset")) cfg.freq_max_hz = atof(v), cfg.offset_fixed = 1, i++;
     else if (!strcmp(a, "--offset-fix")) cfg.offset_fix = atoi(v), bad = cfg.offset_fix < 0 || cfg.offset_fix > 2, i++;
-    else if (!strcmp(a, "--pmd")) cfg.pmd_mode = atoi(v), bad = cfg.pmd_mode < 0 || cfg.pmd_mode > 2, i++;
+    else if (!strcmp(a, "--pmd")) cfg.pmd_mode = atoi(v), bad = cfg.pmd_mode < 0 || cfg.pmd_mode > 3, i++;
     else if (!strcmp(a, "--trial-score")) cfg.trial_score = atoi(v), bad = cfg.trial_score < 0 || cfg.trial_score > 1, i++;
     else if (!strcmp(a, "-V")) cfg.vv_half = atoi(v), i++;
     else if (!strcmp(a, "-G")) cfg.fb_gain = atof(v), i++;
