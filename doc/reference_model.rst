@@ -177,6 +177,12 @@ The codes of ``osd_model_true`` are given in the following table.
      - DGD in symbols
    * - 8
      - start symbol time (start_sample + frac) / 2
+   * - 9 to 11
+     - unit Stokes vector (s1, s2, s3) of the slow principal state at the
+       receiver, the state delayed by DGD / 2 seen through the PDL and the
+       Jones matrix, rotated to preamble symbol 16P under rotation, so that
+       Omega = DGD (s1, s2, s3) in the convention of section 5.4 of the
+       architecture
 
 5. Pre-compensation taps
 ========================
@@ -402,7 +408,7 @@ alone loses a burst at Es/N0 7 dB.
    * - convergence
      - any other loss (bad first block, noise above 1.0 or BER above 0.1)
 
-Three switches of ``osd_stats`` put the truth in place of an estimate, so that
+The switches of ``osd_stats`` put the truth in place of an estimate, so that
 the share of each cause can also be measured by difference. The switches are
 listed in the following table.
 
@@ -419,6 +425,10 @@ listed in the following table.
      - clock phase including the half symbol, trial skipped, shift 0
    * - ``-X``
      - no truth, but the trial is skipped (shift 0)
+   * - ``-P``
+     - first-order PMD (DGD and principal state, codes 7 and 9 to 11 of
+       section 4) in the seed, with the clock phase and the half symbol of
+       ``-U``, the filter pair fitted in double precision (7.10)
 
 The frequency search can be set with ``--lags``, ``--weights``,
 ``--coarse``, ``--fine``, ``--window`` and ``--nco``, and the CMA schedule
@@ -428,9 +438,9 @@ shares). ``--dump`` writes the per-cycle lag sums
 of every burst, and ``--replay`` runs the frequency search alone on such a
 file, which is how the search was swept.
 
-The options of the following table serve the floor study of 7.7 and the
-DP-16QAM runs. The study switches change the model only and have no
-counterpart in the hardware.
+The options of the following table serve the floor study of 7.7, the
+DP-16QAM runs and the PMD studies of 7.10 to 7.13. The study switches change
+the model only and have no counterpart in the hardware.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +481,22 @@ counterpart in the hardware.
    * - ``--rde-delay``, ``--dd-delay``
      - loop delay of the radius-directed error, and of the
        decision-directed error
+   * - ``--pmd``
+     - PMD in the seed: 0 none, 1 the double-precision estimate from the
+       clock lines, 2 the truth (as ``-P`` without the true half symbol)
+   * - ``--pmd-table``
+     - 1 builds the seed with the filter table and the seed engine of the
+       tap update section, 0 with the filter pair fitted in double precision
+   * - ``--trial-score``
+     - 0 scores the output power summed over both polarizations on the PMD
+       filter alone, 1 each output on the full seed
+   * - ``--offset``
+     - every burst at this frequency offset in Hz, in place of a uniform
+       draw
+   * - ``--offset-fix``
+     - PMD rotation and dispersion group delay at the offset (7.13) left
+       alone (0), corrected at ``T_NCO_VALID`` from the estimate (1), or
+       from the seed on with the true offset (2)
 
 7. Targets and results
 ======================
@@ -562,6 +588,9 @@ chosen on seeds 101 to 120 only, as listed in the following table.
    * - 101 to 104, 112
      - as listed in 7.9
      - second DP-16QAM study
+   * - 101, 102, 103, 111, 112
+     - as listed in 7.10
+     - PMD seed with the true Omega
 
 7.2 Frequency search
 --------------------
@@ -1440,6 +1469,117 @@ not the estimates.
 A preamble schedule of its own for DP-16QAM, a fast radius-directed phase,
 CMA in the payload and a radius-directed mode to the end of the burst were
 therefore not adopted.
+
+7.10 First-order PMD with the true Omega
+----------------------------------------
+
+The architecture adds first-order PMD to the seed (section 5.4 of the
+architecture). Before the estimate was modelled, the gain of a seed that
+holds the true Omega was measured with the switch ``-P``. The seed then
+holds the channel's DGD and slow principal state (truth codes 7 and 9 to 11),
+together with the true clock phase and half symbol of ``-U``, so the trial
+is skipped. The taps are a[k] J^-1 + d[k] J^-1 (p . sigma), where a and d
+are half the sum and half the difference of the pre-compensation advanced
+and delayed by DGD / 2. Each of the two is fitted over the nine taps in
+double precision like the pre-compensation of section 5, with the main
+cursor of the pulse delayed by the same amount set to one. Every other
+estimate is the receiver's own. The runs use the settings of 6.3 and the
+tuning seeds given with each table, and each run with ``-P`` is compared
+with the same bursts without it. 1,000 DP-QPSK bursts took 17 s of wall time
+with ``-j 4`` on an idle machine and about 60 s on the loaded machine of
+these runs, which set the run sizes below.
+
+The acquisition runs are given in the following table. The DP-QPSK runs
+(``osd_stats -n 20000 -s 101`` and ``osd_stats -n 1000 -s 102 -d 0.5 -D -E``)
+take the channels of ``model-stats`` and ``model-dgd``, and the DP-16QAM run
+(``osd_stats -q -e 14 -n 5000 -s 101``) that of ``model-stats16``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed without PMD
+     - Seed with the true Omega (``-P``)
+   * - DP-QPSK, 7 dB, 20,000 bursts, seed 101
+     - 18,887 (94.44%)
+     - 19,854 (99.27%)
+   * - the same, worst DGD decile
+     - 1,417 (70.85%)
+     - 1,947 (97.35%)
+   * - DP-QPSK, 7 dB, DGD 0.5 with an even split, 1,000 bursts, seed 102
+     - 586 (58.6%)
+     - 928 (92.8%)
+   * - DP-16QAM, 14 dB, 5,000 bursts, seed 101
+     - not yet run on seed 101 (96.8% on seed 1, 7.8)
+     - 4,999 (99.98%)
+   * - the same, worst DGD decile
+     - not yet run (79.8% on seed 1, 7.8)
+     - 500 (100%)
+
+With the true Omega the DP-QPSK losses of seed 101 fall from 1,113 to 146
+bursts. The frequency estimate gains most, because the fourth-power lag
+sums are taken on outputs that no longer mix the two polarizations. The
+bursts more than 40 MHz off fall from 499 to 55, and the frequency loss by
+rule from 261 to 1. What remains is the normal (74 bursts, the Stokes fit
+does not depend on the seed) and slips (71 bursts). DP-16QAM with the true Omega loses
+one burst of 5,000, to a slip. At half a symbol with an
+even split the true Omega lifts seed 102 from 58.6% to 92.8%, and 70 of the
+72 bursts it still loses are lost to the normal, which the Stokes fit gets
+wrong at that DGD. The runs with ``-P`` also take the true half symbol. The share of the half symbol alone (``-U`` without ``-P``) is
+not yet measured on these seeds.
+
+The penalty runs are given in the following table. The DP-QPSK run is that
+of 7.6 (``osd_stats -n 60 -l 512 -s 111 -L 500e3 -Q -U -T -e E``, with
+``-P`` added), and the DP-16QAM run is that of ``model-penalty16`` on tuning
+seed 112 (``osd_stats -q -n 300 -l 128 -w 0 -d 0.25 -s 112 -L 500e3 -e E``).
+The penalty is taken at BER 1e-3 by ``osd_ber_theory.py`` as in 7.1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - BER without PMD
+     - BER with ``-P``
+     - Penalty without, with
+   * - DP-QPSK, 9.5, 10.0, 10.5, 11.0 dB
+     - 2.61e-3, 1.61e-3, 9.38e-4, 5.31e-4
+     - 2.44e-3, 1.49e-3, 8.58e-4, 4.72e-4
+     - 0.64 dB, 0.56 dB
+   * - DP-16QAM, 16, 17, 18, 19, 20 dB
+     - 6.20e-3, 3.10e-3, 1.45e-3, 6.32e-4, 2.62e-4
+     - 5.93e-3, 2.91e-3, 1.32e-3, 5.57e-4, 2.23e-4
+     - 1.91 dB, 1.78 dB
+
+The true Omega gains 0.08 dB for DP-QPSK, which brings the model within the
+0.6 dB target, and 0.13 dB for DP-16QAM, where the floor of 7.7 keeps the
+penalty well above the 1.0 dB target. The effective SNR at 19 dB rises from
+17.16 to 17.25 dB.
+
+Tracking was run on 50 bursts of 4,095 cycles at 1 Mrad/s, 1 dB above the
+acquisition points, in the channel of ``model-stats`` otherwise
+(``osd_stats -q -e 15 -n 50 -l 4095 -s 103 --rotation 1e6`` and
+``osd_stats -e 8 -n 50 -l 4095 -s 103 --rotation 1e6``), with the results of
+the following table. A burst counts as held by the rule of 6.4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Held without PMD
+     - Held with ``-P``
+     - Effective SNR without, with
+   * - DP-16QAM, 15 dB, seed 103
+     - 48 of 50
+     - 48 of 50
+     - 13.68 dB, 13.68 dB
+   * - DP-QPSK, 8 dB, seed 103
+     - not yet measured
+     - not yet measured
+     - not yet measured
+
+Over 4,095 cycles the taps converge whatever the seed, so the true Omega
+changes neither the count nor the effective SNR of the DP-16QAM bursts. Both
+lost bursts slip under the rotation.
 
 8. Limitations
 ==============

@@ -50,27 +50,27 @@ model-stats16: $(MODEL_BUILD)/osd_stats
 MODEL_BER16_ESN0 ?= 17 18 19 20 21
 MODEL_BER16_OPTS ?= -q -n 100 -l 512 -s 1 -L 500e3 --qam-cfg $(MODEL_QAM_CFG)
 
-model-ber16: $(MODEL_BUILD)/osd_stats
+model-ber16: $(MODEL_BUILD)/osd_stats $(PYTHON)
 	rm -f $(MODEL_BUILD)/ber16.txt
 	for e in $(MODEL_BER16_ESN0); do \
 	  $(MODEL_BUILD)/osd_stats $(MODEL_BER16_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
 	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/ber16.txt; \
 	done
 	cat $(MODEL_BUILD)/ber16.txt
-	python3 $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/ber16.txt 1.0 qam16
+	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/ber16.txt 1.0 qam16
 
 # DP-16QAM penalty at the top-level penalty test's channel (nominal power, DGD up to 0.25, 128 cycles)
 MODEL_PEN16_ESN0 ?= 16 17 18 19 20
 MODEL_PEN16_OPTS ?= -q -n 300 -l 128 -w 0 -d 0.25 -s 1 -L 500e3 --qam-cfg $(MODEL_QAM_CFG)
 
-model-penalty16: $(MODEL_BUILD)/osd_stats
+model-penalty16: $(MODEL_BUILD)/osd_stats $(PYTHON)
 	rm -f $(MODEL_BUILD)/penalty16.txt
 	for e in $(MODEL_PEN16_ESN0); do \
 	  $(MODEL_BUILD)/osd_stats $(MODEL_PEN16_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
 	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/penalty16.txt; \
 	done
 	cat $(MODEL_BUILD)/penalty16.txt
-	python3 $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty16.txt 1.0 qam16
+	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty16.txt 1.0 qam16
 
 # 1,000 bursts at half a symbol of DGD, power split evenly between the principal states
 model-dgd: $(MODEL_BUILD)/osd_stats
