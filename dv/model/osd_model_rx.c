@@ -53,8 +53,9 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->fb_gain = 1.0 / 32.0;
   cfg->trial_enable = 1;
   cfg->dd_enable = 1;
-  cfg->pmd_mode = OSD_PMD_OFF;
-  cfg->trial_score = 1;
+  cfg->pmd_mode = OSD_PMD_FIXED;
+  cfg->pmd_table = 1;
+  cfg->trial_score = 0;
   osd_freq_default(&cfg->frq);
   osd_rx_set_qam_cfg(cfg, OSD_QAM_CFG_RESET);
 }

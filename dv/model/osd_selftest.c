@@ -464,6 +464,26 @@ static void rx_burst(osd_burst_t *b, const osd_rx_cfg_t *cfg, osd_rx_result_t *r
   for (int i = 0; i < 4; i++) free(lanes[i]);
 }
 
+// Noiseless line components of first-order PMD at clock phase tau
+static void ideal_lines(double tau, double dgd, const double pv[3], osd_rx_result_t *r) {
+  osd_cplx turn = 3000.0 * cexp(2.0 * M_PI * I * tau);
+  osd_cplx c0 = 2.0 * turn * cos(M_PI * dgd), c[3];
+  for (int i = 0; i < 3; i++) c[i] = 2.0 * I * turn * sin(M_PI * dgd) * pv[i];
+  memset(r, 0, sizeof(*r));
+  r->pmd_entry[0] = creal(c0 + c[0]) / 2.0;
+  r->pmd_entry[1] = creal(c0 - c[0]) / 2.0;
+  r->pmd_entry[4] = cimag(c0 + c[0]) / 2.0;
+  r->pmd_entry[5] = cimag(c0 - c[0]) / 2.0;
+  r->pmd_entry[2] = creal(c[1]) / 2.0;
+  r->pmd_entry[6] = cimag(c[1]) / 2.0;
+  r->pmd_entry[3] = -creal(c[2]) / 2.0;
+  r->pmd_entry[7] = -cimag(c[2]) / 2.0;
+  r->pmd_power = 20000.0;
+  r->tau = tau;
+}
+
+static double golden(int i, double step) { return i * step - floor(i * step); }
+
 static void test_pmd(void) {
   // the slow state is delayed by DGD / 2 and sees a + d, the fast one a - d
   osd_cplx a[OSD_NTAPS], d[OSD_NTAPS], slow[OSD_NTAPS], fast[OSD_NTAPS];
@@ -483,31 +503,100 @@ static void test_pmd(void) {
   check(worst < -25.0, "PMD filter pair: ISI of each state to 0.5", "%.1f dB", worst);
   check(gain_err < 1e-6, "PMD filter pair: unit cursor", "%.2e", gain_err);
 
-  // seed alone on a noiseless burst at half a symbol with an even split
+  // filter table: entry 0 is no filter, the fit error per component as specified
+  int ta[3], td[3];
+  osd_pmd_table_entry(0, ta, td);
+  check(ta[0] == 16384 && !ta[1] && !ta[2] && !td[1] && !td[2], "PMD table: entry 0 is a unit tap", "%.0f", ta[0]);
+  double fit[2];
+  const int entries[2] = {32, 128};
+  for (int e = 0; e < 2; e++) {
+    osd_pmd_table_entry(entries[e], ta, td);
+    double err = 0.0;
+    for (int f = 0; f <= 400; f++) {
+      double w = 0.75 * M_PI * f / 400.0;
+      osd_cplx resp = 0.0;
+      for (int j = -2; j <= 2; j++) resp += (ta[abs(j)] - (j < 0 ? -td[-j] : td[j])) / 16384.0 * cexp(-I * w * j);
+      resp -= cexp(-I * w * entries[e] / 256.0);
+      err += creal(resp * conj(resp)) / 2.0;
+    }
+    fit[e] = sqrt(err / 401.0);
+  }
+  check(fit[0] < 0.014 && fit[1] < 0.038, "PMD table: fit error at 1/8 and 1/2 sample", "%.4f", fit[1]);
+
+  // seed engine at entry 0 gives floor(M precomp / 2^14), as the seed without PMD
+  int mc[4][2] = {{9000, -4000}, {-12000, 3500}, {12000, 3500}, {9000, 4000}}, pv[3] = {0, 16384, 0};
+  int pc[OSD_NTAPS][2], taps[2][4][OSD_NTAPS][2], bad = 0;
+  for (int k = 0; k < OSD_NTAPS; k++)
+    for (int part = 0; part < 2; part++) pc[k][part] = osd_model_precomp(340.0, k, part);
+  osd_pmd_seed_engine(mc, pv, 0, pc, taps);
+  for (int f = 0; f < 4; f++)
+    for (int k = 0; k < OSD_NTAPS; k++) {
+      long long re = (long long)mc[f][0] * pc[k][0] - (long long)mc[f][1] * pc[k][1];
+      long long im = (long long)mc[f][0] * pc[k][1] + (long long)mc[f][1] * pc[k][0];
+      bad += taps[0][f][k][0] != (int)(re >> 14) || taps[0][f][k][1] != (int)(im >> 14);
+      bad += taps[1][f][k][0] != taps[0][f][k][0] || taps[1][f][k][1] != taps[0][f][k][1];
+    }
+  check(bad == 0, "PMD seed engine: entry 0 is the seed without PMD", "%.0f taps off", bad);
+
+  // estimate on noiseless lines: 1.2 LSB of DGD and 0.02 per state component
+  osd_rx_result_t lines;
+  double tau_err = 0.0, comp_err = 0.0;
+  for (int i = 0; i < 2000; i++) {
+    double dgd = 0.5 * golden(i, 0.7548776662), phi = 2.0 * M_PI * golden(i, 0.569840291);
+    double s1 = 2.0 * golden(i, 0.41) - 1.0, p[3] = {s1, sqrt(1.0 - s1 * s1) * cos(phi), sqrt(1.0 - s1 * s1) * sin(phi)};
+    int code, pcode[3];
+    ideal_lines(golden(i, 0.6180339887), dgd, p, &lines);
+    osd_pmd_estimate_fixed(&lines, &code, pcode);
+    tau_err = fmax(tau_err, fabs(code / 256.0 - dgd));
+    if (dgd > 0.02)
+      for (int c = 0; c < 3; c++) comp_err = fmax(comp_err, fabs(pcode[c] / 16384.0 - p[c]));
+  }
+  check(tau_err <= 1.2 / 256.0, "PMD estimate: DGD on noiseless lines", "%.4f symbol", tau_err);
+  check(comp_err <= 0.02, "PMD estimate: state on noiseless lines", "%.4f", comp_err);
+  lines.clk_weak = 1;
+  int code, pcode[3];
+  osd_pmd_estimate_fixed(&lines, &code, pcode);
+  check(code == 0 && pcode[0] == 16384 && !pcode[1] && !pcode[2], "PMD estimate: weak line gives Omega 0", "%.0f",
+        code);
+
+  // noiseless bursts without dispersion: estimate against the channel, and the
+  // seed alone at half a symbol with an even split
   osd_burst_t b;
   osd_rx_cfg_t cfg;
-  osd_rx_result_t off, on;
-  double snr_gain = 0.0, snr_on = 0.0;
+  osd_rx_result_t off, on, table, est;
+  double snr_gain = 0.0, snr_on = 0.0, snr_table = 0.0, dgd_err = 0.0, angle = 0.0;
   for (int i = 0; i < 2; i++) {
     burst_init(&b, 64, 64, 300.0, 41 + i);
-    b.dgd_sym = 0.5;
+    b.cd_ps_nm = 0.0;
+    b.dgd_sym = 0.5 - 0.2 * i;
     b.psp_set = 1;
     b.psp[0] = 0.0;
     b.psp[1] = i ? 0.6 : 1.0;
     b.psp[2] = i ? 0.8 : 0.0;
     osd_rx_default_cfg(&cfg, 64);
+    cfg.cd_ps_nm = 0.0;
     cfg.adapt_off = 1;
     cfg.oracle_normal = cfg.oracle_freq = cfg.oracle_half = 1;
     cfg.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
+    rx_burst(&b, &cfg, &est);
+    dgd_err = fmax(dgd_err, fabs(est.pmd_dgd_err));
+    angle = fmax(angle, est.pmd_est_angle_deg);
+    cfg.pmd_mode = OSD_PMD_OFF;
     rx_burst(&b, &cfg, &off);
     cfg.pmd_mode = OSD_PMD_TRUTH;
+    rx_burst(&b, &cfg, &table);
+    cfg.pmd_table = 0;
     rx_burst(&b, &cfg, &on);
     snr_gain = i ? fmin(snr_gain, on.eff_snr_db - off.eff_snr_db) : on.eff_snr_db - off.eff_snr_db;
     snr_on = i ? fmin(snr_on, on.eff_snr_db) : on.eff_snr_db;
+    snr_table = i ? fmin(snr_table, table.eff_snr_db) : table.eff_snr_db;
     osd_burst_free(&b);
   }
-  check(snr_on > 22.0, "true Omega seed inverts DGD 0.5, seed alone", "%.2f dB", snr_on);
+  check(dgd_err < 0.01, "PMD estimate: DGD of a noiseless burst", "%.4f symbol", dgd_err);
+  check(angle < 3.0, "PMD estimate: state of a noiseless burst", "%.2f deg", angle);
+  check(snr_on > 22.0, "true Omega seed inverts the DGD, seed alone", "%.2f dB", snr_on);
   check(snr_gain > 10.0, "true Omega seed gain over no PMD seed", "%.2f dB", snr_gain);
+  check(snr_table > 20.0, "true Omega through the table, seed alone", "%.2f dB", snr_table);
 }
 
 int main(void) {
