@@ -160,6 +160,7 @@ void     osd_render_analog(const osd_burst_t *const *bursts, int count, uint32_t
 void     osd_precomp_fit(int p, double cd_ps_nm, double advance_sym, osd_cplx taps[OSD_NTAPS]);
 void     osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]);
 int      osd_precomp_code(int p, double cd_ps_nm, int k, int part);
+void     osd_precomp_codes(int p, double cd_ps_nm, int codes[OSD_NTAPS][2]);
 
 // -----------------------------------------------------------------------------
 // Double-precision receiver

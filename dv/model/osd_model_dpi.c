@@ -261,6 +261,45 @@ double osd_model_estimate(int h, int what) {
     case 10:             return (double)r->bit_errors;
     case 11:             return (double)r->bits;
     case 12:             return r->eff_snr_db;
+    case 13:             return r->pmd_tau_code;
+    case 14:             return r->pmd_p_code[0];
+    case 15:             return r->pmd_p_code[1];
+    case 16:             return r->pmd_p_code[2];
+    case 17:             return r->clk_weak;
     default:             return 0.0;
   }
+}
+
+// -----------------------------------------------------------------------------
+// PMD filter table and seed engine of the tap update
+// -----------------------------------------------------------------------------
+// what 0 to 4 gives a[0], a[1], a[2], d[1] and d[2] of table entry i
+int osd_model_pmd_table(int entry, int what) {
+  int a[3], d[3];
+  if (entry < 0 || entry > 128 || what < 0 || what > 4) return 0;
+  osd_pmd_table_entry(entry, a, d);
+  return what < 3 ? a[what] : d[what - 2];
+}
+
+// Tap code of the plus (minus = 0) or minus seed buffer for the seed matrix
+// from (a, b, confident), the PMD fields and the PRECOMP codes of cd_ps_nm
+int osd_model_pmd_tap(int a_re, int a_im, int b_re, int b_im, int confident, int pmd_tau, int p1, int p2, int p3,
+                      int weak, double cd_ps_nm, int minus, int f, int k, int part) {
+  if (f < 0 || f > 3 || k < 0 || k >= OSD_NTAPS || part < 0 || part > 1) return 0;
+  if (!confident) {
+    a_re = 16384;
+    a_im = b_re = b_im = 0;
+  }
+  int neg_b_re = -b_re > 32767 ? 32767 : -b_re, neg_a_im = -a_im > 32767 ? 32767 : -a_im;
+  const int m[4][2] = {{a_re, a_im}, {b_re, b_im}, {neg_b_re, b_im}, {a_re, neg_a_im}};
+  int pv[3] = {p1, p2, p3};
+  if (weak) {
+    pmd_tau = 0;
+    pv[0] = 16384;
+    pv[1] = pv[2] = 0;
+  }
+  int precomp[OSD_NTAPS][2], taps[2][4][OSD_NTAPS][2];
+  osd_precomp_codes(model.p, cd_ps_nm, precomp);
+  osd_pmd_seed_engine(m, pv, pmd_tau > 128 ? 128 : pmd_tau, precomp, taps);
+  return taps[minus ? 1 : 0][f][k][part];
 }

@@ -98,3 +98,24 @@ import "DPI-C" function real osd_model_estimate(
   input int what
 );
 import "DPI-C" function void osd_model_set_qam_cfg(input int unsigned word);
+import "DPI-C" function int osd_model_pmd_table(
+  input int entry,
+  input int what
+);
+import "DPI-C" function int osd_model_pmd_tap(
+  input int  a_re,
+  input int  a_im,
+  input int  b_re,
+  input int  b_im,
+  input int  confident,
+  input int  pmd_tau,
+  input int  p1,
+  input int  p2,
+  input int  p3,
+  input int  weak,
+  input real cd_ps_nm,
+  input int  minus,
+  input int  f,
+  input int  k,
+  input int  part
+);

@@ -541,13 +541,25 @@ void osd_precomp_fit(int p, double cd_ps_nm, double advance_sym, osd_cplx taps[O
 
 void osd_precomp_taps(int p, double cd_ps_nm, osd_cplx taps[OSD_NTAPS]) { osd_precomp_fit(p, cd_ps_nm, 0.0, taps); }
 
-int osd_precomp_code(int p, double cd_ps_nm, int k, int part) {
-  osd_cplx taps[OSD_NTAPS];
-  if (k < 0 || k >= OSD_NTAPS) return 0;
-  osd_precomp_taps(p, cd_ps_nm, taps);
-  double v = (part ? cimag(taps[k]) : creal(taps[k])) * 8192.0;
-  long code = lround(v);
+static int precomp_round(double v) {
+  long code = lround(v * 8192.0);
   if (code > 32767) code = 32767;
   if (code < -32768) code = -32768;
   return (int)code;
+}
+
+void osd_precomp_codes(int p, double cd_ps_nm, int codes[OSD_NTAPS][2]) {
+  osd_cplx taps[OSD_NTAPS];
+  osd_precomp_taps(p, cd_ps_nm, taps);
+  for (int k = 0; k < OSD_NTAPS; k++) {
+    codes[k][0] = precomp_round(creal(taps[k]));
+    codes[k][1] = precomp_round(cimag(taps[k]));
+  }
+}
+
+int osd_precomp_code(int p, double cd_ps_nm, int k, int part) {
+  int codes[OSD_NTAPS][2];
+  if (k < 0 || k >= OSD_NTAPS) return 0;
+  osd_precomp_codes(p, cd_ps_nm, codes);
+  return codes[k][part ? 1 : 0];
 }

@@ -337,15 +337,11 @@ int osd_pmd_trial(int p, osd_cplx *const in[2], int64_t start, double gain, doub
 static void seed_from_table(const osd_rx_cfg_t *cfg, const osd_cplx m[4], osd_rx_result_t *res,
                             osd_cplx taps[2][4][OSD_NTAPS]) {
   int mc[4][2], pc[OSD_NTAPS][2], pv[3], codes[2][4][OSD_NTAPS][2];
-  osd_cplx fit[OSD_NTAPS];
-  osd_precomp_taps(cfg->p, cfg->cd_ps_nm, fit);
+  osd_precomp_codes(cfg->p, cfg->cd_ps_nm, pc);
   for (int f = 0; f < 4; f++) {
     mc[f][0] = (int)saturate(lround(creal(m[f]) * 16384.0), 16);
     mc[f][1] = (int)saturate(lround(cimag(m[f]) * 16384.0), 16);
   }
-  for (int k = 0; k < OSD_NTAPS; k++)
-    for (int part = 0; part < 2; part++)
-      pc[k][part] = (int)saturate(lround((part ? cimag(fit[k]) : creal(fit[k])) * 8192.0), 16);
   for (int i = 0; i < 3; i++) pv[i] = (int)saturate(lround(res->pmd_p[i] * 16384.0), 16);
   long entry = lround(res->pmd_dgd * 256.0);
   if (entry > 128) entry = 128;

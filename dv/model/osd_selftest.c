@@ -20,6 +20,8 @@ void   osd_model_adc(long long t, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal 
 int    osd_model_bit(int h, int pol, int n, int b);
 double osd_model_true(int h, int what);
 int    osd_model_precomp(double cd_ps_nm, int k, int part);
+int    osd_model_pmd_tap(int a_re, int a_im, int b_re, int b_im, int confident, int pmd_tau, int p1, int p2, int p3,
+                         int weak, double cd_ps_nm, int minus, int f, int k, int part);
 
 static int passed, failed;
 
@@ -526,6 +528,7 @@ static void test_pmd(void) {
   // seed engine at entry 0 gives floor(M precomp / 2^14), as the seed without PMD
   int mc[4][2] = {{9000, -4000}, {-12000, 3500}, {12000, 3500}, {9000, 4000}}, pv[3] = {0, 16384, 0};
   int pc[OSD_NTAPS][2], taps[2][4][OSD_NTAPS][2], bad = 0;
+  osd_model_init(64, 1);
   for (int k = 0; k < OSD_NTAPS; k++)
     for (int part = 0; part < 2; part++) pc[k][part] = osd_model_precomp(340.0, k, part);
   osd_pmd_seed_engine(mc, pv, 0, pc, taps);
@@ -537,6 +540,16 @@ static void test_pmd(void) {
       bad += taps[1][f][k][0] != taps[0][f][k][0] || taps[1][f][k][1] != taps[0][f][k][1];
     }
   check(bad == 0, "PMD seed engine: entry 0 is the seed without PMD", "%.0f taps off", bad);
+
+  // DPI taps: identity when not confident, and Omega dropped on a weak line
+  bad = 0;
+  for (int k = 0; k < OSD_NTAPS; k++)
+    for (int part = 0; part < 2; part++) {
+      bad += osd_model_pmd_tap(0, 0, 0, 0, 0, 0, 16384, 0, 0, 0, 340.0, 0, 0, k, part) != pc[k][part];
+      bad += osd_model_pmd_tap(0, 0, 0, 0, 0, 0, 16384, 0, 0, 0, 340.0, 1, 1, k, part) != 0;
+      bad += osd_model_pmd_tap(5000, 0, 0, 0, 1, 90, 0, 16384, 0, 1, 340.0, 1, 2, k, part) != 0;
+    }
+  check(bad == 0, "PMD DPI taps: fallbacks", "%.0f taps off", bad);
 
   // estimate on noiseless lines: 1.2 LSB of DGD and 0.02 per state component
   osd_rx_result_t lines;
