@@ -143,10 +143,19 @@ options given after a burst has been drawn are ignored with a warning.
        section 4, 6 eigenvalue ratio, 7 weak clock line, 8 placed start in
        symbols, 9 half-symbol shift of the trial in samples (-1, 0 or +1),
        10 payload bit errors, 11 payload bits counted, 12 effective SNR in
-       dB (7.7), an addition
+       dB (7.7), 13 ``pmd_tau``, 14 to 16 ``pmd_p1`` to ``pmd_p3``, 17
+       ``pmd_weak`` of the timing unit (6.1), an addition
    * - ``osd_model_set_qam_cfg(word)``
      - ``QAM_CFG`` of the receiver for later predictions, reset value
        after ``osd_model_init``, an addition
+   * - ``osd_model_pmd_table(entry, what)``
+     - a[0], a[1], a[2], d[1] or d[2] (``what`` 0 to 4) of entry 0 to 128
+       of the PMD filter table of the tap update section, an addition
+   * - ``osd_model_pmd_tap(a_re, a_im, b_re, b_im, confident, pmd_tau, p1,
+       p2, p3, weak, cd, minus, f, k, part)``
+     - tap code of the plus (``minus`` 0) or minus seed buffer that the
+       seed engine builds from those fields and the PRECOMP codes of
+       ``cd`` ps/nm, filter f, tap k, an addition
 
 4. Truth values
 ===============
@@ -218,22 +227,38 @@ every cycle of t0 + 2 to t0 + 16. The normal is the smallest eigenvector,
 negated when n1 + n3 < 0. The result is confident when lambda_mid /
 lambda_max is at least ``conf_min``, lambda_max is at least ``power_min``
 times mean_0^2 and lambda_min / lambda_mid is below 0xFFBE / 65536. The
-seed is a = sqrt((1 + n1) / 2), b = (n2 - j n3) / sqrt(2 (1 + n1)), or the
-identity when not confident.
+seed matrix is a = sqrt((1 + n1) / 2), b = (n2 - j n3) / sqrt(2 (1 + n1)),
+or the identity when not confident.
+
+First-order PMD follows the First-order PMD estimate of the timing unit bit
+for bit. The eight line entries (Rxx, Ryy, Rxy, Qxx, Qyy, Qxy) are summed
+over the samples of the clock estimate, with the quadrature cross entry
+taken from the upper term x_k conj(y_(k+1)) alone. They are scaled by the
+power of two that brings the power sum S below 2^14, floored and saturated
+to 16 bits, and the CORDIC passes of the timing unit give ``pmd_tau`` and
+``pmd_p1`` to ``pmd_p3``, or Omega = 0 (``pmd_weak``) when the clock line is
+weak. The timing unit does not state the headroom of the normalization
+exactly, and the model's reading moves the line entries by at most one LSB.
+The seed engine and the filter table of the tap update section (7.7.2) are
+also modelled bit for bit, the table computed from its definition (a
+five-tap constrained least-squares fit over 401 frequencies). With the
+Jones codes of M rounded from a and b, the plus seed is J^-1 with the
+filter of Omega and the minus seed that of -Omega.
 
 The half-symbol trial follows section 4.1 of the Receiver Microarchitecture.
 Live cycles t0 + 4 and t0 + 5 are interpolated on their own with the burst
 gain and the offset o = 2 tau, and samples outside the two cycles read as
-zero. The seed taps filter them at shift 0 and at shift h (+1 when o < 1,
-else -1). The score of a shift is the sum of abs(abs(y)^2 - 1) over both
-outputs and every lane l with l >= 3 in the first cycle and l <= P - 5 in
-the second. The burst takes shift h only when its score is
-strictly smaller. The chosen shift then moves the equalizer input of every
-window cycle and the samples of every gradient.
+zero. The trial taps of the seed engine, with the identity in place of M,
+filter them at shift 0 (plus buffer) and at shift h (minus buffer, h = +1
+when o < 1, else -1). The score of a shift is the sum of
+abs(abs(y_x)^2 + abs(y_y)^2 - 2) over every lane l with l >= 3 in the first
+cycle and l <= P - 5 in the second. The burst takes shift h, and the minus
+seed, only when its score is strictly smaller. The chosen shift moves the
+equalizer input of every window cycle and the samples of every gradient.
 
 The main path then runs cycle by cycle over the window of L + 1 + ceil(34 / P)
 cycles. Cubic Lagrange interpolation stands in for the Farrow. The butterfly
-starts from the seed times the PRECOMP codes, and output lane l of a cycle is
+starts from the chosen seed, and output lane l of a cycle is
 the sum over k of h[k] x[2 l + 4 - k + shift]. Block CMA, with 1 - abs(y)^2
 clamped at -2, runs on the gradient lanes over window cycles 0 to 31 with the
 step 2^(2 - ``cma_fast_shift``) below window cycle ``cma_fast_cycles`` and
@@ -1573,13 +1598,14 @@ the following table. A burst counts as held by the rule of 6.4.
      - 48 of 50
      - 13.68 dB, 13.68 dB
    * - DP-QPSK, 8 dB, seed 103
-     - not yet measured
-     - not yet measured
-     - not yet measured
+     - 49 of 50
+     - 50 of 50
+     - 8.28 dB, 8.28 dB
 
 Over 4,095 cycles the taps converge whatever the seed, so the true Omega
-changes neither the count nor the effective SNR of the DP-16QAM bursts. Both
-lost bursts slip under the rotation.
+changes neither the effective SNR nor, for DP-16QAM, the count. The DP-16QAM
+bursts lost with and without it slip under the rotation, and the one
+DP-QPSK burst lost without it is a late slip.
 
 8. Limitations
 ==============
