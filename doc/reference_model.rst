@@ -1607,6 +1607,120 @@ changes neither the effective SNR nor, for DP-16QAM, the count. The DP-16QAM
 bursts lost with and without it slip under the rotation, and the one
 DP-QPSK burst lost without it is a late slip.
 
+7.11 Accuracy of the PMD estimate
+----------------------------------
+
+The estimate of the timing unit, modelled bit for bit (6.1), was run alone
+(``--estimates-only``, the receiver stops after the trial) at fixed DGD
+values, with the results of the following table. Each point holds 300 bursts
+of tuning seed 121 in the channel of ``model-stats`` (340 ps/nm, 15 dB power
+spread, +/-2 GHz, random polarization and principal state), run as
+``osd_stats --estimates-only --pmd 3 -n 300 -s 121 -e E -g PDL -d DGD -D``.
+The state error is the angle between the estimated and the true slow
+principal state, both on the half of the clock phase, over the bursts with
+DGD above zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0, PDL
+     - DGD (symbols)
+     - 0
+     - 0.1
+     - 0.2
+     - 0.3
+     - 0.4
+     - 0.5
+   * - 7 dB, 0 dB
+     - DGD error rms (mean)
+     - 0.069 (+0.063)
+     - 0.040 (+0.015)
+     - 0.038 (+0.007)
+     - 0.037 (+0.005)
+     - 0.035 (+0.002)
+     - 0.035 (-0.028)
+   * - 7 dB, 0 dB
+     - state error rms, 99%
+     -
+     - 34.8, 94.1 deg
+     - 19.0, 38.9 deg
+     - 15.2, 32.1 deg
+     - 13.9, 29.8 deg
+     - 13.6, 29.4 deg
+   * - 7 dB, 3 dB
+     - DGD error rms (mean)
+     - 0.074 (+0.068)
+     - 0.041 (+0.014)
+     - 0.040 (+0.003)
+     - 0.038 (-0.001)
+     - 0.037 (-0.002)
+     - 0.037 (-0.030)
+   * - 7 dB, 3 dB
+     - state error rms, 99%
+     -
+     - 40.8, 89.9 deg
+     - 26.0, 52.8 deg
+     - 22.5, 42.8 deg
+     - 21.4, 39.9 deg
+     - 21.1, 38.4 deg
+   * - 14 dB, 0 dB
+     - DGD error rms (mean)
+     - 0.038 (+0.035)
+     - 0.022 (+0.006)
+     - 0.022 (+0.003)
+     - 0.021 (+0.002)
+     - 0.020 (+0.001)
+     - 0.019 (-0.016)
+   * - 14 dB, 0 dB
+     - state error rms, 99%
+     -
+     - 20.2, 41.3 deg
+     - 13.1, 27.3 deg
+     - 11.5, 23.6 deg
+     - 10.9, 23.8 deg
+     - 10.8, 24.6 deg
+   * - 14 dB, 3 dB
+     - DGD error rms (mean)
+     - 0.045 (+0.041)
+     - 0.025 (+0.004)
+     - 0.024 (-0.002)
+     - 0.023 (-0.003)
+     - 0.021 (-0.003)
+     - 0.021 (-0.017)
+   * - 14 dB, 3 dB
+     - state error rms, 99%
+     -
+     - 28.7, 58.0 deg
+     - 21.5, 40.8 deg
+     - 19.9, 36.1 deg
+     - 19.4, 33.9 deg
+     - 19.1, 33.6 deg
+
+The DGD error is about 0.04 symbol rms at 7 dB and 0.02 symbol at 14 dB.
+Noise adds to abs(v) and not to abs(C0'), so the estimate is biased upward
+at zero DGD (by 0.06 symbol at 7 dB) and clipped at half a symbol. The state
+is the weaker part. Its error shrinks with the DGD, which is where it
+matters, and at 14 dB it stays near 11 degrees, because most of it is not
+noise. On noiseless bursts at 340 ps/nm (60 bursts, DGD 0.3 and 0.5) the
+upper cross term of the quadrature entry leaves 9.6 and 9.2 degrees, and a
+cross entry averaged over both adjacent products would leave 4.4 and 3.6
+degrees. Without dispersion both forms leave below 0.8 degree. 3 dB of PDL
+adds about 8 degrees at every DGD, because the in-phase part that it adds to
+the lines is ignored.
+
+The sign convention was checked against the channel. The model's channel
+delays its first principal state by DGD / 2, and the estimate points to that
+state at the receiver (0.5 degree on the noiseless bursts of
+``model-selftest``).
+
+No burst of the 7,200 had a weak clock line (rho at 340 ps/nm lies near
+0.08 against the reset threshold of 0.0156), so the fall-back to Omega = 0
+never acted at these conditions. It acts only on bursts whose clock phase
+is not trusted either, such as a noise-only or a degenerate preamble, where
+the seed without PMD is the safe choice. Because abs(Z) holds both the
+trace and the vector line, a separate threshold for the PMD estimate would
+add nothing.
+
 8. Limitations
 ==============
 
