@@ -17,7 +17,8 @@ MODEL_HDRS    := $(MODEL_DIR)/osd_model.h
 # Testbench builds link this archive and include osd_model_dpi.svh
 MODEL_LIB     := $(MODEL_BUILD)/libosd_model.a
 
-.PHONY: model-lib model-stats model-stats16 model-ber16 model-penalty16 model-dgd model-selftest
+.PHONY: model-lib model-stats model-stats16 model-ber16 model-penalty16 model-penalty model-dgd model-tracking \
+        model-tracking16 model-selftest
 
 model-lib: $(MODEL_LIB)
 
@@ -71,6 +72,28 @@ model-penalty16: $(MODEL_BUILD)/osd_stats $(PYTHON)
 	done
 	cat $(MODEL_BUILD)/penalty16.txt
 	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty16.txt 1.0 qam16
+
+# DP-QPSK penalty of the penalty budget, truth for the half symbol, normal and frequency
+MODEL_PEN_ESN0 ?= 9.5 10.0 10.5 11.0
+MODEL_PEN_OPTS ?= -n 60 -l 512 -s 1 -L 500e3 -Q -U -T
+
+model-penalty: $(MODEL_BUILD)/osd_stats $(PYTHON)
+	rm -f $(MODEL_BUILD)/penalty.txt
+	for e in $(MODEL_PEN_ESN0); do \
+	  $(MODEL_BUILD)/osd_stats $(MODEL_PEN_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
+	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/penalty.txt; \
+	done
+	cat $(MODEL_BUILD)/penalty.txt
+	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty.txt 0.6
+
+# Tracking at 1 Mrad/s, 1 dB above the acquisition points, against the 99 % acquisition figure
+MODEL_TRK_OPTS ?= -n 2000 -l 512 -s 1 --rotation 1e6
+
+model-tracking: $(MODEL_BUILD)/osd_stats
+	$(MODEL_BUILD)/osd_stats -e 8 $(MODEL_TRK_OPTS) -j $(MODEL_THREADS)
+
+model-tracking16: $(MODEL_BUILD)/osd_stats
+	$(MODEL_BUILD)/osd_stats -q -e 15 $(MODEL_TRK_OPTS) -j $(MODEL_THREADS) --qam-cfg $(MODEL_QAM_CFG)
 
 # 1,000 bursts at half a symbol of DGD, power split evenly between the principal states
 model-dgd: $(MODEL_BUILD)/osd_stats
