@@ -374,7 +374,7 @@ specification, except for the settings in the following table.
      - reset values of ``STK_CFG`` in each build
    * - ``cma_fast_shift``, ``cma_fast_cycles``, ``cma_shift``, ``dd_shift``
      - 6, 8, 7 and 9
-     - chosen in 7.3, ``cma_fast_shift`` differs from the reset value 5
+     - chosen in 7.3 and kept in 7.12, reset values of ``TAP_CFG``
    * - Lag set, weights and grids
      - lags 1, 4, 7, 10, 12, 14, 15 and 16, weight 1 each, G_C = 64,
        I_C = 20, G_F = 512, J_F = 4
@@ -1720,6 +1720,76 @@ is not trusted either, such as a noise-only or a degenerate preamble, where
 the seed without PMD is the safe choice. Because abs(Z) holds both the
 trace and the vector line, a separate threshold for the PMD estimate would
 add nothing.
+
+7.12 Seed with the PMD estimate
+-------------------------------
+
+The receiver of 6.1 takes the estimate of the timing unit into the seed
+through the filter table and the seed engine, and the trial compares the
+plus seed at shift 0 with the minus seed at shift h on the summed output
+power. The acquisition runs on the tuning seeds of 7.10 are given in the
+following table (``osd_stats -n 4000 -s 101`` and
+``osd_stats -n 1000 -s 102 -d 0.5 -D -E``, the default receiver). The first
+4,000 bursts of seed 101 are the first 4,000 of the runs of 7.10, because
+every draw is keyed on the burst index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed without PMD
+     - True Omega (``-P``)
+     - Estimate
+   * - DP-QPSK, 7 dB, seed 101
+     - 94.44% of 20,000
+     - 99.27% of 20,000
+     - 99.00% of 4,000
+   * - the same, worst DGD decile
+     - 70.85%
+     - 97.35%
+     - 97.0%
+   * - DP-QPSK, DGD 0.5 with an even split, seed 102
+     - 58.6% of 1,000
+     - 92.8% of 1,000
+     - 92.9% of 1,000
+
+The estimate gives nearly all of the gain of the true Omega, although its
+state is off by 10 to 20 degrees (7.11), because the error of the filter
+grows only with the product of the DGD and the angle, and the preamble CMA
+removes what is left. On seed 101 the trial took shift h in 154 bursts and
+left 48 with a clock phase more than a quarter symbol off, and one burst was
+lost to that cause.
+
+The CMA schedule was swept again with the estimate in the seed, on 600 bursts
+of seed 106 (DGD up to half a symbol) and 200 bursts of seed 107 (half a
+symbol, even split), with the results of the following table
+(``osd_stats -n 600 -s 106 -a S -b C`` and
+``osd_stats -n 200 -s 107 -d 0.5 -D -E -a S -b C``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cma_fast_shift``, ``cma_fast_cycles``
+     - Seed 106, of 600
+     - Seed 107, of 200
+   * - 6, 8 (6.3)
+     - 596
+     - 185
+   * - 6, 0 (no fast phase)
+     - 598
+     - 182
+   * - 5, 4
+     - 597
+     - 187
+   * - 5, 8
+     - 566
+     - 160
+
+Against the 553 and 111 bursts of the old seed (7.3), every schedule but
+(5, 8) acquires nearly all bursts, and the three best differ by no more than
+the noise of these runs. The schedule of 6.3, which is the reset value of
+``TAP_CFG``, is therefore kept. A fast step of 2^-3 for 8 cycles overshoots
+with the better seed as it did before.
 
 8. Limitations
 ==============
