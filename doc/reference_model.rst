@@ -143,10 +143,19 @@ options given after a burst has been drawn are ignored with a warning.
        section 4, 6 eigenvalue ratio, 7 weak clock line, 8 placed start in
        symbols, 9 half-symbol shift of the trial in samples (-1, 0 or +1),
        10 payload bit errors, 11 payload bits counted, 12 effective SNR in
-       dB (7.7), an addition
+       dB (7.7), 13 ``pmd_tau``, 14 to 16 ``pmd_p1`` to ``pmd_p3``, 17
+       ``pmd_weak`` of the timing unit (6.1), an addition
    * - ``osd_model_set_qam_cfg(word)``
      - ``QAM_CFG`` of the receiver for later predictions, reset value
        after ``osd_model_init``, an addition
+   * - ``osd_model_pmd_table(entry, what)``
+     - a[0], a[1], a[2], d[1] or d[2] (``what`` 0 to 4) of entry 0 to 128
+       of the PMD filter table of the tap update section, an addition
+   * - ``osd_model_pmd_tap(a_re, a_im, b_re, b_im, confident, pmd_tau, p1,
+       p2, p3, weak, cd, minus, f, k, part)``
+     - tap code of the plus (``minus`` 0) or minus seed buffer that the
+       seed engine builds from those fields and the PRECOMP codes of
+       ``cd`` ps/nm, filter f, tap k, an addition
 
 4. Truth values
 ===============
@@ -177,6 +186,12 @@ The codes of ``osd_model_true`` are given in the following table.
      - DGD in symbols
    * - 8
      - start symbol time (start_sample + frac) / 2
+   * - 9 to 11
+     - unit Stokes vector (s1, s2, s3) of the slow principal state at the
+       receiver, the state delayed by DGD / 2 seen through the PDL and the
+       Jones matrix, rotated to preamble symbol 16P under rotation, so that
+       Omega = DGD (s1, s2, s3) in the convention of section 5.4 of the
+       architecture
 
 5. Pre-compensation taps
 ========================
@@ -212,22 +227,38 @@ every cycle of t0 + 2 to t0 + 16. The normal is the smallest eigenvector,
 negated when n1 + n3 < 0. The result is confident when lambda_mid /
 lambda_max is at least ``conf_min``, lambda_max is at least ``power_min``
 times mean_0^2 and lambda_min / lambda_mid is below 0xFFBE / 65536. The
-seed is a = sqrt((1 + n1) / 2), b = (n2 - j n3) / sqrt(2 (1 + n1)), or the
-identity when not confident.
+seed matrix is a = sqrt((1 + n1) / 2), b = (n2 - j n3) / sqrt(2 (1 + n1)),
+or the identity when not confident.
+
+First-order PMD follows the First-order PMD estimate of the timing unit bit
+for bit. The eight line entries (Rxx, Ryy, Rxy, Qxx, Qyy, Qxy) are summed
+over the samples of the clock estimate, with the quadrature cross entry
+taken from the upper term x_k conj(y_(k+1)) alone. They are scaled by the
+power of two that brings the power sum S below 2^14, floored and saturated
+to 16 bits, and the CORDIC passes of the timing unit give ``pmd_tau`` and
+``pmd_p1`` to ``pmd_p3``, or Omega = 0 (``pmd_weak``) when the clock line is
+weak. The timing unit does not state the headroom of the normalization
+exactly, and the model's reading moves the line entries by at most one LSB.
+The seed engine and the filter table of the tap update section (7.7.2) are
+also modelled bit for bit, the table computed from its definition (a
+five-tap constrained least-squares fit over 401 frequencies). With the
+Jones codes of M rounded from a and b, the plus seed is J^-1 with the
+filter of Omega and the minus seed that of -Omega.
 
 The half-symbol trial follows section 4.1 of the Receiver Microarchitecture.
 Live cycles t0 + 4 and t0 + 5 are interpolated on their own with the burst
 gain and the offset o = 2 tau, and samples outside the two cycles read as
-zero. The seed taps filter them at shift 0 and at shift h (+1 when o < 1,
-else -1). The score of a shift is the sum of abs(abs(y)^2 - 1) over both
-outputs and every lane l with l >= 3 in the first cycle and l <= P - 5 in
-the second. The burst takes shift h only when its score is
-strictly smaller. The chosen shift then moves the equalizer input of every
-window cycle and the samples of every gradient.
+zero. The trial taps of the seed engine, with the identity in place of M,
+filter them at shift 0 (plus buffer) and at shift h (minus buffer, h = +1
+when o < 1, else -1). The score of a shift is the sum of
+abs(abs(y_x)^2 + abs(y_y)^2 - 2) over every lane l with l >= 3 in the first
+cycle and l <= P - 5 in the second. The burst takes shift h, and the minus
+seed, only when its score is strictly smaller. The chosen shift moves the
+equalizer input of every window cycle and the samples of every gradient.
 
 The main path then runs cycle by cycle over the window of L + 1 + ceil(34 / P)
 cycles. Cubic Lagrange interpolation stands in for the Farrow. The butterfly
-starts from the seed times the PRECOMP codes, and output lane l of a cycle is
+starts from the chosen seed, and output lane l of a cycle is
 the sum over k of h[k] x[2 l + 4 - k + shift]. Block CMA, with 1 - abs(y)^2
 clamped at -2, runs on the gradient lanes over window cycles 0 to 31 with the
 step 2^(2 - ``cma_fast_shift``) below window cycle ``cma_fast_cycles`` and
@@ -343,7 +374,7 @@ specification, except for the settings in the following table.
      - reset values of ``STK_CFG`` in each build
    * - ``cma_fast_shift``, ``cma_fast_cycles``, ``cma_shift``, ``dd_shift``
      - 6, 8, 7 and 9
-     - chosen in 7.3, ``cma_fast_shift`` differs from the reset value 5
+     - chosen in 7.3 and kept in 7.12, reset values of ``TAP_CFG``
    * - Lag set, weights and grids
      - lags 1, 4, 7, 10, 12, 14, 15 and 16, weight 1 each, G_C = 64,
        I_C = 20, G_F = 512, J_F = 4
@@ -402,7 +433,7 @@ alone loses a burst at Es/N0 7 dB.
    * - convergence
      - any other loss (bad first block, noise above 1.0 or BER above 0.1)
 
-Three switches of ``osd_stats`` put the truth in place of an estimate, so that
+The switches of ``osd_stats`` put the truth in place of an estimate, so that
 the share of each cause can also be measured by difference. The switches are
 listed in the following table.
 
@@ -419,6 +450,10 @@ listed in the following table.
      - clock phase including the half symbol, trial skipped, shift 0
    * - ``-X``
      - no truth, but the trial is skipped (shift 0)
+   * - ``-P``
+     - first-order PMD (DGD and principal state, codes 7 and 9 to 11 of
+       section 4) in the seed, with the clock phase and the half symbol of
+       ``-U``, the filter pair fitted in double precision (7.10)
 
 The frequency search can be set with ``--lags``, ``--weights``,
 ``--coarse``, ``--fine``, ``--window`` and ``--nco``, and the CMA schedule
@@ -428,9 +463,9 @@ shares). ``--dump`` writes the per-cycle lag sums
 of every burst, and ``--replay`` runs the frequency search alone on such a
 file, which is how the search was swept.
 
-The options of the following table serve the floor study of 7.7 and the
-DP-16QAM runs. The study switches change the model only and have no
-counterpart in the hardware.
+The options of the following table serve the floor study of 7.7, the
+DP-16QAM runs and the PMD studies of 7.10 to 7.13. The study switches change
+the model only and have no counterpart in the hardware.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +506,22 @@ counterpart in the hardware.
    * - ``--rde-delay``, ``--dd-delay``
      - loop delay of the radius-directed error, and of the
        decision-directed error
+   * - ``--pmd``
+     - PMD in the seed: 0 none, 1 the double-precision estimate from the
+       clock lines, 2 the truth (as ``-P`` without the true half symbol)
+   * - ``--pmd-table``
+     - 1 builds the seed with the filter table and the seed engine of the
+       tap update section, 0 with the filter pair fitted in double precision
+   * - ``--trial-score``
+     - 0 scores the output power summed over both polarizations on the PMD
+       filter alone, 1 each output on the full seed
+   * - ``--offset``
+     - every burst at this frequency offset in Hz, in place of a uniform
+       draw
+   * - ``--offset-fix``
+     - PMD rotation and dispersion group delay at the offset (7.13) left
+       alone (0), corrected at ``T_NCO_VALID`` from the estimate (1), or
+       from the seed on with the true offset (2)
 
 7. Targets and results
 ======================
@@ -562,6 +613,9 @@ chosen on seeds 101 to 120 only, as listed in the following table.
    * - 101 to 104, 112
      - as listed in 7.9
      - second DP-16QAM study
+   * - 101, 102, 103, 111, 112
+     - as listed in 7.10
+     - PMD seed with the true Omega
 
 7.2 Frequency search
 --------------------
@@ -1440,6 +1494,302 @@ not the estimates.
 A preamble schedule of its own for DP-16QAM, a fast radius-directed phase,
 CMA in the payload and a radius-directed mode to the end of the burst were
 therefore not adopted.
+
+7.10 First-order PMD with the true Omega
+----------------------------------------
+
+The architecture adds first-order PMD to the seed (section 5.4 of the
+architecture). Before the estimate was modelled, the gain of a seed that
+holds the true Omega was measured with the switch ``-P``. The seed then
+holds the channel's DGD and slow principal state (truth codes 7 and 9 to 11),
+together with the true clock phase and half symbol of ``-U``, so the trial
+is skipped. The taps are a[k] J^-1 + d[k] J^-1 (p . sigma), where a and d
+are half the sum and half the difference of the pre-compensation advanced
+and delayed by DGD / 2. Each of the two is fitted over the nine taps in
+double precision like the pre-compensation of section 5, with the main
+cursor of the pulse delayed by the same amount set to one. Every other
+estimate is the receiver's own. The runs use the settings of 6.3 and the
+tuning seeds given with each table, and each run with ``-P`` is compared
+with the same bursts without it. 1,000 DP-QPSK bursts took 17 s of wall time
+with ``-j 4`` on an idle machine and about 60 s on the loaded machine of
+these runs, which set the run sizes below.
+
+The acquisition runs are given in the following table. The DP-QPSK runs
+(``osd_stats -n 20000 -s 101`` and ``osd_stats -n 1000 -s 102 -d 0.5 -D -E``)
+take the channels of ``model-stats`` and ``model-dgd``, and the DP-16QAM run
+(``osd_stats -q -e 14 -n 5000 -s 101``) that of ``model-stats16``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed without PMD
+     - Seed with the true Omega (``-P``)
+   * - DP-QPSK, 7 dB, 20,000 bursts, seed 101
+     - 18,887 (94.44%)
+     - 19,854 (99.27%)
+   * - the same, worst DGD decile
+     - 1,417 (70.85%)
+     - 1,947 (97.35%)
+   * - DP-QPSK, 7 dB, DGD 0.5 with an even split, 1,000 bursts, seed 102
+     - 586 (58.6%)
+     - 928 (92.8%)
+   * - DP-16QAM, 14 dB, 5,000 bursts, seed 101
+     - not yet run on seed 101 (96.8% on seed 1, 7.8)
+     - 4,999 (99.98%)
+   * - the same, worst DGD decile
+     - not yet run (79.8% on seed 1, 7.8)
+     - 500 (100%)
+
+With the true Omega the DP-QPSK losses of seed 101 fall from 1,113 to 146
+bursts. The frequency estimate gains most, because the fourth-power lag
+sums are taken on outputs that no longer mix the two polarizations. The
+bursts more than 40 MHz off fall from 499 to 55, and the frequency loss by
+rule from 261 to 1. What remains is the normal (74 bursts, the Stokes fit
+does not depend on the seed) and slips (71 bursts). DP-16QAM with the true Omega loses
+one burst of 5,000, to a slip. At half a symbol with an
+even split the true Omega lifts seed 102 from 58.6% to 92.8%, and 70 of the
+72 bursts it still loses are lost to the normal, which the Stokes fit gets
+wrong at that DGD. The runs with ``-P`` also take the true half symbol. The share of the half symbol alone (``-U`` without ``-P``) is
+not yet measured on these seeds.
+
+The penalty runs are given in the following table. The DP-QPSK run is that
+of 7.6 (``osd_stats -n 60 -l 512 -s 111 -L 500e3 -Q -U -T -e E``, with
+``-P`` added), and the DP-16QAM run is that of ``model-penalty16`` on tuning
+seed 112 (``osd_stats -q -n 300 -l 128 -w 0 -d 0.25 -s 112 -L 500e3 -e E``).
+The penalty is taken at BER 1e-3 by ``osd_ber_theory.py`` as in 7.1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - BER without PMD
+     - BER with ``-P``
+     - Penalty without, with
+   * - DP-QPSK, 9.5, 10.0, 10.5, 11.0 dB
+     - 2.61e-3, 1.61e-3, 9.38e-4, 5.31e-4
+     - 2.44e-3, 1.49e-3, 8.58e-4, 4.72e-4
+     - 0.64 dB, 0.56 dB
+   * - DP-16QAM, 16, 17, 18, 19, 20 dB
+     - 6.20e-3, 3.10e-3, 1.45e-3, 6.32e-4, 2.62e-4
+     - 5.93e-3, 2.91e-3, 1.32e-3, 5.57e-4, 2.23e-4
+     - 1.91 dB, 1.78 dB
+
+The true Omega gains 0.08 dB for DP-QPSK, which brings the model within the
+0.6 dB target, and 0.13 dB for DP-16QAM, where the floor of 7.7 keeps the
+penalty well above the 1.0 dB target. The effective SNR at 19 dB rises from
+17.16 to 17.25 dB.
+
+Tracking was run on 50 bursts of 4,095 cycles at 1 Mrad/s, 1 dB above the
+acquisition points, in the channel of ``model-stats`` otherwise
+(``osd_stats -q -e 15 -n 50 -l 4095 -s 103 --rotation 1e6`` and
+``osd_stats -e 8 -n 50 -l 4095 -s 103 --rotation 1e6``), with the results of
+the following table. A burst counts as held by the rule of 6.4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Held without PMD
+     - Held with ``-P``
+     - Effective SNR without, with
+   * - DP-16QAM, 15 dB, seed 103
+     - 48 of 50
+     - 48 of 50
+     - 13.68 dB, 13.68 dB
+   * - DP-QPSK, 8 dB, seed 103
+     - 49 of 50
+     - 50 of 50
+     - 8.28 dB, 8.28 dB
+
+Over 4,095 cycles the taps converge whatever the seed, so the true Omega
+changes neither the effective SNR nor, for DP-16QAM, the count. The DP-16QAM
+bursts lost with and without it slip under the rotation, and the one
+DP-QPSK burst lost without it is a late slip.
+
+7.11 Accuracy of the PMD estimate
+----------------------------------
+
+The estimate of the timing unit, modelled bit for bit (6.1), was run alone
+(``--estimates-only``, the receiver stops after the trial) at fixed DGD
+values, with the results of the following table. Each point holds 300 bursts
+of tuning seed 121 in the channel of ``model-stats`` (340 ps/nm, 15 dB power
+spread, +/-2 GHz, random polarization and principal state), run as
+``osd_stats --estimates-only --pmd 3 -n 300 -s 121 -e E -g PDL -d DGD -D``.
+The state error is the angle between the estimated and the true slow
+principal state, both on the half of the clock phase, over the bursts with
+DGD above zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0, PDL
+     - DGD (symbols)
+     - 0
+     - 0.1
+     - 0.2
+     - 0.3
+     - 0.4
+     - 0.5
+   * - 7 dB, 0 dB
+     - DGD error rms (mean)
+     - 0.069 (+0.063)
+     - 0.040 (+0.015)
+     - 0.038 (+0.007)
+     - 0.037 (+0.005)
+     - 0.035 (+0.002)
+     - 0.035 (-0.028)
+   * - 7 dB, 0 dB
+     - state error rms, 99%
+     -
+     - 34.8, 94.1 deg
+     - 19.0, 38.9 deg
+     - 15.2, 32.1 deg
+     - 13.9, 29.8 deg
+     - 13.6, 29.4 deg
+   * - 7 dB, 3 dB
+     - DGD error rms (mean)
+     - 0.074 (+0.068)
+     - 0.041 (+0.014)
+     - 0.040 (+0.003)
+     - 0.038 (-0.001)
+     - 0.037 (-0.002)
+     - 0.037 (-0.030)
+   * - 7 dB, 3 dB
+     - state error rms, 99%
+     -
+     - 40.8, 89.9 deg
+     - 26.0, 52.8 deg
+     - 22.5, 42.8 deg
+     - 21.4, 39.9 deg
+     - 21.1, 38.4 deg
+   * - 14 dB, 0 dB
+     - DGD error rms (mean)
+     - 0.038 (+0.035)
+     - 0.022 (+0.006)
+     - 0.022 (+0.003)
+     - 0.021 (+0.002)
+     - 0.020 (+0.001)
+     - 0.019 (-0.016)
+   * - 14 dB, 0 dB
+     - state error rms, 99%
+     -
+     - 20.2, 41.3 deg
+     - 13.1, 27.3 deg
+     - 11.5, 23.6 deg
+     - 10.9, 23.8 deg
+     - 10.8, 24.6 deg
+   * - 14 dB, 3 dB
+     - DGD error rms (mean)
+     - 0.045 (+0.041)
+     - 0.025 (+0.004)
+     - 0.024 (-0.002)
+     - 0.023 (-0.003)
+     - 0.021 (-0.003)
+     - 0.021 (-0.017)
+   * - 14 dB, 3 dB
+     - state error rms, 99%
+     -
+     - 28.7, 58.0 deg
+     - 21.5, 40.8 deg
+     - 19.9, 36.1 deg
+     - 19.4, 33.9 deg
+     - 19.1, 33.6 deg
+
+The DGD error is about 0.04 symbol rms at 7 dB and 0.02 symbol at 14 dB.
+Noise adds to abs(v) and not to abs(C0'), so the estimate is biased upward
+at zero DGD (by 0.06 symbol at 7 dB) and clipped at half a symbol. The state
+is the weaker part. Its error shrinks with the DGD, which is where it
+matters, and at 14 dB it stays near 11 degrees, because most of it is not
+noise. On noiseless bursts at 340 ps/nm (60 bursts, DGD 0.3 and 0.5) the
+upper cross term of the quadrature entry leaves 9.6 and 9.2 degrees, and a
+cross entry averaged over both adjacent products would leave 4.4 and 3.6
+degrees. Without dispersion both forms leave below 0.8 degree. 3 dB of PDL
+adds about 8 degrees at every DGD, because the in-phase part that it adds to
+the lines is ignored.
+
+The sign convention was checked against the channel. The model's channel
+delays its first principal state by DGD / 2, and the estimate points to that
+state at the receiver (0.5 degree on the noiseless bursts of
+``model-selftest``).
+
+No burst of the 7,200 had a weak clock line (rho at 340 ps/nm lies near
+0.08 against the reset threshold of 0.0156), so the fall-back to Omega = 0
+never acted at these conditions. It acts only on bursts whose clock phase
+is not trusted either, such as a noise-only or a degenerate preamble, where
+the seed without PMD is the safe choice. Because abs(Z) holds both the
+trace and the vector line, a separate threshold for the PMD estimate would
+add nothing.
+
+7.12 Seed with the PMD estimate
+-------------------------------
+
+The receiver of 6.1 takes the estimate of the timing unit into the seed
+through the filter table and the seed engine, and the trial compares the
+plus seed at shift 0 with the minus seed at shift h on the summed output
+power. The acquisition runs on the tuning seeds of 7.10 are given in the
+following table (``osd_stats -n 4000 -s 101`` and
+``osd_stats -n 1000 -s 102 -d 0.5 -D -E``, the default receiver). The first
+4,000 bursts of seed 101 are the first 4,000 of the runs of 7.10, because
+every draw is keyed on the burst index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed without PMD
+     - True Omega (``-P``)
+     - Estimate
+   * - DP-QPSK, 7 dB, seed 101
+     - 94.44% of 20,000
+     - 99.27% of 20,000
+     - 99.00% of 4,000
+   * - the same, worst DGD decile
+     - 70.85%
+     - 97.35%
+     - 97.0%
+   * - DP-QPSK, DGD 0.5 with an even split, seed 102
+     - 58.6% of 1,000
+     - 92.8% of 1,000
+     - 92.9% of 1,000
+
+The estimate gives nearly all of the gain of the true Omega, although its
+state is off by 10 to 20 degrees (7.11), because the error of the filter
+grows only with the product of the DGD and the angle, and the preamble CMA
+removes what is left. On seed 101 the trial took shift h in 154 bursts and
+left 48 with a clock phase more than a quarter symbol off, and one burst was
+lost to that cause.
+
+The CMA schedule was swept again with the estimate in the seed, on 600 bursts
+of seed 106 (DGD up to half a symbol) and 200 bursts of seed 107 (half a
+symbol, even split), with the results of the following table
+(``osd_stats -n 600 -s 106 -a S -b C`` and
+``osd_stats -n 200 -s 107 -d 0.5 -D -E -a S -b C``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cma_fast_shift``, ``cma_fast_cycles``
+     - Seed 106, of 600
+     - Seed 107, of 200
+   * - 6, 8 (6.3)
+     - 596
+     - 185
+   * - 6, 0 (no fast phase)
+     - 598
+     - 182
+   * - 5, 4
+     - 597
+     - 187
+   * - 5, 8
+     - 566
+     - 160
+
+Against the 553 and 111 bursts of the old seed (7.3), every schedule but
+(5, 8) acquires nearly all bursts, and the three best differ by no more than
+the noise of these runs. The schedule of 6.3, which is the reset value of
+``TAP_CFG``, is therefore kept. A fast step of 2^-3 for 8 cycles overshoots
+with the better seed as it did before.
 
 8. Limitations
 ==============

@@ -10,14 +10,15 @@ MODEL_VLT_INC := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/
 MODEL_CFLAGS  := -O2 -std=gnu11 -Wall -Wextra -I$(MODEL_DIR) -I$(MODEL_VLT_INC)
 MODEL_LDLIBS  := -lm -lpthread
 
-MODEL_CORE    := $(addprefix $(MODEL_DIR)/,osd_model_math.c osd_model_gen.c osd_model_rx.c osd_model_dpi.c)
+MODEL_CORE    := $(addprefix $(MODEL_DIR)/,osd_model_math.c osd_model_gen.c osd_model_rx.c osd_model_pmd.c osd_model_dpi.c)
 MODEL_OBJS    := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_CORE))
 MODEL_HDRS    := $(MODEL_DIR)/osd_model.h
 
 # Testbench builds link this archive and include osd_model_dpi.svh
 MODEL_LIB     := $(MODEL_BUILD)/libosd_model.a
 
-.PHONY: model-lib model-stats model-stats16 model-ber16 model-penalty16 model-dgd model-selftest
+.PHONY: model-lib model-stats model-stats16 model-ber16 model-penalty16 model-penalty model-dgd model-tracking \
+        model-tracking16 model-selftest
 
 model-lib: $(MODEL_LIB)
 
@@ -50,27 +51,49 @@ model-stats16: $(MODEL_BUILD)/osd_stats
 MODEL_BER16_ESN0 ?= 17 18 19 20 21
 MODEL_BER16_OPTS ?= -q -n 100 -l 512 -s 1 -L 500e3 --qam-cfg $(MODEL_QAM_CFG)
 
-model-ber16: $(MODEL_BUILD)/osd_stats
+model-ber16: $(MODEL_BUILD)/osd_stats $(PYTHON)
 	rm -f $(MODEL_BUILD)/ber16.txt
 	for e in $(MODEL_BER16_ESN0); do \
 	  $(MODEL_BUILD)/osd_stats $(MODEL_BER16_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
 	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/ber16.txt; \
 	done
 	cat $(MODEL_BUILD)/ber16.txt
-	python3 $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/ber16.txt 1.0 qam16
+	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/ber16.txt 1.0 qam16
 
 # DP-16QAM penalty at the top-level penalty test's channel (nominal power, DGD up to 0.25, 128 cycles)
 MODEL_PEN16_ESN0 ?= 16 17 18 19 20
 MODEL_PEN16_OPTS ?= -q -n 300 -l 128 -w 0 -d 0.25 -s 1 -L 500e3 --qam-cfg $(MODEL_QAM_CFG)
 
-model-penalty16: $(MODEL_BUILD)/osd_stats
+model-penalty16: $(MODEL_BUILD)/osd_stats $(PYTHON)
 	rm -f $(MODEL_BUILD)/penalty16.txt
 	for e in $(MODEL_PEN16_ESN0); do \
 	  $(MODEL_BUILD)/osd_stats $(MODEL_PEN16_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
 	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/penalty16.txt; \
 	done
 	cat $(MODEL_BUILD)/penalty16.txt
-	python3 $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty16.txt 1.0 qam16
+	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty16.txt 1.0 qam16
+
+# DP-QPSK penalty of the penalty budget, truth for the half symbol, normal and frequency
+MODEL_PEN_ESN0 ?= 9.5 10.0 10.5 11.0
+MODEL_PEN_OPTS ?= -n 60 -l 512 -s 1 -L 500e3 -Q -U -T
+
+model-penalty: $(MODEL_BUILD)/osd_stats $(PYTHON)
+	rm -f $(MODEL_BUILD)/penalty.txt
+	for e in $(MODEL_PEN_ESN0); do \
+	  $(MODEL_BUILD)/osd_stats $(MODEL_PEN_OPTS) -e $$e -j $(MODEL_THREADS) -t 0 | \
+	    awk -v e=$$e '/payload BER/ { print e, $$3; exit }' >> $(MODEL_BUILD)/penalty.txt; \
+	done
+	cat $(MODEL_BUILD)/penalty.txt
+	$(PYTHON) $(MODEL_DIR)/osd_ber_theory.py penalty $(MODEL_BUILD)/penalty.txt 0.6
+
+# Tracking at 1 Mrad/s, 1 dB above the acquisition points, against the 99 % acquisition figure
+MODEL_TRK_OPTS ?= -n 2000 -l 512 -s 1 --rotation 1e6
+
+model-tracking: $(MODEL_BUILD)/osd_stats
+	$(MODEL_BUILD)/osd_stats -e 8 $(MODEL_TRK_OPTS) -j $(MODEL_THREADS)
+
+model-tracking16: $(MODEL_BUILD)/osd_stats
+	$(MODEL_BUILD)/osd_stats -q -e 15 $(MODEL_TRK_OPTS) -j $(MODEL_THREADS) --qam-cfg $(MODEL_QAM_CFG)
 
 # 1,000 bursts at half a symbol of DGD, power split evenly between the principal states
 model-dgd: $(MODEL_BUILD)/osd_stats

@@ -20,6 +20,8 @@ void   osd_model_adc(long long t, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal 
 int    osd_model_bit(int h, int pol, int n, int b);
 double osd_model_true(int h, int what);
 int    osd_model_precomp(double cd_ps_nm, int k, int part);
+int    osd_model_pmd_tap(int a_re, int a_im, int b_re, int b_im, int confident, int pmd_tau, int p1, int p2, int p3,
+                         int weak, double cd_ps_nm, int minus, int f, int k, int part);
 
 static int passed, failed;
 
@@ -54,7 +56,8 @@ static double lane_power(const osd_burst_t *b, int lane, int lo, int hi) {
   return acc / (hi - lo);
 }
 
-static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) {
+// ISI of pulse, dispersion and taps, the pulse delayed by delay_sym symbols
+static double isi_delayed_db(int p, double cd, double delay_sym, const osd_cplx taps[OSD_NTAPS], double *cursor) {
   double rs = osd_symbol_rate(p);
   double coef = M_PI * OSD_LAMBDA_M * OSD_LAMBDA_M * (cd * 1e-3) / OSD_LIGHT_M_S;
   double main2 = 0.0, rest = 0.0;
@@ -65,15 +68,21 @@ static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) {
       double f = -1.0 + (g + 0.5) * 2.0 / grid;
       osd_cplx resp = 0.0;
       for (int k = 0; k < OSD_NTAPS; k++) resp += taps[k] * cexp(-I * M_PI * f * (k - 4));
-      r += osd_rrc_amplitude(f) * cexp(I * coef * (f * rs) * (f * rs)) * resp * cexp(2.0 * M_PI * I * f * n) *
-           (2.0 / grid);
+      r += osd_rrc_amplitude(f) * cexp(I * coef * (f * rs) * (f * rs)) * resp *
+           cexp(2.0 * M_PI * I * f * (n - delay_sym)) * (2.0 / grid);
     }
     double m = creal(r * conj(r));
-    if (n == 0) main2 = m;
-    else rest += m;
+    if (n == 0) {
+      main2 = m;
+      if (cursor) *cursor = cabs(r);
+    } else {
+      rest += m;
+    }
   }
   return 10.0 * log10(rest / main2);
 }
+
+static double isi_db(int p, double cd, const osd_cplx taps[OSD_NTAPS]) { return isi_delayed_db(p, cd, 0.0, taps, NULL); }
 
 // -----------------------------------------------------------------------------
 // Sequences
@@ -441,6 +450,168 @@ static void test_receiver(void) {
   osd_burst_free(&a);
 }
 
+// -----------------------------------------------------------------------------
+// First-order PMD: filter pair, seed and estimate
+// -----------------------------------------------------------------------------
+static void rx_burst(osd_burst_t *b, const osd_rx_cfg_t *cfg, osd_rx_result_t *r) {
+  int ns = 2 * b->p;
+  int64_t first = (b->start_sample / ns - 40) * ns;
+  int len = (b->length + 88) * ns;
+  int8_t *lanes[4];
+  for (int i = 0; i < 4; i++) lanes[i] = (int8_t *)malloc((size_t)len);
+  const osd_burst_t *list[1] = {b};
+  osd_burst_generate(b);
+  osd_render_adc(list, 1, 5, b->floor_rms, first, len, lanes);
+  osd_rx_run(cfg, b->length, lanes, first, len, b, r);
+  for (int i = 0; i < 4; i++) free(lanes[i]);
+}
+
+// Noiseless line components of first-order PMD at clock phase tau
+static void ideal_lines(double tau, double dgd, const double pv[3], osd_rx_result_t *r) {
+  osd_cplx turn = 3000.0 * cexp(2.0 * M_PI * I * tau);
+  osd_cplx c0 = 2.0 * turn * cos(M_PI * dgd), c[3];
+  for (int i = 0; i < 3; i++) c[i] = 2.0 * I * turn * sin(M_PI * dgd) * pv[i];
+  memset(r, 0, sizeof(*r));
+  r->pmd_entry[0] = creal(c0 + c[0]) / 2.0;
+  r->pmd_entry[1] = creal(c0 - c[0]) / 2.0;
+  r->pmd_entry[4] = cimag(c0 + c[0]) / 2.0;
+  r->pmd_entry[5] = cimag(c0 - c[0]) / 2.0;
+  r->pmd_entry[2] = creal(c[1]) / 2.0;
+  r->pmd_entry[6] = cimag(c[1]) / 2.0;
+  r->pmd_entry[3] = -creal(c[2]) / 2.0;
+  r->pmd_entry[7] = -cimag(c[2]) / 2.0;
+  r->pmd_power = 20000.0;
+  r->tau = tau;
+}
+
+static double golden(int i, double step) { return i * step - floor(i * step); }
+
+static void test_pmd(void) {
+  // the slow state is delayed by DGD / 2 and sees a + d, the fast one a - d
+  osd_cplx a[OSD_NTAPS], d[OSD_NTAPS], slow[OSD_NTAPS], fast[OSD_NTAPS];
+  double worst = -99.0, gain_err = 0.0;
+  for (int i = 1; i <= 4; i++) {
+    double dgd = 0.125 * i, cursor;
+    osd_pmd_filters_exact(64, 340.0, dgd, a, d);
+    for (int k = 0; k < OSD_NTAPS; k++) {
+      slow[k] = a[k] + d[k];
+      fast[k] = a[k] - d[k];
+    }
+    worst = fmax(worst, isi_delayed_db(64, 340.0, dgd / 2.0, slow, &cursor));
+    gain_err = fmax(gain_err, fabs(cursor - 1.0));
+    worst = fmax(worst, isi_delayed_db(64, 340.0, -dgd / 2.0, fast, &cursor));
+    gain_err = fmax(gain_err, fabs(cursor - 1.0));
+  }
+  check(worst < -25.0, "PMD filter pair: ISI of each state to 0.5", "%.1f dB", worst);
+  check(gain_err < 1e-6, "PMD filter pair: unit cursor", "%.2e", gain_err);
+
+  // filter table: entry 0 is no filter, the fit error per component as specified
+  int ta[3], td[3];
+  osd_pmd_table_entry(0, ta, td);
+  check(ta[0] == 16384 && !ta[1] && !ta[2] && !td[1] && !td[2], "PMD table: entry 0 is a unit tap", "%.0f", ta[0]);
+  double fit[2];
+  const int entries[2] = {32, 128};
+  for (int e = 0; e < 2; e++) {
+    osd_pmd_table_entry(entries[e], ta, td);
+    double err = 0.0;
+    for (int f = 0; f <= 400; f++) {
+      double w = 0.75 * M_PI * f / 400.0;
+      osd_cplx resp = 0.0;
+      for (int j = -2; j <= 2; j++) resp += (ta[abs(j)] - (j < 0 ? -td[-j] : td[j])) / 16384.0 * cexp(-I * w * j);
+      resp -= cexp(-I * w * entries[e] / 256.0);
+      err += creal(resp * conj(resp)) / 2.0;
+    }
+    fit[e] = sqrt(err / 401.0);
+  }
+  check(fit[0] < 0.014 && fit[1] < 0.038, "PMD table: fit error at 1/8 and 1/2 sample", "%.4f", fit[1]);
+
+  // seed engine at entry 0 gives floor(M precomp / 2^14), as the seed without PMD
+  int mc[4][2] = {{9000, -4000}, {-12000, 3500}, {12000, 3500}, {9000, 4000}}, pv[3] = {0, 16384, 0};
+  int pc[OSD_NTAPS][2], taps[2][4][OSD_NTAPS][2], bad = 0;
+  osd_model_init(64, 1);
+  for (int k = 0; k < OSD_NTAPS; k++)
+    for (int part = 0; part < 2; part++) pc[k][part] = osd_model_precomp(340.0, k, part);
+  osd_pmd_seed_engine(mc, pv, 0, pc, taps);
+  for (int f = 0; f < 4; f++)
+    for (int k = 0; k < OSD_NTAPS; k++) {
+      long long re = (long long)mc[f][0] * pc[k][0] - (long long)mc[f][1] * pc[k][1];
+      long long im = (long long)mc[f][0] * pc[k][1] + (long long)mc[f][1] * pc[k][0];
+      bad += taps[0][f][k][0] != (int)(re >> 14) || taps[0][f][k][1] != (int)(im >> 14);
+      bad += taps[1][f][k][0] != taps[0][f][k][0] || taps[1][f][k][1] != taps[0][f][k][1];
+    }
+  check(bad == 0, "PMD seed engine: entry 0 is the seed without PMD", "%.0f taps off", bad);
+
+  // DPI taps: identity when not confident, and Omega dropped on a weak line
+  bad = 0;
+  for (int k = 0; k < OSD_NTAPS; k++)
+    for (int part = 0; part < 2; part++) {
+      bad += osd_model_pmd_tap(0, 0, 0, 0, 0, 0, 16384, 0, 0, 0, 340.0, 0, 0, k, part) != pc[k][part];
+      bad += osd_model_pmd_tap(0, 0, 0, 0, 0, 0, 16384, 0, 0, 0, 340.0, 1, 1, k, part) != 0;
+      bad += osd_model_pmd_tap(5000, 0, 0, 0, 1, 90, 0, 16384, 0, 1, 340.0, 1, 2, k, part) != 0;
+    }
+  check(bad == 0, "PMD DPI taps: fallbacks", "%.0f taps off", bad);
+
+  // estimate on noiseless lines: 1.2 LSB of DGD and 0.02 per state component
+  osd_rx_result_t lines;
+  double tau_err = 0.0, comp_err = 0.0;
+  for (int i = 0; i < 2000; i++) {
+    double dgd = 0.5 * golden(i, 0.7548776662), phi = 2.0 * M_PI * golden(i, 0.569840291);
+    double s1 = 2.0 * golden(i, 0.41) - 1.0, p[3] = {s1, sqrt(1.0 - s1 * s1) * cos(phi), sqrt(1.0 - s1 * s1) * sin(phi)};
+    int code, pcode[3];
+    ideal_lines(golden(i, 0.6180339887), dgd, p, &lines);
+    osd_pmd_estimate_fixed(&lines, &code, pcode);
+    tau_err = fmax(tau_err, fabs(code / 256.0 - dgd));
+    if (dgd > 0.02)
+      for (int c = 0; c < 3; c++) comp_err = fmax(comp_err, fabs(pcode[c] / 16384.0 - p[c]));
+  }
+  check(tau_err <= 1.2 / 256.0, "PMD estimate: DGD on noiseless lines", "%.4f symbol", tau_err);
+  check(comp_err <= 0.02, "PMD estimate: state on noiseless lines", "%.4f", comp_err);
+  lines.clk_weak = 1;
+  int code, pcode[3];
+  osd_pmd_estimate_fixed(&lines, &code, pcode);
+  check(code == 0 && pcode[0] == 16384 && !pcode[1] && !pcode[2], "PMD estimate: weak line gives Omega 0", "%.0f",
+        code);
+
+  // noiseless bursts without dispersion: estimate against the channel, and the
+  // seed alone at half a symbol with an even split
+  osd_burst_t b;
+  osd_rx_cfg_t cfg;
+  osd_rx_result_t off, on, table, est;
+  double snr_gain = 0.0, snr_on = 0.0, snr_table = 0.0, dgd_err = 0.0, angle = 0.0;
+  for (int i = 0; i < 2; i++) {
+    burst_init(&b, 64, 64, 300.0, 41 + i);
+    b.cd_ps_nm = 0.0;
+    b.dgd_sym = 0.5 - 0.2 * i;
+    b.psp_set = 1;
+    b.psp[0] = 0.0;
+    b.psp[1] = i ? 0.6 : 1.0;
+    b.psp[2] = i ? 0.8 : 0.0;
+    osd_rx_default_cfg(&cfg, 64);
+    cfg.cd_ps_nm = 0.0;
+    cfg.adapt_off = 1;
+    cfg.oracle_normal = cfg.oracle_freq = cfg.oracle_half = 1;
+    cfg.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
+    rx_burst(&b, &cfg, &est);
+    dgd_err = fmax(dgd_err, fabs(est.pmd_dgd_err));
+    angle = fmax(angle, est.pmd_est_angle_deg);
+    cfg.pmd_mode = OSD_PMD_OFF;
+    rx_burst(&b, &cfg, &off);
+    cfg.pmd_mode = OSD_PMD_TRUTH;
+    rx_burst(&b, &cfg, &table);
+    cfg.pmd_table = 0;
+    rx_burst(&b, &cfg, &on);
+    snr_gain = i ? fmin(snr_gain, on.eff_snr_db - off.eff_snr_db) : on.eff_snr_db - off.eff_snr_db;
+    snr_on = i ? fmin(snr_on, on.eff_snr_db) : on.eff_snr_db;
+    snr_table = i ? fmin(snr_table, table.eff_snr_db) : table.eff_snr_db;
+    osd_burst_free(&b);
+  }
+  check(dgd_err < 0.01, "PMD estimate: DGD of a noiseless burst", "%.4f symbol", dgd_err);
+  check(angle < 3.0, "PMD estimate: state of a noiseless burst", "%.2f deg", angle);
+  check(snr_on > 22.0, "true Omega seed inverts the DGD, seed alone", "%.2f dB", snr_on);
+  check(snr_gain > 10.0, "true Omega seed gain over no PMD seed", "%.2f dB", snr_gain);
+  check(snr_table > 20.0, "true Omega through the table, seed alone", "%.2f dB", snr_table);
+}
+
 int main(void) {
   test_sequences();
   test_payload();
@@ -450,6 +621,7 @@ int main(void) {
   test_dpi();
   test_freq_search();
   test_receiver();
+  test_pmd();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
