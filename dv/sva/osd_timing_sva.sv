@@ -65,9 +65,10 @@ module osd_timing_sva #(
   localparam int TAU_HALF = 1 << (PMD_TAU_FRAC - 1);
   localparam int UNIT = 1 << JONES_FRAC;
 
+  // Starts are at least 39 cycles apart (a_no_overlap), so every start has
+  // its clock result, and a later start does not stop the estimate
   a_pmd_deadline :
-  assert property (@(posedge clk) disable iff (rst)
-    acq_start ##1 !acq_start [* (T_PMD_DONE - 1)] |=> pmd_valid);
+  assert property (@(posedge clk) disable iff (rst) acq_start |-> ##T_PMD_DONE pmd_valid);
 
   a_pmd_after_start :
   assert property (@(posedge clk) disable iff (rst) pmd_valid |-> $past(acq_start, T_PMD_DONE));
