@@ -1791,6 +1791,103 @@ the noise of these runs. The schedule of 6.3, which is the reset value of
 ``TAP_CFG``, is therefore kept. A fast step of 2^-3 for 8 cycles overshoots
 with the better seed as it did before.
 
+7.13 PMD rotation and group delay at the frequency offset
+---------------------------------------------------------
+
+The seed is centred on the oscillator, while the burst sits at its offset
+f. The PMD filter then leaves the rotation exp(j pi f Omega . sigma), 2 pi f
+DGD on the sphere (0.245 rad at 2 GHz and half a symbol), and the dispersion
+pre-compensation moves the symbol centres by the group delay at f
+(lambda^2 D L f / c, 0.14 symbol at 2 GHz and 340 ps/nm), which the clock
+phase taken on the raw signal does not hold. The model's channel applies
+dispersion and DGD around the burst's own frequency, which differs from the
+fibre only by a common delay, so both errors appear in the model as in the
+fibre. The correction of ``--offset-fix`` right-multiplies every tap by
+exp(-j pi f Omega . sigma), with the signed Omega of the burst's half, and
+moves the interpolator by the group delay. Mode 1 applies it at
+``T_NCO_VALID`` with the frequency estimate, under way of the preamble CMA,
+and mode 2 applies it to the seed with the true offset, which stands for an
+offset stored in the ONU context.
+
+On the seed alone (noiseless, 30 dB, no ADC floor, phase noise or power
+spread, true Omega, clock, normal and frequency, taps held, 40 bursts of
+seed 103 at half a symbol with an even split) the effective SNR is 25.2 dB
+at zero offset and 13.2 dB at +2 GHz, and the correction of the seed brings
+it back to 23.0 dB. Each error alone costs about as much: the group delay
+without DGD gives 14.6 dB and the rotation without dispersion 17.3 dB.
+
+The acquisition runs at fixed offsets are given in the following table, on
+500 bursts of tuning seed 113 at half a symbol with an even split, the case
+where the rotation is largest, with the estimate in the seed
+(``osd_stats -n 500 -s 113 -d 0.5 -D -E --offset F --offset-fix M``, with
+``-q -e 14`` for DP-16QAM). The DP-16QAM runs of mode 1 were not made after
+the DP-QPSK runs had shown that mode to gain nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset, correction
+     - DP-QPSK 7 dB, acquired
+     - DP-QPSK, frequency off by more than 40 MHz
+     - DP-QPSK, effective SNR
+     - DP-16QAM 14 dB, acquired
+     - DP-16QAM, effective SNR
+   * - 0
+     - 477 (95.4%)
+     - 20
+     - 7.32 dB
+     - 500 (100%)
+     - 13.19 dB
+   * - +2 GHz, none
+     - 444 (88.8%)
+     - 44
+     - 7.11 dB
+     - 498 (99.6%)
+     - 12.89 dB
+   * - +2 GHz, at the frequency estimate
+     - 437 (87.4%)
+     - 44
+     - 7.00 dB
+     - not run
+     - not run
+   * - +2 GHz, in the seed
+     - 475 (95.0%)
+     - 17
+     - 7.24 dB
+     - 500 (100%)
+     - 13.10 dB
+   * - -2 GHz, none
+     - 448 (89.6%)
+     - 32
+     - 7.11 dB
+     - 494 (98.8%)
+     - 12.85 dB
+   * - -2 GHz, at the frequency estimate
+     - 453 (90.6%)
+     - 32
+     - 7.01 dB
+     - not run
+     - not run
+   * - -2 GHz, in the seed
+     - 480 (96.0%)
+     - 15
+     - 7.26 dB
+     - 500 (100%)
+     - 13.10 dB
+
+At 2 GHz and half a symbol of DGD the two errors cost DP-QPSK about 6
+points of acquisition, and DP-16QAM 0.3 dB of effective SNR and a few slips.
+The loss shows mostly in the frequency estimate, whose lag sums are taken on
+the seeded outputs in window cycles 1 to 7, and in the bursts whose normal
+is poor. A correction is therefore needed. Applied to the seed it removes
+the loss, but applied when the frequency estimate lands it gains nothing,
+because the frequency estimate has already been taken on the uncorrected
+outputs and the CMA has begun to absorb the errors. The seed should
+therefore start from the ONU context's stored offset when that is valid.
+The first burst of an ONU keeps the loss, which at DGD uniform up to half a
+symbol and uniform offset is a fraction of the figures above, since both
+errors scale with the offset and the rotation with the DGD.
+
 8. Limitations
 ==============
 
