@@ -565,6 +565,15 @@ FAIL line.
      - DP-16QAM bursts of 128 cycles, 300 per point at Es/N0 16 to 20 dB,
        no power spread, DGD up to a quarter symbol, otherwise as
        ``model-ber16``
+   * - ``model-penalty``
+     - DP-QPSK bursts of 512 cycles, 60 per point at Es/N0 9.5 to 11.0 dB,
+       500 kHz, true half symbol, normal and frequency (7.6), otherwise as
+       ``model-stats``, seed 1, ending with the penalty against the 0.6 dB
+       limit
+   * - ``model-tracking``, ``model-tracking16``
+     - 2,000 bursts of 512 cycles at 1 Mrad/s and Es/N0 8 dB (DP-QPSK) or
+       15 dB (DP-16QAM), otherwise as ``model-stats``, seed 1, ending with a
+       PASS or FAIL line against 99% of bursts held
 
 ``dv/model/osd_ber_theory.py`` gives the BER per bit in AWGN, the Es/N0 at BER
 1e-3 and the penalty of a measured curve at 1e-3 against the limit of its
@@ -1805,7 +1814,7 @@ fibre only by a common delay, so both errors appear in the model as in the
 fibre. The correction of ``--offset-fix`` right-multiplies every tap by
 exp(-j pi f Omega . sigma), with the signed Omega of the burst's half, and
 moves the interpolator by the group delay. Mode 1 applies it at
-``T_NCO_VALID`` with the frequency estimate, under way of the preamble CMA,
+``T_NCO_VALID`` with the frequency estimate, while the preamble CMA runs,
 and mode 2 applies it to the seed with the true offset, which stands for an
 offset stored in the ONU context.
 
