@@ -508,13 +508,17 @@ the model only and have no counterpart in the hardware.
        decision-directed error
    * - ``--pmd``
      - PMD in the seed: 0 none, 1 the double-precision estimate from the
-       clock lines, 2 the truth (as ``-P`` without the true half symbol)
+       clock lines, 2 the truth (as ``-P`` without the true half symbol), 3
+       the estimate of the timing unit (default)
    * - ``--pmd-table``
      - 1 builds the seed with the filter table and the seed engine of the
-       tap update section, 0 with the filter pair fitted in double precision
+       tap update section (default), 0 with the filter pair fitted in double
+       precision
    * - ``--trial-score``
      - 0 scores the output power summed over both polarizations on the PMD
-       filter alone, 1 each output on the full seed
+       filter alone (default), 1 each output on the full seed
+   * - ``--estimates-only``
+     - the receiver stops after the seed and the trial (7.11)
    * - ``--offset``
      - every burst at this frequency offset in Hz, in place of a uniform
        draw
