@@ -508,13 +508,17 @@ the model only and have no counterpart in the hardware.
        decision-directed error
    * - ``--pmd``
      - PMD in the seed: 0 none, 1 the double-precision estimate from the
-       clock lines, 2 the truth (as ``-P`` without the true half symbol)
+       clock lines, 2 the truth (as ``-P`` without the true half symbol), 3
+       the estimate of the timing unit (default)
    * - ``--pmd-table``
      - 1 builds the seed with the filter table and the seed engine of the
-       tap update section, 0 with the filter pair fitted in double precision
+       tap update section (default), 0 with the filter pair fitted in double
+       precision
    * - ``--trial-score``
      - 0 scores the output power summed over both polarizations on the PMD
-       filter alone, 1 each output on the full seed
+       filter alone (default), 1 each output on the full seed
+   * - ``--estimates-only``
+     - the receiver stops after the seed and the trial (7.11)
    * - ``--offset``
      - every burst at this frequency offset in Hz, in place of a uniform
        draw
@@ -565,6 +569,15 @@ FAIL line.
      - DP-16QAM bursts of 128 cycles, 300 per point at Es/N0 16 to 20 dB,
        no power spread, DGD up to a quarter symbol, otherwise as
        ``model-ber16``
+   * - ``model-penalty``
+     - DP-QPSK bursts of 512 cycles, 60 per point at Es/N0 9.5 to 11.0 dB,
+       500 kHz, true half symbol, normal and frequency (7.6), otherwise as
+       ``model-stats``, seed 1, ending with the penalty against the 0.6 dB
+       limit
+   * - ``model-tracking``, ``model-tracking16``
+     - 2,000 bursts of 512 cycles at 1 Mrad/s and Es/N0 8 dB (DP-QPSK) or
+       15 dB (DP-16QAM), otherwise as ``model-stats``, seed 1, ending with a
+       PASS or FAIL line against 99% of bursts held
 
 ``dv/model/osd_ber_theory.py`` gives the BER per bit in AWGN, the Es/N0 at BER
 1e-3 and the penalty of a measured curve at 1e-3 against the limit of its
@@ -1790,6 +1803,103 @@ Against the 553 and 111 bursts of the old seed (7.3), every schedule but
 the noise of these runs. The schedule of 6.3, which is the reset value of
 ``TAP_CFG``, is therefore kept. A fast step of 2^-3 for 8 cycles overshoots
 with the better seed as it did before.
+
+7.13 PMD rotation and group delay at the frequency offset
+---------------------------------------------------------
+
+The seed is centred on the oscillator, while the burst sits at its offset
+f. The PMD filter then leaves the rotation exp(j pi f Omega . sigma), 2 pi f
+DGD on the sphere (0.245 rad at 2 GHz and half a symbol), and the dispersion
+pre-compensation moves the symbol centres by the group delay at f
+(lambda^2 D L f / c, 0.14 symbol at 2 GHz and 340 ps/nm), which the clock
+phase taken on the raw signal does not hold. The model's channel applies
+dispersion and DGD around the burst's own frequency, which differs from the
+fibre only by a common delay, so both errors appear in the model as in the
+fibre. The correction of ``--offset-fix`` right-multiplies every tap by
+exp(-j pi f Omega . sigma), with the signed Omega of the burst's half, and
+moves the interpolator by the group delay. Mode 1 applies it at
+``T_NCO_VALID`` with the frequency estimate, while the preamble CMA runs,
+and mode 2 applies it to the seed with the true offset, which stands for an
+offset stored in the ONU context.
+
+On the seed alone (noiseless, 30 dB, no ADC floor, phase noise or power
+spread, true Omega, clock, normal and frequency, taps held, 40 bursts of
+seed 103 at half a symbol with an even split) the effective SNR is 25.2 dB
+at zero offset and 13.2 dB at +2 GHz, and the correction of the seed brings
+it back to 23.0 dB. Each error alone costs about as much: the group delay
+without DGD gives 14.6 dB and the rotation without dispersion 17.3 dB.
+
+The acquisition runs at fixed offsets are given in the following table, on
+500 bursts of tuning seed 113 at half a symbol with an even split, the case
+where the rotation is largest, with the estimate in the seed
+(``osd_stats -n 500 -s 113 -d 0.5 -D -E --offset F --offset-fix M``, with
+``-q -e 14`` for DP-16QAM). The DP-16QAM runs of mode 1 were not made after
+the DP-QPSK runs had shown that mode to gain nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset, correction
+     - DP-QPSK 7 dB, acquired
+     - DP-QPSK, frequency off by more than 40 MHz
+     - DP-QPSK, effective SNR
+     - DP-16QAM 14 dB, acquired
+     - DP-16QAM, effective SNR
+   * - 0
+     - 477 (95.4%)
+     - 20
+     - 7.32 dB
+     - 500 (100%)
+     - 13.19 dB
+   * - +2 GHz, none
+     - 444 (88.8%)
+     - 44
+     - 7.11 dB
+     - 498 (99.6%)
+     - 12.89 dB
+   * - +2 GHz, at the frequency estimate
+     - 437 (87.4%)
+     - 44
+     - 7.00 dB
+     - not run
+     - not run
+   * - +2 GHz, in the seed
+     - 475 (95.0%)
+     - 17
+     - 7.24 dB
+     - 500 (100%)
+     - 13.10 dB
+   * - -2 GHz, none
+     - 448 (89.6%)
+     - 32
+     - 7.11 dB
+     - 494 (98.8%)
+     - 12.85 dB
+   * - -2 GHz, at the frequency estimate
+     - 453 (90.6%)
+     - 32
+     - 7.01 dB
+     - not run
+     - not run
+   * - -2 GHz, in the seed
+     - 480 (96.0%)
+     - 15
+     - 7.26 dB
+     - 500 (100%)
+     - 13.10 dB
+
+At 2 GHz and half a symbol of DGD the two errors cost DP-QPSK about 6
+points of acquisition, and DP-16QAM 0.3 dB of effective SNR and a few slips.
+The loss shows mostly in the frequency estimate, whose lag sums are taken on
+the seeded outputs in window cycles 1 to 7, and in the bursts whose normal
+is poor. A correction is therefore needed. Applied to the seed it removes
+the loss, but applied when the frequency estimate lands it gains nothing,
+because the frequency estimate has already been taken on the uncorrected
+outputs and the CMA has begun to absorb the errors. The seed should
+therefore start from the ONU context's stored offset when that is valid.
+The first burst of an ONU keeps the loss, which at DGD uniform up to half a
+symbol and uniform offset is a fraction of the figures above, since both
+errors scale with the offset and the rotation with the DGD.
 
 8. Limitations
 ==============
