@@ -471,26 +471,84 @@ polarizations agree. It is cleared when the next burst's window cycle 0
 leaves on ``out``.
 
 7.8.10 Decision-directed errors and frequency feedback
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision-directed errors are taken at the raw phase theta_b of 7.8.5, in
+stage ``S_ANGLE``, which is the first point at which the carrier phase of a
+symbol is known. The unwrapped phase phi_b differs from theta_b by whole
+quarter turns only, and both constellations are unchanged by a quarter
+turn, so the error turned back into the equalizer-output domain does not
+depend on the unwrapping. Frame alignment, the quadrant, the pilots, the
+order and the skew delay are not needed for it.
 
 The gradient lanes are ``l = g P / NG`` for g = 0 to NG - 1, NG = min(P, 16).
 Lane g of ``err`` belongs to equalizer output lane g P / NG of window cycle
-``err.cycle``, for both polarizations. This holds for a delayed output too,
-because its errors are formed before the skew delay. For each, the error ``d -
-u`` is formed against the decision d of each component of u. At a data
-position (section 7.8.6, taken at the lane's own equalizer position) d is 486
-for ``u >= 324``, 162 for ``0 <= u < 324``, -162 for ``-324 < u < 0`` and -486
-for ``u <= -324``. At every other position, and on every DP-QPSK burst, d is
-362 for ``u >= 0`` and -362 otherwise. The error is then rotated back by the
-carrier phase of its sub-block and the NCO phase ``rot.phase + l rot.freq``
-(``rot.freq`` scaled from 2^-22 to 2^-16 turns and rounded). The result is in
-the domain of the equalizer output before the swap, rounded and saturated to
-+/-2047. ``err`` carries the errors of window cycle n 25 cycles after ``in``
-carried it, with ``sb.epoch`` of that cycle and ``cycle`` = n. ``err.valid``
-is set when frame sync succeeded, the burst is not truncated, n is at least 32
-and the last gradient lane of the cycle holds a symbol of the burst on both
-outputs (``n P + (NG - 1) P / NG < q_e + L P``, with q_e the position of the
-earlier output, q0 - 1 for a skewed burst and q0 otherwise).
+``err.cycle``, for both polarizations, and each error is formed on the
+equalizer output that produced the symbol. The results of frame sync enter
+as follows:
+
+* The skew delay (7.8.4) is applied after the errors are taken, so it never
+  moves an error to another lane. The symbol class of a lane of the delayed
+  output is taken at that output's own position (q0 - 1), so the class
+  follows the symbol that the lane really holds.
+* The polarization order (7.8.3 and 7.8.9) is not applied, because the error
+  stays in the domain of the equalizer's own outputs and a decision needs
+  no known symbol. Error X always belongs to equalizer output X.
+* The validity rule below uses the position of the earlier output.
+
+For each gradient lane, with z the symbol on ``in`` and theta the raw phase
+of its sub-block (``theta_b * 4`` in units of 2^-16 turn, 0 to 16383), the
+error is formed in three steps:
+
+1. ``u = z exp(-j 2 pi theta)``, with cosine and sine from the table of
+   7.8.5 and the product rounded and saturated as there.
+2. The deviation ``d - u`` per component. At a data position (section
+   7.8.6, taken at the lane's own equalizer position) d is 486 for
+   ``u >= 324``, 162 for ``0 <= u < 324``, -162 for ``-324 < u < 0`` and
+   -486 for ``u <= -324``. At every other position, and on every DP-QPSK
+   burst, d is 362 for ``u >= 0`` and -362 otherwise.
+3. ``e = (d - u) exp(j 2 pi (theta + psi_l))``, where ``psi_l = rot.phase +
+   floor((l rot.freq + 32) / 64)`` is the NCO phase of lane l in 2^-16 turn
+   (``rot.freq`` in 2^-22 turn, both of the input cycle of the symbol).
+   Cosine and sine come from the table of 7.8.5, each component is the sum
+   of two products floored by 2^12, and the result is saturated to +/-2047.
+
+``err`` carries the errors of window cycle n ``S_ERR`` = 21 cycles after
+``in`` carried it, with ``sb.epoch`` of that cycle and ``cycle`` = n.
+``err.valid`` is set when frame sync succeeded, the burst is not truncated,
+n is at least 32 and the last gradient lane of the cycle holds a symbol of
+the burst on both outputs (``n P + (NG - 1) P / NG < q_e + L P``, with q_e
+the position of the earlier output, q0 - 1 for a skewed burst and q0
+otherwise).
+
+The five stages after ``S_ANGLE`` are the fewest that the stage rule
+allows, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Content
+   * - 17
+     - cosine and sine of theta, lane NCO phase psi_l
+   * - 18
+     - products z cos and z sin, angle theta + psi_l
+   * - 19
+     - u, the decision and d - u, cosine and sine of theta + psi_l
+   * - 20
+     - products of d - u with that cosine and sine
+   * - 21
+     - sums, floor and saturation on ``err``
+
+In stage 19 the rounded sum u, the compares that choose d, the saturation
+compares and the differences d - u for every candidate level are all formed
+from the product sum side by side, and a multiplexer picks the result, so
+the stage holds two adder levels. The result equals the sequential
+definition above.
+
+Note that derotating by phi_b instead of theta_b gives the same error except
+where the rounding of u meets an exact tie or u is exactly 0, because the
+rounding is not symmetric under negation.
 
 The residual frequency is the phase advance of each output over a cycle (the
 sum of the unwrapped steps of its sub-blocks), averaged over X and Y,
@@ -557,19 +615,21 @@ symbol enters on ``in``.
      - 16
    * - Quadrant correlation tap
      - 18
+   * - Decision-directed deviations d - u (7.8.10)
+     - 19
    * - Unwrapped phase per sub-block
      - 19
    * - Cosine and sine, residual frequency on ``ffb``
      - 20
    * - Derotated symbols
      - 22
+   * - ``err`` (``S_ERR``)
+     - 21
    * - Skew delay, order and quadrant
      - 23
    * - ``out``
      - 24
    * - Quadrant decision of the last window cycle
-     - 25
-   * - ``err``
      - 25
 
 7.8.13 Limits

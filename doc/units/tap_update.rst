@@ -42,8 +42,8 @@ Signals of an interface that are not listed are ignored.
      - seed filter, steps, modes and limits, read every cycle
    * - ``hov`` (snk)
      - ``valid``, ``acq.a_re``, ``acq.a_im``, ``acq.b_re``, ``acq.b_im``,
-       ``acq.confident``, ``sb.epoch``, ``sb.fmt``
-     - seed, live epoch (7.7.6) and format of the burst
+       ``acq.confident``, ``acq.pdl``, ``sb.epoch``, ``sb.fmt``
+     - seed, step scale, live epoch (7.7.6) and format of the burst
    * - ``in`` (snk, ``osd_samp_if #(P, SMP_W)``)
      - ``valid``, ``x_re``, ``x_im``, ``y_re``, ``y_im``, ``sb.active``,
        ``sb.first``, ``sb.trial``, ``sb.cycle``
@@ -253,8 +253,9 @@ runs CMA over its preamble and switches to the radius-directed error at
 window cycle 32. The bound B is 32 from the handover seed load, so errors of
 window cycles below 32 + ``rde_cycles`` are refused. The first error source
 accepted stops the radius-directed source. At the top level ``err`` trails
-``eq`` by 30 cycles (NCO and carrier recovery), so the radius-directed
-source covers window cycles 32 to 61 + ``rde_cycles``. With ``dd_enable``
+``eq`` by 26 cycles (NCO 5 and carrier recovery 21), so the radius-directed
+source covers window cycles 32 to 57 + ``rde_cycles``, of which the last two
+are dropped by the first error sources (Pipeline below). With ``dd_enable``
 low no error source is accepted and the radius-directed source runs to the
 end of the burst.
 
@@ -271,6 +272,33 @@ lack the shape that the healthy taps had taken against DGD (7.7.9), and
 16QAM decisions taken on such taps are largely wrong at low SNR. On a QPSK
 burst a re-seed changes no source condition.
 
+Step scale
+^^^^^^^^^^
+
+Every error is scaled by the burst's PDL estimate, so that PDL does not raise
+the largest mode gain of a loop (7.7.4). At the handover seed load the unit
+takes the index
+
+``k = min(max(floor((hov.acq.pdl + 16) / 32), 0), 32)``,
+
+which is the estimate (signed Q8.8 dB) rounded to 1/8 dB and limited to 0 to
+4 dB, and the scale
+
+``s = round(128 (1 + 10^(-k / 80)))``,
+
+in U1.8 (256 = 1.0). This is 1 / (1 + r) for the degree of polarization r
+that the estimate stands for, because the strong principal state carries
+1 + r times the mean power. Examples are s = 256 at 0 dB, 230 at 1 dB, 209
+at 2 dB, 192 at 3 dB and 179 at 4 dB. The scale holds from the handover seed
+load until the next one. A trial load or a re-seed leaves it, and reset sets
+it to 256. The estimate is used whatever ``hov.acq.confident`` says, because
+a degenerate preamble reads a high PDL, which only slows the loops.
+
+The scale sigma of a source is s, except that a CMA source of window cycle
+32 or later, which exists only on a DP-QPSK burst with ``dd_enable`` low,
+takes ``sigma = s - floor(s / 4)``, three quarters of it. The CMA through
+the payload at ``cma_shift`` = 7 needs that to keep its margin (7.7.4).
+
 Errors
 ^^^^^^
 
@@ -279,7 +307,10 @@ The CMA and radius-directed errors of lane g are computed in integer codes
 1.0 = 2^18) as
 
 ``q = R2 - abs(y)^2``, ``r = floor(max(q, -2^19) / 16)``,
-``e = floor(y * r / 2^14)``.
+``y_s = floor(y * sigma / 64)``, ``e = floor(y_s * r / 2^16)``,
+
+with y_s taken per component. At sigma = 256 this is
+``e = floor(y * r / 2^14)``, the unscaled error.
 
 For CMA the reference is R2 = 2^18, so the error is y (1 - abs(y)^2) with
 1 - abs(y)^2 clamped at -2. For the radius-directed error R2 is the ring of
@@ -311,12 +342,13 @@ and 2^14 for CMA and between -2^15 and 6553 for the radius-directed error.
 Either error lies between -4096 and 4096, so it has 14 bits and needs no
 saturation.
 
-For decision-directed sources e is ``err`` as delivered (d - y, symbol
-format), with d the nearest QPSK or 16QAM point as carrier recovery
-decides. Error lane g of ``err`` belongs to equalizer output lane g P / NG
+For decision-directed sources ``e = floor(err * s / 256)`` per component,
+where ``err`` is d - y in the symbol format with d the nearest QPSK or
+16QAM point as carrier recovery decides (carrier recovery, section
+7.8.10). Error lane g of ``err`` belongs to equalizer output lane g P / NG
 of window cycle ``err.cycle`` for both polarizations, also where carrier
-recovery delays one polarization by a symbol (interface specification,
-8.4), so it meets the same RAM word as an equalizer source of that cycle.
+recovery delays one polarization by a symbol or exchanges the outputs, so it
+meets the same RAM word as an equalizer source of that cycle.
 
 Step
 ^^^^
@@ -337,13 +369,15 @@ part is held in a 24-bit accumulator A (1.0 = 2^21), updated as
 
 ``h_f[k] += mu * mean over g of e_a[g] * conj(x_b[2 l_g + 4 - k + s])``,
 
-with ``mu = 2^(2 - shift)`` for the CMA and radius-directed sources and
-``mu = 2^(3 - shift)`` for the decision-directed sources.
+with ``mu = 2^(2 - shift) sigma / 256`` for the CMA and radius-directed
+sources and ``mu = 2^(3 - shift) s / 256`` for the decision-directed
+sources, up to the floors of the scaled errors.
 
 Averaging over the NG lanes makes the gain per cycle the same at every P.
-A source accepted at the port in cycle t changes the taps in cycle t + 7,
-and a step is written only if its epoch still equals the current epoch
-then. A seed load in the same cycle wins and the step is dropped.
+An equalizer source accepted at the port in cycle t changes the taps in
+cycle t + 7, and an error source in cycle t + 5. A step is written only if
+its epoch still equals the current epoch then. A seed load in the same cycle
+wins and the step is dropped.
 
 Hand-offs and stale epochs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -366,31 +400,56 @@ every re-seed load.
 Pipeline
 ^^^^^^^^
 
-The 7 cycles are the shortest that the stage rule of the design allows, as
-the following table shows. The sample RAM is read in cycle 2, so the word
-arrives with the error.
+An equalizer source takes 7 cycles and an error source 5, the shortest that
+the stage rule of the design allows, as the following table shows. An error
+arrives ready, so its RAM word is read in the cycle of the port and its
+products are formed one cycle later. The two kinds share the products, the
+lane tree and the accumulator.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle after the port
-     - Content
+     - Equalizer source
+     - Error source
+   * - 0
+     - (port)
+     - (port), RAM read
    * - 1
-     - squares of the equalizer lanes, registered errors
+     - squares of the equalizer lanes, y sigma
+     - error times s, RAM word
    * - 2
      - R2 - abs(y)^2 clamped, with the ring chosen beside it, RAM read
-   * - 3
-     - CMA or radius-directed error y r
-   * - 4
      - products e conj(x), one per filter, tap, lane and part
-   * - 5, 6
-     - lane tree, two levels each
+   * - 3
+     - CMA or radius-directed error y_s r, RAM word
+     - lane tree, two levels
+   * - 4
+     - products e conj(x)
+     - lane tree, two levels
+   * - 5
+     - lane tree, two levels
+     - last level, step scaling, tap accumulator
+   * - 6
+     - lane tree, two levels
+     -
    * - 7
      - last level, step scaling, tap accumulator
+     -
 
-Stage 7 holds two adder levels, the last lane level and the accumulator
-add, with the step's barrel shifter between them. The saturation limits of
-the increment are looked up from the step in stage 6 and compared with the
+An error source accepted in cycle t takes the RAM read and the products of
+an equalizer source accepted in cycle t - 2, and that equalizer source is
+dropped and writes no step. At legal burst spacing this happens only at the
+hand-off from the radius-directed error to decision-directed errors of a
+DP-16QAM burst, after the burst's handover or a re-seed, and it drops the
+radius-directed sources of the two cycles before the first two error
+sources taken. A DP-QPSK burst takes no equalizer source while error
+sources of its own epoch arrive.
+
+The last stage holds two adder levels, the last lane level and the
+accumulator add, with the step's barrel shifter between them. The
+saturation limits of the increment are looked up from the step one stage
+earlier and compared with the
 lane sum beside the accumulator add. An increment beyond the range of sat25
 needs no value of its own, because it drives every 24-bit accumulator past
 its limit in the same direction, so the accumulator is then set to that
@@ -409,7 +468,8 @@ each error mode of the taps obeys the delayed first-order loop
 ``eps[n+1] = eps[n] - g eps[n-D] + w``, where w is the change of the ideal
 taps per cycle, D is the loop delay and g = mu lambda. The loop is stable for
 ``g < 2 sin(pi / (2 (2D + 1)))``, its time constant is 1/g cycles, and a
-constant rotation rate leaves the steady error ``w / g``, whatever D.
+constant rotation rate leaves the steady error ``w / g``, whatever D. The
+margin of a loop is that limit over the g of its largest mode.
 
 Mode gains
 ^^^^^^^^^^
@@ -423,51 +483,60 @@ of R, which is 2.00. The radius mode of the CMA and radius-directed errors
 is further scaled by 2 c4, where c4 = mean abs(s)^4 at unit mean energy is 1
 for QPSK and 1.32 for 16QAM, because the radius error of each ring grows
 with its own abs(s)^2. The decision-directed error is linear in the taps
-and has no radius mode. PDL raises the power of the strong principal state
-by 2 / (1 + 10^(-PDL/10)), a factor of 1.33 at 3 dB, the largest PDL of the
-interface specification, section 9.4. The gains are given in the following
-table.
+and has no radius mode. The gains are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Mode
      - Errors
-     - lambda, no PDL
-     - lambda, PDL 3 dB
+     - lambda
    * - Rotation between the rows
      - all
      - 1.75
-     - 2.33
    * - Low-pass
      - all
      - 2.00
-     - 2.66
    * - Output radius
      - CMA
      - 3.50
-     - 4.66
    * - Output radius
      - radius-directed
      - 4.62
-     - 6.14
 
 The figures assume correct ring and point decisions. Wrong decisions at low
-SNR only lower the effective gain.
+SNR only lower the effective gain, so the margins hold at every Es/N0.
+
+PDL raises the power of the strong principal state of the input by 1 + r,
+where r = (1 - 10^(-PDL/10)) / (1 + 10^(-PDL/10)) is the degree of
+polarization, a factor of 1.33 at 3 dB, the largest PDL of the interface
+specification, section 9.4. Every mode gain of that state rises by the same
+factor. The step scale of 7.7.3 divides every step by 1 + r of the burst's
+own estimate, so the largest mode gain keeps its value without PDL, and the
+modes of the weak state fall to 10^(-PDL/10) of it (0.50 at 3 dB). The
+estimate is taken from the Stokes cloud of the input samples, noise
+included, which is the power that sets the mode gains, so the noise that
+lowers the estimate at poor SNR lowers the gains as well. A reading below
+the true PDL raises g by the ratio of the two values of 1 + r. The lower
+edge of the bound of the interface specification, section 9.4, at 3 dB
+(1.9 dB at P = 64, 1.4 dB at P = 8) would raise g by 1.10 and 1.15, and
+the finite Stokes window biases the reading high (7.4).
 
 Delay
 ^^^^^
 
 The loop delay runs from a tap change through the equalizer, the error path
-and the 7 cycles of this unit. A tap set loaded in cycle t first changes the
-equalizer output in cycle t + 7 (7.6). The CMA and radius-directed errors
-are formed here from ``eq``, so D = 7 + 7 = 14 and the stability limit of g
-is 0.108. A decision-directed error passes the NCO (5 cycles) and returns
-from carrier recovery 25 cycles after the carrier's own input (carrier
-recovery, section 7.8.10), so D = 7 + 5 + 25 + 7 = 44 and the limit is
-0.0353. Both formats have the same delays. These are the shortest delays
-that the stage rule allows for the error paths as they are, because the
-equalizer keeps its tap set in one register ahead of its products and this
+and this unit. A tap set loaded in cycle t first changes the equalizer output
+in cycle t + 7 (7.6). The CMA and radius-directed errors are formed here
+from ``eq`` and take 7 cycles, so D = 7 + 7 = 14 and the stability limit of
+g is 0.1083. A decision-directed error passes the NCO (5 cycles), leaves
+carrier recovery 21 cycles after the carrier's own input, at the first
+stage at which the symbol's phase is known (carrier recovery, section
+7.8.10), and takes 5 cycles here, so D = 7 + 5 + 21 + 5 = 38 and the limit
+is 0.0408. Both formats have the same delays. These are the shortest that
+the stage rule allows, because the equalizer keeps its tap set in one
+register ahead of its products, the carrier phase of a symbol is known only
+after the Viterbi-Viterbi window or the search has closed over it, and this
 unit has no stage without a multiplier or two adder levels.
 
 The fast CMA step is used for window cycles below ``cma_fast_cycles``. With
@@ -485,9 +554,11 @@ A rotation of the state of polarization at 1 Mrad/s on the Poincare sphere
 is 0.5 Mrad/s in Jones space, or w = 1.25e-3 rad per 2.5 ns cycle. The
 figures at the reset values (``cma_fast_shift`` = 6, ``cma_fast_cycles`` =
 8, ``cma_shift`` = 7, ``dd_shift`` = 9, ``rde_shift`` = 9, ``dd16_shift`` =
-9) are given in the following table. The value of g is that of the
-largest mode gain of the loop, and the margin is the stability limit over
-that g. The lag uses the rotation gain without PDL.
+9) are given in the following table, for an exact PDL estimate. The mu
+column includes the CMA factor of 3/4 on the payload and no PDL scale.
+With the scale, g and the margin are the same at every PDL up to 4 dB,
+within the 1/8 dB steps of the index. The lag uses the rotation gain of the
+strong state.
 
 .. list-table::
    :header-rows: 1
@@ -497,30 +568,36 @@ that g. The lag uses the rotation gain without PDL.
      - mu
      - D
      - Largest mode
-     - g, no PDL
-     - Margin, no PDL
-     - g, PDL 3 dB
-     - Margin, PDL 3 dB
+     - g
+     - Margin, PDL 0 to 3 dB
+     - Margin, PDL 3 dB without the scale
      - Lag at 1 Mrad/s (rad Jones)
-   * - CMA, window cycles 8 to 31
+   * - CMA, window cycles 8 to 31 (closed from 14)
      - ``cma_shift`` = 7
      - 2^-5
      - 14
      - radius
      - 0.109
      - 0.99
-     - 0.146
      - 0.74
      - 0.023
+   * - CMA, window cycles 32 on, DP-QPSK with ``dd_enable`` low
+     - ``cma_shift`` = 7
+     - 3 x 2^-7
+     - 14
+     - radius
+     - 0.082
+     - 1.32
+     - 0.99
+     - 0.030
    * - Decision-directed, QPSK
      - ``dd_shift`` = 9
      - 2^-6
-     - 44
+     - 38
      - low-pass
      - 0.031
-     - 1.13
-     - 0.042
-     - 0.85
+     - 1.31
+     - 0.98
      - 0.046
    * - Radius-directed, window cycles 32 on
      - ``rde_shift`` = 9
@@ -529,19 +606,31 @@ that g. The lag uses the rotation gain without PDL.
      - radius
      - 0.036
      - 3.00
-     - 0.048
-     - 2.26
+     - 2.25
      - 0.091
    * - Decision-directed, 16QAM
      - ``dd16_shift`` = 9
      - 2^-6
-     - 44
+     - 38
      - low-pass
      - 0.031
-     - 1.13
-     - 0.042
-     - 0.85
+     - 1.31
+     - 0.98
      - 0.046
+
+Every loop that runs through the payload keeps a margin of at least 1.25 at
+3 dB PDL, and at every PDL up to 4 dB. Without the step scale the
+decision-directed loops would fall below 1 from about 2.7 dB. With an
+estimate at the lower edge of its bound the decision-directed margin at
+3 dB is 1.19 at P = 64 and 1.14 at P = 8, still above 1.
+
+The CMA over the preamble keeps the full step and a margin of 0.99. It is
+closed only from window cycle 14 to 31, and over those 18 cycles its radius
+mode can grow by about 1% by the loop model, so it cannot diverge. The
+payload steps that follow it all have margins above 1.25. A step of 3/4
+from window cycle 14 would give 1.32, but every smaller preamble step
+loses acquisitions in the reference model (Reference Model Specification,
+section 7.9), so the margin of this loop is left below 1.25 (7.7.9).
 
 On a 16QAM payload the decision-directed loop carries the burst, and its
 step is chosen for the tracking target. At ``dd16_shift`` = 9 the time
@@ -549,32 +638,19 @@ constant of a rotation is 37 cycles (91 ns), and the lag of 0.046 rad leaves
 a crosstalk of -26.8 dB, which at Es/N0 = 15 dB lowers the effective SNR
 to about 14.7 dB. At ``dd16_shift`` = 10 the lag doubles to 0.091 rad (-20.8
 dB, an effective SNR of about 14.0 dB at 15 dB), which is too close to the
-point where 16QAM decisions fail under rotation. The radius-directed loop is
-stable at every PDL up to 3 dB, and ``rde_shift`` = 8 is as well (margins
-1.50 and 1.13), while 7 is not.
+point where 16QAM decisions fail under rotation. The modes of the weak
+principal state run at half the gain at 3 dB PDL, so their lag doubles
+there. The radius-directed loop keeps a margin of 1.50 at ``rde_shift`` = 8,
+while 7 falls below 1.
 
-Three reset values fall below a margin of 1, as the table shows. At
-``cma_shift`` = 7 the CMA radius mode sits just above the limit without any
-PDL (root 1.0005). With ``dd_enable`` high the CMA loop is closed only from
-window cycle 14 to 31, but with ``dd_enable`` low the CMA runs over the
-whole QPSK burst and the radius mode grows tenfold about every 4,700
-cycles, or every 160 cycles at 3 dB PDL. ``cma_shift`` = 8 gives margins of
-1.98 and 1.49 and must be used whenever ``dd_enable`` is low.
-
-Both decision-directed loops at a shift of 9 fall below a margin of 1 from
-about 1.1 dB PDL. At 3 dB PDL their low-pass mode grows tenfold about every
-880 cycles by the loop model, so a long burst can diverge. The divergence
-check and the re-seed of 7.7.5 and 7.7.6 are the backstop. A shift of 10
-gives margins of 2.26 and 1.70 at twice the lag, for links with high PDL
-and little rotation.
-
-The CMA lag of 0.023 rad leaves a crosstalk of -32.8 dB and the QPSK
-decision-directed lag of 0.046 rad -26.8 dB, with time constants of 18 and
-37 cycles. ``cma_fast_shift`` can be set below 6 only with
+The CMA lag of 0.023 rad over the preamble leaves a crosstalk of -32.8 dB,
+0.030 rad on the payload -30.3 dB, and the QPSK decision-directed lag of
+0.046 rad -26.8 dB, with time constants of 18, 24 and 37 cycles. ``cma_fast_shift`` can be set below 6 only with
 ``cma_fast_cycles`` well below D, because the fast step is above the limit
-for the radius mode. Larger shifts are stable and slower. The accumulator
-LSB is 2^-21, so at the largest shifts small gradients are lost to the
-floor.
+for the radius mode. A ``cma_shift`` of 6 on the payload or a decision-directed
+shift of 8 falls below a margin of 1. Larger shifts are stable and slower. The
+accumulator LSB is 2^-21, so at the largest shifts small gradients are lost
+to the floor.
 
 Seed and convergence
 ^^^^^^^^^^^^^^^^^^^^
@@ -584,14 +660,19 @@ row. From the identity (low confidence) the CMA converges to a separating
 solution in either output order, which takes several hundred cycles and can
 exceed the preamble. With ``dd_enable`` low the CMA runs over the whole
 of a QPSK burst, and the radius-directed error over the payload of a 16QAM
-burst, which is the mode for checking convergence from the identity. Such
-a check on QPSK needs ``cma_shift`` of at least 8.
+burst, which is the mode for checking convergence from the identity.
 
 7.7.5 Singularity and divergence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checks run every cycle on the current taps and deliver their result 9
-cycles later, tagged with the epoch of those taps. The DC response of filter
+cycles later, tagged with the epoch of those taps. That is the seed epoch of
+every equalizer output the taps produce, so each verdict carries the epoch
+of the outputs it judged. A verdict whose epoch is no longer the current one
+when it is delivered is stale. It is dropped, so it neither starts a re-seed
+nor stores a healthy response. This covers a verdict on the tail of one
+burst that arrives after the next burst's trial or handover load. The DC
+response of filter
 f is D_f = sum over k of h_f[k], a 2 x 2 matrix with rows X and Y.
 Singularity is judged from
 
@@ -647,8 +728,13 @@ tested in that order. That is M / E rounded to whole taps and limited to
 
 A re-seed starts when a check result of the current epoch is singular or
 divergent, ``reseed_enable`` is set, the burst is in the equalizer (from its
-handover seed load until ``eq`` shows the window's last cycle), no re-seed is
-in progress, and at least 64 cycles have passed since the last seed load.
+handover seed load until ``eq`` shows the window's last cycle or its first
+truncated cycle), no re-seed is in progress, and at least 64 cycles have
+passed since the last seed load. A truncated cycle is one with ``eq.valid``,
+``eq.sb.active`` and ``eq.sb.trunc`` high. Detection therefore stops in a
+burst once it is known to be truncated, because its remaining LLRs are zero
+and a verdict on its noise tail belongs to no useful tap set. A re-seed
+started before the truncation is completed.
 The new seed is loaded 21 cycles after the result, with ``evt.tap_reseed``
 high in the cycle of ``taps.load``. A trial load ends the burst's time in
 the equalizer for this rule, and a trial seed or a handover aborts a
@@ -694,7 +780,8 @@ first decision-directed tap write of a burst of either format and cleared
 by the next handover seed load.
 
 Reset clears the epoch to zero, the handover flag, the burst and mode flags,
-the burst format (to QPSK), the radius-directed stop, the last equalizer
+the burst format (to QPSK), the step scale (to 256), the radius-directed
+stop, the last equalizer
 cycle and the bound B (to 32), both estimate slots, the healthy response,
 the hold-off, the re-seed sequence, the replay count, the pending decision,
 the burst shift and the valid bits of every pipeline. The tap accumulators
@@ -715,8 +802,16 @@ table.
    * - Property
      - Meaning
    * - ``a_no_stale_write``
-     - a tap write that keeps the epoch comes from an accepted error or
-       equalizer cycle 7 cycles earlier that carried that same epoch
+     - a tap write that keeps the epoch comes from an accepted error cycle
+       5 cycles earlier or an equalizer cycle 7 cycles earlier that carried
+       that same epoch
+   * - ``a_verdict_current``
+     - a re-seed starts only on a singular or divergent verdict whose epoch
+       equals the current epoch, while the burst is in the equalizer and
+       not truncated
+   * - ``a_no_reseed_after_stale``
+     - a re-seed load is preceded by its start 21 cycles earlier, with no
+       other seed load between, so a stale verdict never leads to a re-seed
    * - ``a_seed_after_handover``
      - ``hov.valid`` is followed 4 cycles later by a load with the next epoch
    * - ``a_epoch_with_load``
@@ -752,6 +847,14 @@ The estimate-to-burst rule of 7.7.6 needs the burst's live epoch in
 is used and every re-seed falls back to the handover seed. The stability
 and lag figures of 7.7.4 are derived from the loop model, not measured by
 the project's tests.
+
+The CMA loop over the preamble, closed from window cycle 14 to 31, has a
+margin of 0.99 by the loop model at every PDL, below the 1.25 that the
+payload loops keep. Its step is set for convergence within the preamble.
+
+The step scale rests on the PDL estimate of the burst's preamble. A reading
+below the true PDL raises the loop gains by the ratio of the two values of
+1 + r (7.7.4), and a PDL above 4 dB raises them beyond the scale's range.
 
 A re-seed keeps the delay of each path only to the nearest tap and loses
 the shape that the healthy taps had taken against DGD, because it rebuilds
