@@ -11,14 +11,14 @@ module osd_car_err
 ) (
     input logic                                        clk,
     input logic                                        rst,
-    input logic          [P/SUB_SYMS-1:0][PHASE_W-1:0] phase_x,
-    input logic          [P/SUB_SYMS-1:0][PHASE_W-1:0] phase_y,
+    input logic          [P/SUB_SYMS-1:0][THETA_W-1:0] theta_x,
+    input logic          [P/SUB_SYMS-1:0][THETA_W-1:0] theta_y,
     input logic          [   PHASE_W-1:0]              nco_phase,
     input logic signed   [    FREQ_W-1:0]              nco_freq,
-    input logic          [         P-1:0][  SYM_W-1:0] u_x_re,
-    input logic          [         P-1:0][  SYM_W-1:0] u_x_im,
-    input logic          [         P-1:0][  SYM_W-1:0] u_y_re,
-    input logic          [         P-1:0][  SYM_W-1:0] u_y_im,
+    input logic          [        NG-1:0][  SYM_W-1:0] z_x_re,
+    input logic          [        NG-1:0][  SYM_W-1:0] z_x_im,
+    input logic          [        NG-1:0][  SYM_W-1:0] z_y_re,
+    input logic          [        NG-1:0][  SYM_W-1:0] z_y_im,
     input logic          [        NG-1:0]              dense_x,
     input logic          [        NG-1:0]              dense_y,
     input logic                                        valid,
@@ -27,24 +27,48 @@ module osd_car_err
           osd_err_if.src                               err
 );
 
-  // phases arrive at t0, symbols and classes at t3 and the qualifiers at t5
+  // The raw phases and the NCO arrive at S_ANGLE, the symbols one cycle
+  // later, the classes two cycles later and the qualifiers at S_ERR - 1.
   localparam int NB = P / SUB_SYMS;
   localparam int STRIDE = P / NG;
   localparam int STEP_W = FREQ_W + $clog2(P) + 2;
-  localparam int ERR_W = SYM_W + 1;
-  localparam int PROD_W = ERR_W + COS_W;
+  localparam int DPROD_W = SYM_W + COS_W;
+  localparam int RAW_W = DPROD_W + 1 - COS_FRAC;
+  localparam int DEV_W = SYM_W + 1;
+  localparam int PROD_W = DEV_W + COS_W;
   localparam int SYM_MAX = 2 ** (SYM_W - 1) - 1;
 
-  // ---------------------------------------------------------------------------
-  // Carrier plus NCO phase of each gradient lane
-  // ---------------------------------------------------------------------------
-  // lane l of the NCO is derotated by phase + l freq, freq in 2^-22 turns
-  logic [NG-1:0][PHASE_W-1:0] lane_nco;
-  logic [NB-1:0][PHASE_W-1:0] phase_x_d;
-  logic [NB-1:0][PHASE_W-1:0] phase_y_d;
-  logic [NG-1:0][PHASE_W-1:0] angle[2];
-  logic signed [STEP_W-1:0] lane_step[NG];
+  typedef logic signed [SYM_W-1:0] sym_t;
+  typedef logic signed [COS_W-1:0] cos_t;
+  typedef logic signed [DPROD_W-1:0] dprod_t;
+  typedef logic signed [DEV_W-1:0] dev_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
 
+  // ---------------------------------------------------------------------------
+  // Cosine and sine of the raw phase, lane NCO phase
+  // ---------------------------------------------------------------------------
+  logic        [    NB-1:0][THETA_W-1:0] theta     [ 2];
+  cos_t        [    NB-1:0]              raw_cos   [ 2];
+  cos_t        [    NB-1:0]              raw_sin   [ 2];
+  logic        [    NG-1:0][THETA_W-1:0] theta_lane[ 2];
+  logic        [    NG-1:0][PHASE_W-1:0] lane_nco;
+  logic signed [STEP_W-1:0]              lane_step [NG];
+
+  assign theta[0] = theta_x;
+  assign theta[1] = theta_y;
+
+  for (genvar p = 0; p < 2; p++) begin : g_raw_pol
+    for (genvar b = 0; b < NB; b++) begin : g_raw_sub
+      osd_car_sincos u_sincos (
+          .clk   (clk),
+          .phase (PHASE_W'(theta[p][b])),
+          .cosine(raw_cos[p][b]),
+          .sine  (raw_sin[p][b])
+      );
+    end
+  end
+
+  // lane l of the NCO is derotated by phase + l freq, freq in 2^-22 turns
   always_comb begin
     for (int g = 0; g < NG; g++) begin
       lane_step[g] = STEP_W'(nco_freq) * STEP_W'(g * STRIDE) + STEP_W'(32);
@@ -53,85 +77,142 @@ module osd_car_err
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < NG; g++) begin
-      lane_nco[g] <= nco_phase + PHASE_W'(lane_step[g] >>> 6);
-    end
-    phase_x_d <= phase_x;
-    phase_y_d <= phase_y;
-    for (int g = 0; g < NG; g++) begin
-      angle[0][g] <= phase_x_d[(g*STRIDE)/SUB_SYMS] + lane_nco[g];
-      angle[1][g] <= phase_y_d[(g*STRIDE)/SUB_SYMS] + lane_nco[g];
-    end
-  end
-
-  logic signed [COS_W-1:0] cosine[2][NG];
-  logic signed [COS_W-1:0] sine  [2][NG];
-
-  for (genvar p = 0; p < 2; p++) begin : g_pol
-    for (genvar g = 0; g < NG; g++) begin : g_lane
-      osd_car_sincos u_sincos (
-          .clk   (clk),
-          .phase (angle[p][g]),
-          .cosine(cosine[p][g]),
-          .sine  (sine[p][g])
-      );
+      lane_nco[g]      <= nco_phase + PHASE_W'(lane_step[g] >>> 6);
+      theta_lane[0][g] <= theta[0][(g*STRIDE)/SUB_SYMS];
+      theta_lane[1][g] <= theta[1][(g*STRIDE)/SUB_SYMS];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Error d - u, then rotated back by the carrier and NCO phases
+  // Gradient lanes derotated by the raw phase, angle back to the equalizer
   // ---------------------------------------------------------------------------
-  logic signed [ SYM_W-1:0] sym_re [2][NG];
-  logic signed [ SYM_W-1:0] sym_im [2][NG];
-  logic signed [ COS_W-1:0] cos_d  [2][NG];
-  logic signed [ COS_W-1:0] sin_d  [2][NG];
-  logic signed [ ERR_W-1:0] dev_re [2][NG];
-  logic signed [ ERR_W-1:0] dev_im [2][NG];
-  logic signed [PROD_W-1:0] prod_rc[2][NG];
-  logic signed [PROD_W-1:0] prod_is[2][NG];
-  logic signed [PROD_W-1:0] prod_rs[2][NG];
-  logic signed [PROD_W-1:0] prod_ic[2][NG];
+  sym_t   [NG-1:0]              z_re [2];
+  sym_t   [NG-1:0]              z_im [2];
+  dprod_t                       dp_rc[2] [NG];
+  dprod_t                       dp_is[2] [NG];
+  dprod_t                       dp_ic[2] [NG];
+  dprod_t                       dp_rs[2] [NG];
+  logic   [NG-1:0][PHASE_W-1:0] angle[2];
 
-  always_comb begin
-    for (int g = 0; g < NG; g++) begin
-      sym_re[0][g] = u_x_re[g*STRIDE];
-      sym_im[0][g] = u_x_im[g*STRIDE];
-      sym_re[1][g] = u_y_re[g*STRIDE];
-      sym_im[1][g] = u_y_im[g*STRIDE];
+  assign z_re[0] = z_x_re;
+  assign z_im[0] = z_x_im;
+  assign z_re[1] = z_y_re;
+  assign z_im[1] = z_y_im;
+
+  // u = z (cos - j sin)
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int g = 0; g < NG; g++) begin
+        dp_rc[p][g] <= z_re[p][g] * raw_cos[p][(g*STRIDE)/SUB_SYMS];
+        dp_is[p][g] <= z_im[p][g] * raw_sin[p][(g*STRIDE)/SUB_SYMS];
+        dp_ic[p][g] <= z_im[p][g] * raw_cos[p][(g*STRIDE)/SUB_SYMS];
+        dp_rs[p][g] <= z_re[p][g] * raw_sin[p][(g*STRIDE)/SUB_SYMS];
+        angle[p][g] <= PHASE_W'(theta_lane[p][g]) + lane_nco[g];
+      end
     end
   end
 
-  // nearest level of one component, QPSK or 16QAM
-  function automatic logic signed [ERR_W-1:0] deviation(logic signed [SYM_W-1:0] value, logic qam);
-    logic signed [ERR_W-1:0] level;
+  // ---------------------------------------------------------------------------
+  // Decision and deviation d - u
+  // ---------------------------------------------------------------------------
+  // u is the rounded and saturated product sum. The compares that choose
+  // the level and the saturation, and the difference to every candidate
+  // level, all hang off the rounded sum, so the stage holds two adder levels
+  // and a multiplexer.
+  function automatic dev_t deviation(logic signed [DPROD_W:0] sum, logic qam);
+    logic signed [RAW_W-1:0] raw;
+    dev_t                    diff_inner;
+    dev_t                    diff_outer;
+    dev_t                    diff_qpsk;
+    dev_t                    diff;
+    logic                    negative;
+    logic                    outer;
+    logic                    high;
+    logic                    low;
+    logic signed [DEV_W-1:0] level;
+
+    raw        = RAW_W'((sum + (DPROD_W + 1)'(2 ** (COS_FRAC - 1))) >>> COS_FRAC);
+
+    negative   = raw < 0;
+    outer      = raw >= RAW_W'(QAM_EDGE) || raw <= -RAW_W'(QAM_EDGE);
+    high       = raw > RAW_W'(SYM_MAX);
+    low        = raw < -RAW_W'(SYM_MAX);
+
+    diff_qpsk  = negative ? -DEV_W'(QPSK_AMP) - DEV_W'(raw) : DEV_W'(QPSK_AMP) - DEV_W'(raw);
+    diff_inner = negative ? -DEV_W'(QAM_INNER) - DEV_W'(raw) : DEV_W'(QAM_INNER) - DEV_W'(raw);
+    diff_outer = negative ? -DEV_W'(QAM_OUTER) - DEV_W'(raw) : DEV_W'(QAM_OUTER) - DEV_W'(raw);
+
     if (!qam) begin
-      level = ERR_W'(QPSK_AMP);
-    end else if (value >= SYM_W'(QAM_EDGE) || value <= -SYM_W'(QAM_EDGE)) begin
-      level = ERR_W'(QAM_OUTER);
+      level = DEV_W'(QPSK_AMP);
+      diff  = diff_qpsk;
+    end else if (outer) begin
+      level = DEV_W'(QAM_OUTER);
+      diff  = diff_outer;
     end else begin
-      level = ERR_W'(QAM_INNER);
+      level = DEV_W'(QAM_INNER);
+      diff  = diff_inner;
     end
-    if (value < 0) begin
+
+    if (negative) begin
       level = -level;
     end
-    return level - ERR_W'(value);
+
+    if (high) begin
+      return level - DEV_W'(SYM_MAX);
+    end else if (low) begin
+      return level + DEV_W'(SYM_MAX);
+    end
+    return diff;
   endfunction
 
-  logic [NG-1:0] dense[2];
+  logic [NG-1:0] dense   [2];
+  dev_t          dev_re  [2] [NG];
+  dev_t          dev_im  [2] [NG];
+  cos_t          back_cos[2] [NG];
+  cos_t          back_sin[2] [NG];
 
   assign dense[0] = dense_x;
   assign dense[1] = dense_y;
 
   always_ff @(posedge clk) begin
-    cos_d <= cosine;
-    sin_d <= sine;
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < NG; g++) begin
-        dev_re[p][g]  <= deviation(sym_re[p][g], dense[p][g]);
-        dev_im[p][g]  <= deviation(sym_im[p][g], dense[p][g]);
-        prod_rc[p][g] <= dev_re[p][g] * cos_d[p][g];
-        prod_is[p][g] <= dev_im[p][g] * sin_d[p][g];
-        prod_rs[p][g] <= dev_re[p][g] * sin_d[p][g];
-        prod_ic[p][g] <= dev_im[p][g] * cos_d[p][g];
+        dev_re[p][g] <= deviation(
+            (DPROD_W + 1)'(dp_rc[p][g]) + (DPROD_W + 1)'(dp_is[p][g]), dense[p][g]
+        );
+        dev_im[p][g] <= deviation(
+            (DPROD_W + 1)'(dp_ic[p][g]) - (DPROD_W + 1)'(dp_rs[p][g]), dense[p][g]
+        );
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_back_pol
+    for (genvar g = 0; g < NG; g++) begin : g_back_lane
+      osd_car_sincos u_sincos (
+          .clk   (clk),
+          .phase (angle[p][g]),
+          .cosine(back_cos[p][g]),
+          .sine  (back_sin[p][g])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deviation rotated back by the raw phase and the NCO phase
+  // ---------------------------------------------------------------------------
+  prod_t prod_rc[2][NG];
+  prod_t prod_is[2][NG];
+  prod_t prod_rs[2][NG];
+  prod_t prod_ic[2][NG];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int g = 0; g < NG; g++) begin
+        prod_rc[p][g] <= dev_re[p][g] * back_cos[p][g];
+        prod_is[p][g] <= dev_im[p][g] * back_sin[p][g];
+        prod_rs[p][g] <= dev_re[p][g] * back_sin[p][g];
+        prod_ic[p][g] <= dev_im[p][g] * back_cos[p][g];
       end
     end
   end
@@ -166,8 +247,8 @@ module osd_car_err
     end
   end
 
-  if (P % NG != 0) begin : g_check
-    $error("osd_car_err: the gradient lanes must divide P");
+  if (P % NG != 0 || STRIDE > SUB_SYMS) begin : g_check
+    $error("osd_car_err: the gradient lanes must divide P, one or more per sub-block");
   end
 
 endmodule

@@ -19,6 +19,7 @@ package osd_car_pkg;
   localparam int PRE_W = 20;  // running sum of fourth powers
   localparam int COS_W = 14;  // sine and cosine, 1.0 = 4096
   localparam int COS_FRAC = 12;
+  localparam int THETA_W = PHASE_W - 2;  // raw phase, a quarter turn
   localparam int QPSK_AMP = 362;  // 1 / sqrt(2) in the symbol format
   localparam int QAM_INNER = 162;  // 1 / sqrt(10)
   localparam int QAM_OUTER = 486;  // 3 / sqrt(10)
@@ -44,9 +45,9 @@ package osd_car_pkg;
   localparam int S_QUAD = 18;
   localparam int S_PHASE = 19;
   localparam int S_DEROT = 20;
-  localparam int S_ERR = 25;
+  localparam int S_ERR = S_ANGLE + 5;  // decision-directed errors
   localparam int S_OUT = LAT_CARRIER;
-  localparam int S_LAST = S_ERR;
+  localparam int S_LAST = S_OUT;
 
   // ---------------------------------------------------------------------------
   // Quadrant and noise window

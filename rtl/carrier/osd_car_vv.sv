@@ -18,6 +18,7 @@ module osd_car_vv
     input  logic [         P-1:0]              dense,
     input  logic [           3:0]              half,
     input  logic [           3:0]              search_half,
+    output logic [P/SUB_SYMS-1:0][THETA_W-1:0] raw,
     output logic [P/SUB_SYMS-1:0][PHASE_W-1:0] phase,
     output logic [   PHASE_W-1:0]              advance
 );
@@ -26,7 +27,6 @@ module osd_car_vv
   localparam int HALF_MAX = (NB < 15) ? NB : 15;
   localparam int POW_W = 12;  // squares and fourth powers
   localparam int S_POW = 4;  // fourth powers
-  localparam int THETA_W = PHASE_W - 2;
 
   // ---------------------------------------------------------------------------
   // Control delays
@@ -306,6 +306,14 @@ module osd_car_vv
   end
 
   assign base = start_d[S_PHASE-1] ? PHASE_W'(theta_first[S_PHASE-1]) : carry;
+
+  // The raw phase leaves ahead of the unwrapping for the decision-directed
+  // errors, which do not depend on whole quarter turns.
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      raw[b] = theta[b];
+    end
+  end
 
   always_ff @(posedge clk) begin
     theta_last             <= theta[NB-1];

@@ -27,7 +27,7 @@ module osd_carrier
   localparam int SYMS_W = 4 * P * SYM_W;
   localparam int KNOWN_W = 4 * P;
   localparam int FB_SHIFT = 6 - LOG_P;
-  localparam int S_GRAD = S_DEROT + 2;  // derotated symbols reach the errors
+  localparam int S_RAW = S_ANGLE + 1;  // symbols meet the raw phase
 
   typedef logic [P-1:0][SYM_W-1:0] lanes_t;
 
@@ -117,6 +117,7 @@ module osd_carrier
   // ===========================================================================
   syms_t sym_in;
   syms_t sym_noise;
+  syms_t sym_raw;
   syms_t sym_quad;
   syms_t sym_derot;
 
@@ -136,10 +137,19 @@ module osd_carrier
 
   osd_car_delay #(
       .WIDTH(SYMS_W),
-      .DEPTH(S_QUAD - S_NOISE)
-  ) u_delay_quad (
+      .DEPTH(S_RAW - S_NOISE)
+  ) u_delay_raw (
       .clk (clk),
       .din (sym_noise),
+      .dout(sym_raw)
+  );
+
+  osd_car_delay #(
+      .WIDTH(SYMS_W),
+      .DEPTH(S_QUAD - S_RAW)
+  ) u_delay_quad (
+      .clk (clk),
+      .din (sym_raw),
       .dout(sym_quad)
   );
 
@@ -272,6 +282,8 @@ module osd_carrier
   logic [      P-1:0]              vv_dense       [2];
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_x;
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_y;
+  logic [     NB-1:0][THETA_W-1:0] vv_raw_x;
+  logic [     NB-1:0][THETA_W-1:0] vv_raw_y;
   logic [PHASE_W-1:0]              vv_advance_x;
   logic [PHASE_W-1:0]              vv_advance_y;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -327,6 +339,7 @@ module osd_carrier
       .dense      (vv_dense[0]),
       .half       (cfg.cfg.vv_half),
       .search_half(cfg.cfg.bps_half),
+      .raw        (vv_raw_x),
       .phase      (vv_phase_x),
       .advance    (vv_advance_x)
   );
@@ -344,6 +357,7 @@ module osd_carrier
       .dense      (vv_dense[1]),
       .half       (cfg.cfg.vv_half),
       .search_half(cfg.cfg.bps_half),
+      .raw        (vv_raw_y),
       .phase      (vv_phase_y),
       .advance    (vv_advance_y)
   );
@@ -703,23 +717,37 @@ module osd_carrier
   // ===========================================================================
   // Decision-directed errors
   // ===========================================================================
-  logic        [PHASE_W-1:0] nco_phase;
-  logic signed [ FREQ_W-1:0] nco_freq;
-  logic                      err_valid;
-  logic signed [  POS_W-1:0] grad_last;
-  logic        [     NG-1:0] grad_dense[2];
+  // The errors are taken at the raw phase, ahead of the unwrapping, the
+  // quadrant, the skew delay and the order, on the equalizer lanes that
+  // produced the symbols.
+  logic        [PHASE_W-1:0]            nco_phase;
+  logic signed [ FREQ_W-1:0]            nco_freq;
+  logic                                 err_valid;
+  logic signed [  POS_W-1:0]            grad_last;
+  logic        [     NG-1:0]            grad_dense[2];
+  logic        [     NG-1:0][SYM_W-1:0] grad_re   [2];
+  logic        [     NG-1:0][SYM_W-1:0] grad_im   [2];
 
-  // classes of the gradient lanes, with the derotated symbols
+  always_comb begin
+    for (int g = 0; g < NG; g++) begin
+      grad_re[0][g] = sym_raw.x_re[g*STRIDE];
+      grad_im[0][g] = sym_raw.x_im[g*STRIDE];
+      grad_re[1][g] = sym_raw.y_re[g*STRIDE];
+      grad_im[1][g] = sym_raw.y_im[g*STRIDE];
+    end
+  end
+
+  // classes of the gradient lanes, beside the derotated products
   for (genvar p = 0; p < 2; p++) begin : g_grad_class
     osd_car_class #(
         .P     (P),
         .LANES (NG),
         .STRIDE(STRIDE)
     ) u_class (
-        .live  (ctl_d[S_GRAD].live),
-        .fmt   (ctl_d[S_GRAD].fmt),
-        .cycle (ctl_d[S_GRAD].cycle),
-        .length(ctl_d[S_GRAD].length),
+        .live  (ctl_d[S_RAW+1].live),
+        .fmt   (ctl_d[S_RAW+1].fmt),
+        .cycle (ctl_d[S_RAW+1].cycle),
+        .length(ctl_d[S_RAW+1].length),
         .offset(own_offset[p]),
         .dense (grad_dense[p])
     );
@@ -727,7 +755,7 @@ module osd_carrier
 
   osd_car_delay #(
       .WIDTH(PHASE_W + FREQ_W),
-      .DEPTH(S_PHASE)
+      .DEPTH(S_ANGLE)
   ) u_delay_rot (
       .clk (clk),
       .din ({rot.phase, rot.freq}),
@@ -747,14 +775,14 @@ module osd_carrier
   ) u_err (
       .clk      (clk),
       .rst      (rst),
-      .phase_x  (vv_phase_x),
-      .phase_y  (vv_phase_y),
+      .theta_x  (vv_raw_x),
+      .theta_y  (vv_raw_y),
       .nco_phase(nco_phase),
       .nco_freq (nco_freq),
-      .u_x_re   (u_re[0]),
-      .u_x_im   (u_im[0]),
-      .u_y_re   (u_re[1]),
-      .u_y_im   (u_im[1]),
+      .z_x_re   (grad_re[0]),
+      .z_x_im   (grad_im[0]),
+      .z_y_re   (grad_re[1]),
+      .z_y_im   (grad_im[1]),
       .dense_x  (grad_dense[0]),
       .dense_y  (grad_dense[1]),
       .valid    (err_valid),
@@ -769,6 +797,10 @@ module osd_carrier
 
   if (SYNC_LAST + SYNC_LAT > T_PAYLOAD - 1 + S_CLASS) begin : g_check_class
     $error("osd_carrier: frame sync decides after the search needs its symbol classes");
+  end
+
+  if (S_NOISE >= S_RAW) begin : g_check_raw
+    $error("osd_carrier: the noise tap must lie ahead of the raw phase");
   end
 
   if (EST_LAST < EST_FIRST || SYNC_LAST + SYNC_LAT > EST_FIRST + S_NOISE) begin : g_check_window
