@@ -17,6 +17,7 @@ module osd_tap_grad #(
     input logic [osd_pkg::EPOCH_W-1:0] src_epoch,
     input logic [5:0] src_addr,
     input logic [3:0] src_shift,
+    input logic [8:0] src_scale,
     input logic signed [1:0][NG-1:0][1:0][osd_pkg::SYM_W-1:0] src_y,
     input logic signed [1:0][NG-1:0][1:0][osd_pkg::SYM_W-1:0] src_err,
     output logic rd_en,
@@ -39,7 +40,9 @@ module osd_tap_grad #(
   localparam int GX_W = 8;
   localparam int SQ_W = 2 * SYM_W;
   localparam int R_W = 16;  // R2 - |y|^2, 1.0 = 2**14
-  localparam int EF_W = SYM_W + R_W;  // y (R2 - |y|^2), 1.0 = 2**23
+  localparam int SC_W = 9;  // step scale, 1.0 = 2**8
+  localparam int YS_W = SYM_W + 2;  // scaled output, 1.0 = 2**11
+  localparam int EF_W = YS_W + R_W;  // y_s (R2 - |y|^2), 1.0 = 2**25
   localparam int E_W = SYM_W + 2;  // error, 1.0 = 2**9
   localparam int PR_W = E_W + GX_W;  // e conj(x) term, 1.0 = 2**14
   localparam int T5_W = PR_W + 2;
@@ -52,7 +55,7 @@ module osd_tap_grad #(
   localparam int LSH_CMA = 9 - LOG_NG;  // 2**(2 - shift) per cycle
   localparam int LSH_DD = 10 - LOG_NG;  // 2**(3 - dd_shift) per cycle
   localparam int WIDE_W = SUM_W + LSH_DD;
-  localparam int NSTG = 6;
+  localparam int NTAIL = 3;  // products, two tree stages
 
   // the lane tree below assumes 8 or 16 gradient lanes
   if (NG != 8 && NG != 16) begin : g_lane_check
@@ -60,6 +63,7 @@ module osd_tap_grad #(
   end
 
   typedef logic signed [SYM_W-1:0] sym_t;
+  typedef logic signed [YS_W-1:0] ys_t;
   typedef logic signed [E_W-1:0] err_t;
   typedef logic signed [GX_W-1:0] gx_t;
   typedef logic signed [SQ_W-1:0] sq_t;
@@ -72,34 +76,57 @@ module osd_tap_grad #(
   typedef logic signed [THR_W-1:0] thr_t;
 
   // ---------------------------------------------------------------------------
-  // Control pipeline, stage s holds the token of source cycle s
+  // Control pipelines
   // ---------------------------------------------------------------------------
-  logic [NSTG:1]              valid_q;
-  logic [NSTG:1]              dd_q;
-  logic                       rde_1;
-  logic [NSTG:1][EPOCH_W-1:0] epoch_q;
-  logic [   2:1][        5:0] addr_q;
-  logic [   5:1][        3:0] shift_q;
+  // An equalizer token spends three stages on its error and an error token
+  // one on its scaling, then both share the products and the lane tree. An
+  // error token takes the RAM read at the port and the products one cycle
+  // later, the slots of the equalizer token two cycles ahead of it, which is
+  // dropped.
+  logic                            dd_now;
+  logic [        3:1]              eq_valid_q;
+  logic                            rde_1;
+  logic [        3:1][EPOCH_W-1:0] eq_epoch_q;
+  logic [        2:1][        5:0] eq_addr_q;
+  logic [        3:1][        3:0] eq_shift_q;
+  logic                            dd_valid_1;
+  logic [EPOCH_W-1:0]              dd_epoch_1;
+  logic [        3:0]              dd_shift_1;
+  logic [    NTAIL:1]              tail_valid_q;
+  logic [    NTAIL:1]              tail_dd_q;
+  logic [    NTAIL:1][EPOCH_W-1:0] tail_epoch_q;
+  logic [  NTAIL-1:1][        3:0] tail_shift_q;
+
+  assign dd_now = src_valid && src_dd;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid_q <= '0;
+      eq_valid_q   <= '0;
+      dd_valid_1   <= 1'b0;
+      tail_valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[NSTG-1:1], src_valid};
+      eq_valid_q   <= {eq_valid_q[2] && !dd_now, eq_valid_q[1], src_valid && !src_dd};
+      dd_valid_1   <= dd_now;
+      tail_valid_q <= {tail_valid_q[NTAIL-1:1], dd_valid_1 || eq_valid_q[3]};
     end
   end
 
   always_ff @(posedge clk) begin
-    dd_q    <= {dd_q[NSTG-1:1], src_dd};
-    rde_1   <= src_rde;
-    epoch_q <= {epoch_q[NSTG-1:1], src_epoch};
-    addr_q  <= {addr_q[1], src_addr};
-    shift_q <= {shift_q[4:1], src_shift};
+    rde_1        <= src_rde;
+    eq_epoch_q   <= {eq_epoch_q[2:1], src_epoch};
+    eq_addr_q    <= {eq_addr_q[1], src_addr};
+    eq_shift_q   <= {eq_shift_q[2:1], src_shift};
+    dd_epoch_1   <= src_epoch;
+    dd_shift_1   <= src_shift;
+    tail_dd_q    <= {tail_dd_q[NTAIL-1:1], dd_valid_1};
+    tail_epoch_q <= {tail_epoch_q[NTAIL-1:1], dd_valid_1 ? dd_epoch_1 : eq_epoch_q[3]};
+    tail_shift_q <= {tail_shift_q[NTAIL-2:1], dd_valid_1 ? dd_shift_1 : eq_shift_q[3]};
   end
 
-  // the word arrives with the error, ready for the products
-  assign rd_en   = valid_q[2];
-  assign rd_addr = addr_q[2];
+  // an equalizer token's word arrives with its error, an error token's with
+  // the scaled error
+  assign rd_en   = dd_now || eq_valid_q[2];
+  assign rd_addr = dd_now ? src_addr : eq_addr_q[2];
 
   // ---------------------------------------------------------------------------
   // CMA and radius-directed error y (R2 - |y|^2), clamped at R2 - |y|^2 = -2
@@ -120,15 +147,13 @@ module osd_tap_grad #(
 
   sym_t [1:0][NG-1:0][1:0] y_in;
   sym_t [1:0][NG-1:0][1:0] err_in;
-  sym_t [1:0][NG-1:0][1:0] y_1;
-  sym_t [1:0][NG-1:0][1:0] y_2;
+  ys_t  [1:0][NG-1:0][1:0] ys_1;
+  ys_t  [1:0][NG-1:0][1:0] ys_2;
   sq_t  [1:0][NG-1:0][1:0] sq_1;
   rad_t [1:0][NG-1:0]      rad;
   rad_t [1:0][NG-1:0]      rad_2;
   ef_t  [1:0][NG-1:0][1:0] ef_3;
   sym_t [1:0][NG-1:0][1:0] err_1;
-  sym_t [1:0][NG-1:0][1:0] err_2;
-  sym_t [1:0][NG-1:0][1:0] err_3;
   err_t [1:0][NG-1:0][1:0] e_sel;
 
   // The differences and compares all hang off the power sum, so the ring
@@ -170,10 +195,10 @@ module osd_tap_grad #(
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         for (int c = 0; c < 2; c++) begin
-          if (dd_q[3]) begin
-            e_sel[a][g][c] = E_W'(err_3[a][g][c]);
+          if (dd_valid_1) begin
+            e_sel[a][g][c] = E_W'(err_1[a][g][c]);
           end else begin
-            e_sel[a][g][c] = E_W'(ef_3[a][g][c] >>> 14);
+            e_sel[a][g][c] = E_W'(ef_3[a][g][c] >>> 16);
           end
         end
       end
@@ -183,18 +208,37 @@ module osd_tap_grad #(
   assign y_in   = src_y;
   assign err_in = src_err;
 
+  // Both scalings sit in the first stage beside the squares, so every
+  // stage keeps one multiplier.
+  localparam int SP_W = SYM_W + SC_W + 1;
+
+  logic signed [  SC_W:0] scale;
+  logic signed [SP_W-1:0] y_scaled  [2][NG][2];
+  logic signed [SP_W-1:0] err_scaled[2][NG][2];
+
+  assign scale = $signed({1'b0, src_scale});
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < NG; g++) begin
+        for (int c = 0; c < 2; c++) begin
+          y_scaled[a][g][c]   = y_in[a][g][c] * scale;
+          err_scaled[a][g][c] = err_in[a][g][c] * scale;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    y_1   <= y_in;
-    y_2   <= y_1;
-    err_1 <= err_in;
-    err_2 <= err_1;
-    err_3 <= err_2;
+    ys_2  <= ys_1;
     rad_2 <= rad;
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         for (int c = 0; c < 2; c++) begin
-          sq_1[a][g][c] <= SQ_W'(y_in[a][g][c] * y_in[a][g][c]);
-          ef_3[a][g][c] <= EF_W'(y_2[a][g][c] * rad_2[a][g]);
+          sq_1[a][g][c]  <= SQ_W'(y_in[a][g][c] * y_in[a][g][c]);
+          ys_1[a][g][c]  <= YS_W'(y_scaled[a][g][c] >>> (SC_W - 3));
+          err_1[a][g][c] <= SYM_W'(err_scaled[a][g][c] >>> (SC_W - 1));
+          ef_3[a][g][c]  <= EF_W'(ys_2[a][g][c] * rad_2[a][g]);
         end
       end
     end
@@ -296,9 +340,9 @@ module osd_tap_grad #(
   logic [3:0] shift_6;
 
   always_ff @(posedge clk) begin
-    hi_6    <= limit_hi(dd_q[5], shift_q[5]);
-    lo_6    <= limit_lo(dd_q[5], shift_q[5]);
-    shift_6 <= shift_q[5];
+    hi_6    <= limit_hi(tail_dd_q[2], tail_shift_q[2]);
+    lo_6    <= limit_lo(tail_dd_q[2], tail_shift_q[2]);
+    shift_6 <= tail_shift_q[2];
   end
 
   // ---------------------------------------------------------------------------
@@ -318,7 +362,7 @@ module osd_tap_grad #(
           if (N6 > 1) begin
             total = SUM_W'(part_6[f][k][c][0]) + SUM_W'(part_6[f][k][c][N6-1]);
           end
-          if (dd_q[6]) begin
+          if (tail_dd_q[NTAIL]) begin
             wide = WIDE_W'(total) <<< LSH_DD;
           end else begin
             wide = WIDE_W'(total) <<< LSH_CMA;
@@ -332,8 +376,8 @@ module osd_tap_grad #(
     end
   end
 
-  assign delta_valid = valid_q[NSTG];
-  assign delta_dd    = dd_q[NSTG];
-  assign delta_epoch = epoch_q[NSTG];
+  assign delta_valid = tail_valid_q[NTAIL];
+  assign delta_dd    = tail_dd_q[NTAIL];
+  assign delta_epoch = tail_epoch_q[NTAIL];
 
 endmodule

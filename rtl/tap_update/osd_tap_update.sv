@@ -197,6 +197,9 @@ module osd_tap_update #(
   logic                                          take_rde;
   logic        [CYC_W:0]                         dd16_first;
   logic        [    3:0]                         src_shift;
+  logic        [    8:0]                         src_scale;
+  logic        [    8:0]                         scale_q;
+  logic        [    8:0]                         scale_cma_q;
   logic signed [    1:0][NG-1:0][1:0][SYM_W-1:0] src_y;
   logic signed [    1:0][NG-1:0][1:0][SYM_W-1:0] src_err;
 
@@ -214,6 +217,7 @@ module osd_tap_update #(
                     && !rde_stop_q;
 
   always_comb begin
+    src_scale = scale_q;
     if (take_dd) begin
       src_shift = burst_qam_q ? cfg.cfg.dd16_shift : cfg.cfg.dd_shift;
     end else if (take_rde) begin
@@ -222,6 +226,9 @@ module osd_tap_update #(
       src_shift = cfg.cfg.cma_fast_shift;
     end else begin
       src_shift = cfg.cfg.cma_shift;
+    end
+    if (take_cma && eq.sb.cycle >= CYC_W'(T_PAYLOAD)) begin
+      src_scale = scale_cma_q;
     end
     for (int g = 0; g < NG; g++) begin
       src_y[0][g][0]   = eq.x_re[g*LSTEP];
@@ -280,6 +287,7 @@ module osd_tap_update #(
       .src_epoch  (epoch_q),
       .src_addr   (take_dd ? err.cycle[5:0] : eq.sb.cycle[5:0]),
       .src_shift  (src_shift),
+      .src_scale  (src_scale),
       .src_y      (src_y),
       .src_err    (src_err),
       .rd_en      (rd_en),
@@ -562,7 +570,8 @@ module osd_tap_update #(
         hold_q <= hold_q - HOLD_W'(1);
       end
 
-      if (eq.valid && eq.sb.active && eq.sb.last) begin
+      // detection stops at the burst's end or its first truncated cycle
+      if (eq.valid && eq.sb.active && (eq.sb.last || eq.sb.trunc)) begin
         in_burst_q <= 1'b0;
       end
 
@@ -641,6 +650,44 @@ module osd_tap_update #(
     if (chk_current && chk_healthy && !match_busy) begin
       dc_healthy_q     <= chk_dc;
       offset_healthy_q <= chk_offset;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step scale from the burst's PDL estimate
+  // ---------------------------------------------------------------------------
+  // The index is the estimate rounded to 1/8 dB and held to 0 to 4 dB. A CMA
+  // loop through the payload runs at three quarters of the scale.
+  logic signed [16:0] pdl_round;
+  logic        [ 5:0] pdl_index;
+  logic        [ 8:0] pdl_scale;
+  logic        [ 8:0] scale_next_q;
+  logic        [ 8:0] scale_cma_next_q;
+  logic signed [15:0] hov_pdl_q;
+
+  assign pdl_round = (17'(hov_pdl_q) + 17'sd16) >>> 5;
+  assign pdl_index = (pdl_round < 0) ? 6'd0 : (pdl_round > 17'sd32) ? 6'd32 : pdl_round[5:0];
+
+  osd_tap_scale_table u_scale_table (
+      .index(pdl_index),
+      .scale(pdl_scale)
+  );
+
+  always_ff @(posedge clk) begin
+    hov_pdl_q <= hov.acq.pdl;
+    if (hov_valid_q) begin
+      scale_next_q     <= pdl_scale;
+      scale_cma_next_q <= pdl_scale - (pdl_scale >> 2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scale_q     <= 9'd256;
+      scale_cma_q <= 9'd192;
+    end else if (handover_load) begin
+      scale_q     <= scale_next_q;
+      scale_cma_q <= scale_cma_next_q;
     end
   end
 
