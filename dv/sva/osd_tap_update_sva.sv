@@ -8,26 +8,34 @@ module osd_tap_update_sva #(
     parameter int P = 64
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input logic               clk,
-    input logic               rst,
-          osd_cfg_if.unit     cfg,
-          osd_handover_if.snk hov,
-          osd_samp_if.snk     in,
-          osd_sym_if.snk      eq,
-          osd_err_if.snk      err,
-          osd_reseed_if.snk   reseed,
-          osd_trial_if.tap    trial,
-          osd_tap_if.src      taps,
-          osd_evt_if.tap      evt,
+    input logic                                      clk,
+    input logic                                      rst,
+          osd_cfg_if.unit                            cfg,
+          osd_handover_if.snk                        hov,
+          osd_samp_if.snk                            in,
+          osd_sym_if.snk                             eq,
+          osd_err_if.snk                             err,
+          osd_reseed_if.snk                          reseed,
+          osd_trial_if.tap                           trial,
+          osd_tap_if.src                             taps,
+          osd_evt_if.tap                             evt,
     // sources taken by the unit, bound by name
-    input logic               take_dd,
-    input logic               take_cma,
-    input logic               take_rde
+    input logic                                      take_dd,
+    input logic                                      take_cma,
+    input logic                                      take_rde,
+    // health verdicts and the re-seed start, bound by name
+    input logic                                      trigger,
+    input logic                                      chk_valid,
+    input logic               [osd_pkg::EPOCH_W-1:0] chk_epoch,
+    input logic                                      chk_singular,
+    input logic                                      chk_diverge
 );
 
   import osd_pkg::*;
 
-  localparam int GRAD_LAT = 7;  // source at the port to tap write
+  localparam int GRAD_LAT = 7;  // equalizer source at the port to tap write
+  localparam int ERR_LAT = 5;  // error source at the port to tap write
+  localparam int RESEED_LAT = 21;  // re-seed start to its load
   localparam int SEED_LAT = 4;  // handover to seed load
   localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_SEED;  // trial seed to decision
 
@@ -36,16 +44,16 @@ module osd_tap_update_sva #(
   // ---------------------------------------------------------------------------
   logic                             step_write;
   logic [ EPOCH_W-1:0]              epoch_prev;
-  logic [GRAD_LAT-1:0]              dd_source;
+  logic [ ERR_LAT-1:0]              dd_source;
   logic [GRAD_LAT-1:0]              cma_source;
-  logic [GRAD_LAT-1:0][EPOCH_W-1:0] dd_epoch;
+  logic [ ERR_LAT-1:0][EPOCH_W-1:0] dd_epoch;
   logic [GRAD_LAT-1:0][EPOCH_W-1:0] cma_epoch;
 
   always_ff @(posedge clk) begin
     epoch_prev <= taps.epoch;
-    dd_source  <= {dd_source[GRAD_LAT-2:0], err.valid && cfg.cfg.dd_enable};
+    dd_source  <= {dd_source[ERR_LAT-2:0], err.valid && cfg.cfg.dd_enable};
     cma_source <= {cma_source[GRAD_LAT-2:0], eq.valid && eq.sb.active};
-    dd_epoch   <= {dd_epoch[GRAD_LAT-2:0], err.epoch};
+    dd_epoch   <= {dd_epoch[ERR_LAT-2:0], err.epoch};
     cma_epoch  <= {cma_epoch[GRAD_LAT-2:0], eq.sb.epoch};
   end
 
@@ -57,7 +65,7 @@ module osd_tap_update_sva #(
   // A gradient write keeps the epoch, and its source carried that epoch.
   a_no_stale_write :
   assert property (@(posedge clk) disable iff (rst)
-    step_write |-> (dd_source[GRAD_LAT-1] && dd_epoch[GRAD_LAT-1] == taps.epoch)
+    step_write |-> (dd_source[ERR_LAT-1] && dd_epoch[ERR_LAT-1] == taps.epoch)
                    || (cma_source[GRAD_LAT-1] && cma_epoch[GRAD_LAT-1] == taps.epoch));
 
   a_seed_after_handover :
@@ -186,13 +194,51 @@ module osd_tap_update_sva #(
   cover property (@(posedge clk) disable iff (rst) trial.decided && trial.shift != '0);
 
   // ---------------------------------------------------------------------------
+  // Health verdicts and re-seeds
+  // ---------------------------------------------------------------------------
+  // Truncation is tracked from the port, from the first truncated equalizer
+  // cycle of a burst to the next handover seed load.
+  logic truncated;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      truncated <= 1'b0;
+    end else if (hov_pipe[SEED_LAT-2]) begin
+      truncated <= 1'b0;
+    end else if (eq.valid && eq.sb.active && eq.sb.trunc) begin
+      truncated <= 1'b1;
+    end
+  end
+
+  a_verdict_current :
+  assert property (@(posedge clk) disable iff (rst)
+    trigger |-> chk_valid && (chk_singular || chk_diverge) && chk_epoch == taps.epoch
+                && !truncated);
+
+  // the load replaces exactly the taps whose verdict started it
+  a_no_reseed_after_stale :
+  assert property (@(posedge clk) disable iff (rst) evt.tap_reseed |-> $past(
+      trigger, RESEED_LAT
+  ) && $past(
+      chk_epoch, RESEED_LAT
+  ) == epoch_prev);
+
+  c_stale_verdict :
+  cover property (@(posedge clk) disable iff (rst)
+    chk_valid && (chk_singular || chk_diverge) && chk_epoch != taps.epoch);
+
+  c_truncated_verdict :
+  cover property (@(posedge clk) disable iff (rst)
+    chk_valid && (chk_singular || chk_diverge) && truncated);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_reseed :
   cover property (@(posedge clk) disable iff (rst) evt.tap_reseed);
 
   c_dd_write :
-  cover property (@(posedge clk) disable iff (rst) step_write && dd_source[GRAD_LAT-1]);
+  cover property (@(posedge clk) disable iff (rst) step_write && dd_source[ERR_LAT-1]);
 
   c_stale_error :
   cover property (@(posedge clk) disable iff (rst) err.valid && err.epoch != taps.epoch);
