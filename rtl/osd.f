@@ -76,7 +76,9 @@ rtl/carrier/osd_car_atan.sv
 rtl/carrier/osd_car_bps.sv
 rtl/carrier/osd_car_class.sv
 rtl/carrier/osd_car_delay.sv
+rtl/carrier/osd_car_derot.sv
 rtl/carrier/osd_car_err.sv
+rtl/carrier/osd_car_frame.sv
 rtl/carrier/osd_car_known.sv
 rtl/carrier/osd_car_noise.sv
 rtl/carrier/osd_car_pilot.sv

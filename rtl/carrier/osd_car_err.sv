@@ -13,25 +13,33 @@ module osd_car_err
     input logic                                        rst,
     input logic          [P/SUB_SYMS-1:0][THETA_W-1:0] theta_x,
     input logic          [P/SUB_SYMS-1:0][THETA_W-1:0] theta_y,
-    input logic          [   PHASE_W-1:0]              nco_phase,
-    input logic signed   [    FREQ_W-1:0]              nco_freq,
-    input logic          [        NG-1:0][  SYM_W-1:0] z_x_re,
-    input logic          [        NG-1:0][  SYM_W-1:0] z_x_im,
-    input logic          [        NG-1:0][  SYM_W-1:0] z_y_re,
-    input logic          [        NG-1:0][  SYM_W-1:0] z_y_im,
-    input logic          [        NG-1:0]              dense_x,
-    input logic          [        NG-1:0]              dense_y,
-    input logic                                        valid,
+    input logic          [   PHASE_W-1:0]              rot_phase,
+    input logic signed   [    FREQ_W-1:0]              rot_freq,
+    input logic          [         P-1:0][  SYM_W-1:0] z_x_re,
+    input logic          [         P-1:0][  SYM_W-1:0] z_x_im,
+    input logic          [         P-1:0][  SYM_W-1:0] z_y_re,
+    input logic          [         P-1:0][  SYM_W-1:0] z_y_im,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the burst control is shared, and some of its fields serve other stages
+    input osd_car_ctl_t                                ctl_class,
+    input osd_car_ctl_t                                ctl_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [     OFF_W-1:0]              offset_x,
+    input logic          [     OFF_W-1:0]              offset_y,
+    input logic          [     OFF_W-1:0]              early_offset,
+    input logic                                        sync_ok,
     input logic          [   EPOCH_W-1:0]              epoch,
-    input logic          [     CYC_W-1:0]              cycle,
           osd_err_if.src                               err
 );
 
-  // The raw phases and the NCO arrive at S_ANGLE, the symbols one cycle
-  // later, the classes two cycles later and the qualifiers at S_ERR - 1.
+  // The raw phases arrive at S_ANGLE, the NCO with the input, the symbols
+  // at S_RAW, the classes' control at S_RAW + 1 and the qualifiers' at
+  // S_ERR - 1.
   localparam int NB = P / SUB_SYMS;
   localparam int STRIDE = P / NG;
-  localparam int STEP_W = FREQ_W + $clog2(P) + 2;
+  localparam int LOG_P = $clog2(P);
+  localparam int POS_W = CYC_W + LOG_P + 2;
+  localparam int STEP_W = FREQ_W + LOG_P + 2;
   localparam int DPROD_W = SYM_W + COS_W;
   localparam int RAW_W = DPROD_W + 1 - COS_FRAC;
   localparam int DEV_W = SYM_W + 1;
@@ -43,6 +51,60 @@ module osd_car_err
   typedef logic signed [DPROD_W-1:0] dprod_t;
   typedef logic signed [DEV_W-1:0] dev_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+
+  // ---------------------------------------------------------------------------
+  // NCO phase, gradient lanes, their classes and validity
+  // ---------------------------------------------------------------------------
+  logic        [PHASE_W-1:0] nco_phase;
+  logic signed [ FREQ_W-1:0] nco_freq;
+  sym_t        [     NG-1:0] z_re      [2];
+  sym_t        [     NG-1:0] z_im      [2];
+  logic        [     NG-1:0] dense     [2];
+  logic        [  OFF_W-1:0] offset    [2];
+  logic signed [  POS_W-1:0] grad_last;
+  logic                      valid;
+
+  osd_car_delay #(
+      .WIDTH(PHASE_W + FREQ_W),
+      .DEPTH(S_ANGLE)
+  ) u_delay_rot (
+      .clk (clk),
+      .din ({rot_phase, rot_freq}),
+      .dout({nco_phase, nco_freq})
+  );
+
+  always_comb begin
+    for (int g = 0; g < NG; g++) begin
+      z_re[0][g] = z_x_re[g*STRIDE];
+      z_im[0][g] = z_x_im[g*STRIDE];
+      z_re[1][g] = z_y_re[g*STRIDE];
+      z_im[1][g] = z_y_im[g*STRIDE];
+    end
+  end
+
+  assign offset[0] = offset_x;
+  assign offset[1] = offset_y;
+
+  for (genvar p = 0; p < 2; p++) begin : g_class
+    osd_car_class #(
+        .P     (P),
+        .LANES (NG),
+        .STRIDE(STRIDE)
+    ) u_class (
+        .live  (ctl_class.live),
+        .fmt   (ctl_class.fmt),
+        .cycle (ctl_class.cycle),
+        .length(ctl_class.length),
+        .offset(offset[p]),
+        .dense (dense[p])
+    );
+  end
+
+  // every gradient lane must hold a symbol of this burst on both outputs
+  assign grad_last = POS_W'(ctl_err.cycle) * POS_W'(P) + POS_W'((NG - 1) * STRIDE)
+      - POS_W'(early_offset) + POS_W'(OFF_BIAS);
+  assign valid = ctl_err.live && !ctl_err.trunc && sync_ok && (ctl_err.cycle >= CYC_W'(T_PAYLOAD))
+      && (grad_last < POS_W'(ctl_err.length) * POS_W'(P));
 
   // ---------------------------------------------------------------------------
   // Cosine and sine of the raw phase, lane NCO phase
@@ -86,18 +148,12 @@ module osd_car_err
   // ---------------------------------------------------------------------------
   // Gradient lanes derotated by the raw phase, angle back to the equalizer
   // ---------------------------------------------------------------------------
-  sym_t   [NG-1:0]              z_re [2];
-  sym_t   [NG-1:0]              z_im [2];
   dprod_t                       dp_rc[2] [NG];
   dprod_t                       dp_is[2] [NG];
   dprod_t                       dp_ic[2] [NG];
   dprod_t                       dp_rs[2] [NG];
   logic   [NG-1:0][PHASE_W-1:0] angle[2];
 
-  assign z_re[0] = z_x_re;
-  assign z_im[0] = z_x_im;
-  assign z_re[1] = z_y_re;
-  assign z_im[1] = z_y_im;
 
   // u = z (cos - j sin)
   always_ff @(posedge clk) begin
@@ -165,14 +221,10 @@ module osd_car_err
     return diff;
   endfunction
 
-  logic [NG-1:0] dense   [2];
-  dev_t          dev_re  [2] [NG];
-  dev_t          dev_im  [2] [NG];
-  cos_t          back_cos[2] [NG];
-  cos_t          back_sin[2] [NG];
-
-  assign dense[0] = dense_x;
-  assign dense[1] = dense_y;
+  dev_t dev_re  [2][NG];
+  dev_t dev_im  [2][NG];
+  cos_t back_cos[2][NG];
+  cos_t back_sin[2][NG];
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
@@ -217,26 +269,15 @@ module osd_car_err
     end
   end
 
-  function automatic logic [SYM_W-1:0] limit(logic signed [PROD_W:0] value);
-    logic signed [PROD_W:0] s;
-    s = value >>> COS_FRAC;
-    if (s > (PROD_W + 1)'(SYM_MAX)) begin
-      return SYM_W'(SYM_MAX);
-    end else if (s < -(PROD_W + 1)'(SYM_MAX)) begin
-      return SYM_W'(-SYM_MAX);
-    end
-    return s[SYM_W-1:0];
-  endfunction
-
   always_ff @(posedge clk) begin
     for (int g = 0; g < NG; g++) begin
-      err.x_re[g] <= limit((PROD_W + 1)'(prod_rc[0][g]) - (PROD_W + 1)'(prod_is[0][g]));
-      err.x_im[g] <= limit((PROD_W + 1)'(prod_rs[0][g]) + (PROD_W + 1)'(prod_ic[0][g]));
-      err.y_re[g] <= limit((PROD_W + 1)'(prod_rc[1][g]) - (PROD_W + 1)'(prod_is[1][g]));
-      err.y_im[g] <= limit((PROD_W + 1)'(prod_rs[1][g]) + (PROD_W + 1)'(prod_ic[1][g]));
+      err.x_re[g] <= sym_limit(LIMIT_W'(prod_rc[0][g]) - LIMIT_W'(prod_is[0][g]), 1'b0);
+      err.x_im[g] <= sym_limit(LIMIT_W'(prod_rs[0][g]) + LIMIT_W'(prod_ic[0][g]), 1'b0);
+      err.y_re[g] <= sym_limit(LIMIT_W'(prod_rc[1][g]) - LIMIT_W'(prod_is[1][g]), 1'b0);
+      err.y_im[g] <= sym_limit(LIMIT_W'(prod_rs[1][g]) + LIMIT_W'(prod_ic[1][g]), 1'b0);
     end
     err.epoch <= epoch;
-    err.cycle <= cycle;
+    err.cycle <= ctl_err.cycle;
   end
 
   always_ff @(posedge clk) begin

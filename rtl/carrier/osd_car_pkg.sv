@@ -42,6 +42,7 @@ package osd_car_pkg;
   localparam int S_SYNC_DR = 2;
   localparam int S_CLASS = 3;  // symbol classes enter the search
   localparam int S_ANGLE = 16;  // raw phase of either source
+  localparam int S_RAW = S_ANGLE + 1;  // symbols meet the raw phase
   localparam int S_QUAD = 18;
   localparam int S_PHASE = 19;
   localparam int S_DEROT = 20;
@@ -84,6 +85,21 @@ package osd_car_pkg;
     int levels;
     levels = $clog2(n);
     return (levels < 2) ? 1 : (levels + 1) / 2;
+  endfunction
+
+  // A product sum with COS_FRAC fraction bits, rounded or floored and
+  // saturated to the symbol format. The sum must fit LIMIT_W bits.
+  localparam int LIMIT_W = 32;
+
+  function automatic logic [SYM_W-1:0] sym_limit(logic signed [LIMIT_W-1:0] value, logic round);
+    logic signed [LIMIT_W-1:0] s;
+    s = (value + (round ? LIMIT_W'(2 ** (COS_FRAC - 1)) : LIMIT_W'(0))) >>> COS_FRAC;
+    if (s > LIMIT_W'(2 ** (SYM_W - 1) - 1)) begin
+      return SYM_W'(2 ** (SYM_W - 1) - 1);
+    end else if (s < -LIMIT_W'(2 ** (SYM_W - 1) - 1)) begin
+      return SYM_W'(-(2 ** (SYM_W - 1) - 1));
+    end
+    return s[SYM_W-1:0];
   endfunction
 
   // quarter-turn index of a QPSK symbol from its bits (b0 in-phase sign)

@@ -21,13 +21,11 @@ module osd_carrier
 
   localparam int NB = P / SUB_SYMS;
   localparam int NG = (P < 16) ? P : 16;
-  localparam int STRIDE = P / NG;
   localparam int LOG_P = $clog2(P);
   localparam int POS_W = CYC_W + LOG_P + 2;
   localparam int SYMS_W = 4 * P * SYM_W;
   localparam int KNOWN_W = 4 * P;
   localparam int FB_SHIFT = 6 - LOG_P;
-  localparam int S_RAW = S_ANGLE + 1;  // symbols meet the raw phase
 
   typedef logic [P-1:0][SYM_W-1:0] lanes_t;
 
@@ -365,74 +363,32 @@ module osd_carrier
   // ===========================================================================
   // Derotation
   // ===========================================================================
-  logic [NB-1:0][COS_W-1:0] cos_x;
-  logic [NB-1:0][COS_W-1:0] sin_x;
-  logic [NB-1:0][COS_W-1:0] cos_y;
-  logic [NB-1:0][COS_W-1:0] sin_y;
+  logic   [NB-1:0][COS_W-1:0] cos_x;
+  logic   [NB-1:0][COS_W-1:0] sin_x;
+  logic   [NB-1:0][COS_W-1:0] cos_y;
+  logic   [NB-1:0][COS_W-1:0] sin_y;
+  lanes_t                     u_re_d[2];
+  lanes_t                     u_im_d[2];
 
-  for (genvar b = 0; b < NB; b++) begin : g_sub
-    osd_car_sincos u_sincos_x (
-        .clk   (clk),
-        .phase (vv_phase_x[b]),
-        .cosine(cos_x[b]),
-        .sine  (sin_x[b])
-    );
-
-    osd_car_sincos u_sincos_y (
-        .clk   (clk),
-        .phase (vv_phase_y[b]),
-        .cosine(cos_y[b]),
-        .sine  (sin_y[b])
-    );
-  end
-
-  localparam int DPROD_W = SYM_W + COS_W;
-  localparam int SYM_MAX = 2 ** (SYM_W - 1) - 1;
-
-  logic signed [DPROD_W-1:0] dp_rc [2] [P];
-  logic signed [DPROD_W-1:0] dp_is [2] [P];
-  logic signed [DPROD_W-1:0] dp_ic [2] [P];
-  logic signed [DPROD_W-1:0] dp_rs [2] [P];
-  lanes_t                    u_re  [2];
-  lanes_t                    u_im  [2];
-  lanes_t                    u_re_d[2];
-  lanes_t                    u_im_d[2];
-
-  function automatic logic [SYM_W-1:0] limit(logic signed [DPROD_W:0] value);
-    logic signed [DPROD_W:0] s;
-    s = (value + (DPROD_W + 1)'(2 ** (COS_FRAC - 1))) >>> COS_FRAC;
-    if (s > (DPROD_W + 1)'(SYM_MAX)) begin
-      return SYM_W'(SYM_MAX);
-    end else if (s < -(DPROD_W + 1)'(SYM_MAX)) begin
-      return SYM_W'(-SYM_MAX);
-    end
-    return s[SYM_W-1:0];
-  endfunction
-
-  // u = z (cos - j sin)
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < P; k++) begin
-      dp_rc[0][k] <= $signed(sym_derot.x_re[k]) * $signed(cos_x[k/SUB_SYMS]);
-      dp_is[0][k] <= $signed(sym_derot.x_im[k]) * $signed(sin_x[k/SUB_SYMS]);
-      dp_ic[0][k] <= $signed(sym_derot.x_im[k]) * $signed(cos_x[k/SUB_SYMS]);
-      dp_rs[0][k] <= $signed(sym_derot.x_re[k]) * $signed(sin_x[k/SUB_SYMS]);
-      dp_rc[1][k] <= $signed(sym_derot.y_re[k]) * $signed(cos_y[k/SUB_SYMS]);
-      dp_is[1][k] <= $signed(sym_derot.y_im[k]) * $signed(sin_y[k/SUB_SYMS]);
-      dp_ic[1][k] <= $signed(sym_derot.y_im[k]) * $signed(cos_y[k/SUB_SYMS]);
-      dp_rs[1][k] <= $signed(sym_derot.y_re[k]) * $signed(sin_y[k/SUB_SYMS]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        u_re[p][k] <= limit((DPROD_W + 1)'(dp_rc[p][k]) + (DPROD_W + 1)'(dp_is[p][k]));
-        u_im[p][k] <= limit((DPROD_W + 1)'(dp_ic[p][k]) - (DPROD_W + 1)'(dp_rs[p][k]));
-      end
-    end
-    u_re_d <= u_re;
-    u_im_d <= u_im;
-  end
+  osd_car_derot #(
+      .P(P)
+  ) u_derot (
+      .clk    (clk),
+      .phase_x(vv_phase_x),
+      .phase_y(vv_phase_y),
+      .z_x_re (sym_derot.x_re),
+      .z_x_im (sym_derot.x_im),
+      .z_y_re (sym_derot.y_re),
+      .z_y_im (sym_derot.y_im),
+      .cos_x  (cos_x),
+      .sin_x  (sin_x),
+      .cos_y  (cos_y),
+      .sin_y  (sin_y),
+      .u_x_re (u_re_d[0]),
+      .u_x_im (u_im_d[0]),
+      .u_y_re (u_re_d[1]),
+      .u_y_im (u_im_d[1])
+  );
 
   // ===========================================================================
   // Quadrant
@@ -467,38 +423,25 @@ module osd_carrier
   // ===========================================================================
   // Payload framing
   // ===========================================================================
-  // Window position j holds payload symbol j - q0 - 32P, and q0 + 2 is the
-  // sync offset.
-  logic signed [POS_W-1:0] pay_base;
-  logic signed [POS_W-1:0] pay_count;
-  logic        [    P-1:0] pay_valid;
-  logic        [    P-1:0] pay_pilot;
-  logic                    pay_first;
-  logic                    pay_last;
-  logic                    pilot_here;
-  logic        [LOG_P-1:0] pilot_lane;
+  logic [    P-1:0] pay_valid;
+  logic [    P-1:0] pay_pilot;
+  logic             pay_first;
+  logic             pay_last;
+  logic             pilot_here;
+  logic [LOG_P-1:0] pilot_lane;
 
-  assign pay_base  = POS_W'(ctl_d[S_OUT-1].cycle) * POS_W'(P) - POS_W'(sync_offset)
-      + POS_W'(OFF_BIAS) - POS_W'(PRE_CYCLES * P);
-  assign pay_count = (POS_W'(ctl_d[S_OUT-1].length) - POS_W'(PRE_CYCLES)) * POS_W'(P);
-
-  always_comb begin
-    pilot_here = 1'b0;
-    pilot_lane = '0;
-    for (int k = 0; k < P; k++) begin
-      logic signed [POS_W-1:0] index;
-      index        = pay_base + POS_W'(k);
-      pay_valid[k] = ctl_d[S_OUT-1].live && (index >= 0) && (index < pay_count);
-      pay_pilot[k] = pay_valid[k] && (index[5:0] == 6'd0);
-      if (pay_pilot[k] && !pilot_here) begin
-        pilot_here = 1'b1;
-        pilot_lane = LOG_P'(k);
-      end
-    end
-    pay_first = ctl_d[S_OUT-1].live && (pay_base <= 0) && (pay_base + POS_W'(P) > 0);
-    pay_last  = ctl_d[S_OUT-1].live && (pay_base <= pay_count - 1)
-        && (pay_base + POS_W'(P) > pay_count - 1);
-  end
+  osd_car_frame #(
+      .P(P)
+  ) u_frame (
+      .ctl        (ctl_d[S_OUT-1]),
+      .sync_offset(sync_offset),
+      .pay_valid  (pay_valid),
+      .pay_pilot  (pay_pilot),
+      .pay_first  (pay_first),
+      .pay_last   (pay_last),
+      .pilot_here (pilot_here),
+      .pilot_lane (pilot_lane)
+  );
 
   // ===========================================================================
   // Output, skew, polarization order and quadrant applied
@@ -720,75 +663,28 @@ module osd_carrier
   // The errors are taken at the raw phase, ahead of the unwrapping, the
   // quadrant, the skew delay and the order, on the equalizer lanes that
   // produced the symbols.
-  logic        [PHASE_W-1:0]            nco_phase;
-  logic signed [ FREQ_W-1:0]            nco_freq;
-  logic                                 err_valid;
-  logic signed [  POS_W-1:0]            grad_last;
-  logic        [     NG-1:0]            grad_dense[2];
-  logic        [     NG-1:0][SYM_W-1:0] grad_re   [2];
-  logic        [     NG-1:0][SYM_W-1:0] grad_im   [2];
-
-  always_comb begin
-    for (int g = 0; g < NG; g++) begin
-      grad_re[0][g] = sym_raw.x_re[g*STRIDE];
-      grad_im[0][g] = sym_raw.x_im[g*STRIDE];
-      grad_re[1][g] = sym_raw.y_re[g*STRIDE];
-      grad_im[1][g] = sym_raw.y_im[g*STRIDE];
-    end
-  end
-
-  // classes of the gradient lanes, beside the derotated products
-  for (genvar p = 0; p < 2; p++) begin : g_grad_class
-    osd_car_class #(
-        .P     (P),
-        .LANES (NG),
-        .STRIDE(STRIDE)
-    ) u_class (
-        .live  (ctl_d[S_RAW+1].live),
-        .fmt   (ctl_d[S_RAW+1].fmt),
-        .cycle (ctl_d[S_RAW+1].cycle),
-        .length(ctl_d[S_RAW+1].length),
-        .offset(own_offset[p]),
-        .dense (grad_dense[p])
-    );
-  end
-
-  osd_car_delay #(
-      .WIDTH(PHASE_W + FREQ_W),
-      .DEPTH(S_ANGLE)
-  ) u_delay_rot (
-      .clk (clk),
-      .din ({rot.phase, rot.freq}),
-      .dout({nco_phase, nco_freq})
-  );
-
-  // every gradient lane must hold a symbol of this burst on both outputs
-  assign grad_last = POS_W'(ctl_d[S_ERR-1].cycle) * POS_W'(P) + POS_W'((NG - 1) * STRIDE)
-      - POS_W'(early_offset) + POS_W'(OFF_BIAS);
-  assign err_valid = ctl_d[S_ERR-1].live && !ctl_d[S_ERR-1].trunc && sync_ok
-      && (ctl_d[S_ERR-1].cycle >= CYC_W'(T_PAYLOAD))
-      && (grad_last < POS_W'(ctl_d[S_ERR-1].length) * POS_W'(P));
-
   osd_car_err #(
       .P (P),
       .NG(NG)
   ) u_err (
-      .clk      (clk),
-      .rst      (rst),
-      .theta_x  (vv_raw_x),
-      .theta_y  (vv_raw_y),
-      .nco_phase(nco_phase),
-      .nco_freq (nco_freq),
-      .z_x_re   (grad_re[0]),
-      .z_x_im   (grad_im[0]),
-      .z_y_re   (grad_re[1]),
-      .z_y_im   (grad_im[1]),
-      .dense_x  (grad_dense[0]),
-      .dense_y  (grad_dense[1]),
-      .valid    (err_valid),
-      .epoch    (sb_d[S_ERR-1].epoch),
-      .cycle    (ctl_d[S_ERR-1].cycle),
-      .err      (err)
+      .clk         (clk),
+      .rst         (rst),
+      .theta_x     (vv_raw_x),
+      .theta_y     (vv_raw_y),
+      .rot_phase   (rot.phase),
+      .rot_freq    (rot.freq),
+      .z_x_re      (sym_raw.x_re),
+      .z_x_im      (sym_raw.x_im),
+      .z_y_re      (sym_raw.y_re),
+      .z_y_im      (sym_raw.y_im),
+      .ctl_class   (ctl_d[S_RAW+1]),
+      .ctl_err     (ctl_d[S_ERR-1]),
+      .offset_x    (own_offset[0]),
+      .offset_y    (own_offset[1]),
+      .early_offset(early_offset),
+      .sync_ok     (sync_ok),
+      .epoch       (sb_d[S_ERR-1].epoch),
+      .err         (err)
   );
 
   if (P < 8 || P > 64 || (P & (P - 1)) != 0) begin : g_check
