@@ -622,7 +622,10 @@ Every loop that runs through the payload keeps a margin of at least 1.25 at
 3 dB PDL, and at every PDL up to 4 dB. Without the step scale the
 decision-directed loops would fall below 1 from about 2.7 dB. With an
 estimate at the lower edge of its bound the decision-directed margin at
-3 dB is 1.19 at P = 64 and 1.14 at P = 8, still above 1.
+3 dB is 1.19 at P = 64 and 1.14 at P = 8, still above 1. At Es/N0 of 20 dB and
+3 dB PDL all 10 DP-QPSK bursts of 4,095 cycles hold lock without a re-seed
+(``make test-pdl-long``, test ``pdl_long_high``, seed 1), where 5 of 10
+diverged at the earlier delay of 44 cycles without the scale.
 
 The CMA over the preamble keeps the full step and a margin of 0.99. It is
 closed only from window cycle 14 to 31, and over those 18 cycles its radius
