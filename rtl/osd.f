@@ -64,6 +64,7 @@ rtl/tap_update/osd_tap_grad.sv
 rtl/tap_update/osd_tap_health.sv
 rtl/tap_update/osd_tap_match.sv
 rtl/tap_update/osd_tap_regress.sv
+rtl/tap_update/osd_tap_scale_table.sv
 rtl/tap_update/osd_tap_seed.sv
 rtl/tap_update/osd_tap_trial.sv
 rtl/tap_update/osd_tap_update.sv
@@ -77,7 +78,9 @@ rtl/carrier/osd_car_atan.sv
 rtl/carrier/osd_car_bps.sv
 rtl/carrier/osd_car_class.sv
 rtl/carrier/osd_car_delay.sv
+rtl/carrier/osd_car_derot.sv
 rtl/carrier/osd_car_err.sv
+rtl/carrier/osd_car_frame.sv
 rtl/carrier/osd_car_known.sv
 rtl/carrier/osd_car_noise.sv
 rtl/carrier/osd_car_pilot.sv

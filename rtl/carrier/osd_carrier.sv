@@ -21,13 +21,11 @@ module osd_carrier
 
   localparam int NB = P / SUB_SYMS;
   localparam int NG = (P < 16) ? P : 16;
-  localparam int STRIDE = P / NG;
   localparam int LOG_P = $clog2(P);
   localparam int POS_W = CYC_W + LOG_P + 2;
   localparam int SYMS_W = 4 * P * SYM_W;
   localparam int KNOWN_W = 4 * P;
   localparam int FB_SHIFT = 6 - LOG_P;
-  localparam int S_GRAD = S_DEROT + 2;  // derotated symbols reach the errors
 
   typedef logic [P-1:0][SYM_W-1:0] lanes_t;
 
@@ -117,6 +115,7 @@ module osd_carrier
   // ===========================================================================
   syms_t sym_in;
   syms_t sym_noise;
+  syms_t sym_raw;
   syms_t sym_quad;
   syms_t sym_derot;
 
@@ -136,10 +135,19 @@ module osd_carrier
 
   osd_car_delay #(
       .WIDTH(SYMS_W),
-      .DEPTH(S_QUAD - S_NOISE)
-  ) u_delay_quad (
+      .DEPTH(S_RAW - S_NOISE)
+  ) u_delay_raw (
       .clk (clk),
       .din (sym_noise),
+      .dout(sym_raw)
+  );
+
+  osd_car_delay #(
+      .WIDTH(SYMS_W),
+      .DEPTH(S_QUAD - S_RAW)
+  ) u_delay_quad (
+      .clk (clk),
+      .din (sym_raw),
       .dout(sym_quad)
   );
 
@@ -272,6 +280,8 @@ module osd_carrier
   logic [      P-1:0]              vv_dense       [2];
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_x;
   logic [     NB-1:0][PHASE_W-1:0] vv_phase_y;
+  logic [     NB-1:0][THETA_W-1:0] vv_raw_x;
+  logic [     NB-1:0][THETA_W-1:0] vv_raw_y;
   logic [PHASE_W-1:0]              vv_advance_x;
   logic [PHASE_W-1:0]              vv_advance_y;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -327,6 +337,7 @@ module osd_carrier
       .dense      (vv_dense[0]),
       .half       (cfg.cfg.vv_half),
       .search_half(cfg.cfg.bps_half),
+      .raw        (vv_raw_x),
       .phase      (vv_phase_x),
       .advance    (vv_advance_x)
   );
@@ -344,6 +355,7 @@ module osd_carrier
       .dense      (vv_dense[1]),
       .half       (cfg.cfg.vv_half),
       .search_half(cfg.cfg.bps_half),
+      .raw        (vv_raw_y),
       .phase      (vv_phase_y),
       .advance    (vv_advance_y)
   );
@@ -351,74 +363,32 @@ module osd_carrier
   // ===========================================================================
   // Derotation
   // ===========================================================================
-  logic [NB-1:0][COS_W-1:0] cos_x;
-  logic [NB-1:0][COS_W-1:0] sin_x;
-  logic [NB-1:0][COS_W-1:0] cos_y;
-  logic [NB-1:0][COS_W-1:0] sin_y;
+  logic   [NB-1:0][COS_W-1:0] cos_x;
+  logic   [NB-1:0][COS_W-1:0] sin_x;
+  logic   [NB-1:0][COS_W-1:0] cos_y;
+  logic   [NB-1:0][COS_W-1:0] sin_y;
+  lanes_t                     u_re_d[2];
+  lanes_t                     u_im_d[2];
 
-  for (genvar b = 0; b < NB; b++) begin : g_sub
-    osd_car_sincos u_sincos_x (
-        .clk   (clk),
-        .phase (vv_phase_x[b]),
-        .cosine(cos_x[b]),
-        .sine  (sin_x[b])
-    );
-
-    osd_car_sincos u_sincos_y (
-        .clk   (clk),
-        .phase (vv_phase_y[b]),
-        .cosine(cos_y[b]),
-        .sine  (sin_y[b])
-    );
-  end
-
-  localparam int DPROD_W = SYM_W + COS_W;
-  localparam int SYM_MAX = 2 ** (SYM_W - 1) - 1;
-
-  logic signed [DPROD_W-1:0] dp_rc [2] [P];
-  logic signed [DPROD_W-1:0] dp_is [2] [P];
-  logic signed [DPROD_W-1:0] dp_ic [2] [P];
-  logic signed [DPROD_W-1:0] dp_rs [2] [P];
-  lanes_t                    u_re  [2];
-  lanes_t                    u_im  [2];
-  lanes_t                    u_re_d[2];
-  lanes_t                    u_im_d[2];
-
-  function automatic logic [SYM_W-1:0] limit(logic signed [DPROD_W:0] value);
-    logic signed [DPROD_W:0] s;
-    s = (value + (DPROD_W + 1)'(2 ** (COS_FRAC - 1))) >>> COS_FRAC;
-    if (s > (DPROD_W + 1)'(SYM_MAX)) begin
-      return SYM_W'(SYM_MAX);
-    end else if (s < -(DPROD_W + 1)'(SYM_MAX)) begin
-      return SYM_W'(-SYM_MAX);
-    end
-    return s[SYM_W-1:0];
-  endfunction
-
-  // u = z (cos - j sin)
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < P; k++) begin
-      dp_rc[0][k] <= $signed(sym_derot.x_re[k]) * $signed(cos_x[k/SUB_SYMS]);
-      dp_is[0][k] <= $signed(sym_derot.x_im[k]) * $signed(sin_x[k/SUB_SYMS]);
-      dp_ic[0][k] <= $signed(sym_derot.x_im[k]) * $signed(cos_x[k/SUB_SYMS]);
-      dp_rs[0][k] <= $signed(sym_derot.x_re[k]) * $signed(sin_x[k/SUB_SYMS]);
-      dp_rc[1][k] <= $signed(sym_derot.y_re[k]) * $signed(cos_y[k/SUB_SYMS]);
-      dp_is[1][k] <= $signed(sym_derot.y_im[k]) * $signed(sin_y[k/SUB_SYMS]);
-      dp_ic[1][k] <= $signed(sym_derot.y_im[k]) * $signed(cos_y[k/SUB_SYMS]);
-      dp_rs[1][k] <= $signed(sym_derot.y_re[k]) * $signed(sin_y[k/SUB_SYMS]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        u_re[p][k] <= limit((DPROD_W + 1)'(dp_rc[p][k]) + (DPROD_W + 1)'(dp_is[p][k]));
-        u_im[p][k] <= limit((DPROD_W + 1)'(dp_ic[p][k]) - (DPROD_W + 1)'(dp_rs[p][k]));
-      end
-    end
-    u_re_d <= u_re;
-    u_im_d <= u_im;
-  end
+  osd_car_derot #(
+      .P(P)
+  ) u_derot (
+      .clk    (clk),
+      .phase_x(vv_phase_x),
+      .phase_y(vv_phase_y),
+      .z_x_re (sym_derot.x_re),
+      .z_x_im (sym_derot.x_im),
+      .z_y_re (sym_derot.y_re),
+      .z_y_im (sym_derot.y_im),
+      .cos_x  (cos_x),
+      .sin_x  (sin_x),
+      .cos_y  (cos_y),
+      .sin_y  (sin_y),
+      .u_x_re (u_re_d[0]),
+      .u_x_im (u_im_d[0]),
+      .u_y_re (u_re_d[1]),
+      .u_y_im (u_im_d[1])
+  );
 
   // ===========================================================================
   // Quadrant
@@ -453,38 +423,25 @@ module osd_carrier
   // ===========================================================================
   // Payload framing
   // ===========================================================================
-  // Window position j holds payload symbol j - q0 - 32P, and q0 + 2 is the
-  // sync offset.
-  logic signed [POS_W-1:0] pay_base;
-  logic signed [POS_W-1:0] pay_count;
-  logic        [    P-1:0] pay_valid;
-  logic        [    P-1:0] pay_pilot;
-  logic                    pay_first;
-  logic                    pay_last;
-  logic                    pilot_here;
-  logic        [LOG_P-1:0] pilot_lane;
+  logic [    P-1:0] pay_valid;
+  logic [    P-1:0] pay_pilot;
+  logic             pay_first;
+  logic             pay_last;
+  logic             pilot_here;
+  logic [LOG_P-1:0] pilot_lane;
 
-  assign pay_base  = POS_W'(ctl_d[S_OUT-1].cycle) * POS_W'(P) - POS_W'(sync_offset)
-      + POS_W'(OFF_BIAS) - POS_W'(PRE_CYCLES * P);
-  assign pay_count = (POS_W'(ctl_d[S_OUT-1].length) - POS_W'(PRE_CYCLES)) * POS_W'(P);
-
-  always_comb begin
-    pilot_here = 1'b0;
-    pilot_lane = '0;
-    for (int k = 0; k < P; k++) begin
-      logic signed [POS_W-1:0] index;
-      index        = pay_base + POS_W'(k);
-      pay_valid[k] = ctl_d[S_OUT-1].live && (index >= 0) && (index < pay_count);
-      pay_pilot[k] = pay_valid[k] && (index[5:0] == 6'd0);
-      if (pay_pilot[k] && !pilot_here) begin
-        pilot_here = 1'b1;
-        pilot_lane = LOG_P'(k);
-      end
-    end
-    pay_first = ctl_d[S_OUT-1].live && (pay_base <= 0) && (pay_base + POS_W'(P) > 0);
-    pay_last  = ctl_d[S_OUT-1].live && (pay_base <= pay_count - 1)
-        && (pay_base + POS_W'(P) > pay_count - 1);
-  end
+  osd_car_frame #(
+      .P(P)
+  ) u_frame (
+      .ctl        (ctl_d[S_OUT-1]),
+      .sync_offset(sync_offset),
+      .pay_valid  (pay_valid),
+      .pay_pilot  (pay_pilot),
+      .pay_first  (pay_first),
+      .pay_last   (pay_last),
+      .pilot_here (pilot_here),
+      .pilot_lane (pilot_lane)
+  );
 
   // ===========================================================================
   // Output, skew, polarization order and quadrant applied
@@ -703,64 +660,31 @@ module osd_carrier
   // ===========================================================================
   // Decision-directed errors
   // ===========================================================================
-  logic        [PHASE_W-1:0] nco_phase;
-  logic signed [ FREQ_W-1:0] nco_freq;
-  logic                      err_valid;
-  logic signed [  POS_W-1:0] grad_last;
-  logic        [     NG-1:0] grad_dense[2];
-
-  // classes of the gradient lanes, with the derotated symbols
-  for (genvar p = 0; p < 2; p++) begin : g_grad_class
-    osd_car_class #(
-        .P     (P),
-        .LANES (NG),
-        .STRIDE(STRIDE)
-    ) u_class (
-        .live  (ctl_d[S_GRAD].live),
-        .fmt   (ctl_d[S_GRAD].fmt),
-        .cycle (ctl_d[S_GRAD].cycle),
-        .length(ctl_d[S_GRAD].length),
-        .offset(own_offset[p]),
-        .dense (grad_dense[p])
-    );
-  end
-
-  osd_car_delay #(
-      .WIDTH(PHASE_W + FREQ_W),
-      .DEPTH(S_PHASE)
-  ) u_delay_rot (
-      .clk (clk),
-      .din ({rot.phase, rot.freq}),
-      .dout({nco_phase, nco_freq})
-  );
-
-  // every gradient lane must hold a symbol of this burst on both outputs
-  assign grad_last = POS_W'(ctl_d[S_ERR-1].cycle) * POS_W'(P) + POS_W'((NG - 1) * STRIDE)
-      - POS_W'(early_offset) + POS_W'(OFF_BIAS);
-  assign err_valid = ctl_d[S_ERR-1].live && !ctl_d[S_ERR-1].trunc && sync_ok
-      && (ctl_d[S_ERR-1].cycle >= CYC_W'(T_PAYLOAD))
-      && (grad_last < POS_W'(ctl_d[S_ERR-1].length) * POS_W'(P));
-
+  // The errors are taken at the raw phase, ahead of the unwrapping, the
+  // quadrant, the skew delay and the order, on the equalizer lanes that
+  // produced the symbols.
   osd_car_err #(
       .P (P),
       .NG(NG)
   ) u_err (
-      .clk      (clk),
-      .rst      (rst),
-      .phase_x  (vv_phase_x),
-      .phase_y  (vv_phase_y),
-      .nco_phase(nco_phase),
-      .nco_freq (nco_freq),
-      .u_x_re   (u_re[0]),
-      .u_x_im   (u_im[0]),
-      .u_y_re   (u_re[1]),
-      .u_y_im   (u_im[1]),
-      .dense_x  (grad_dense[0]),
-      .dense_y  (grad_dense[1]),
-      .valid    (err_valid),
-      .epoch    (sb_d[S_ERR-1].epoch),
-      .cycle    (ctl_d[S_ERR-1].cycle),
-      .err      (err)
+      .clk         (clk),
+      .rst         (rst),
+      .theta_x     (vv_raw_x),
+      .theta_y     (vv_raw_y),
+      .rot_phase   (rot.phase),
+      .rot_freq    (rot.freq),
+      .z_x_re      (sym_raw.x_re),
+      .z_x_im      (sym_raw.x_im),
+      .z_y_re      (sym_raw.y_re),
+      .z_y_im      (sym_raw.y_im),
+      .ctl_class   (ctl_d[S_RAW+1]),
+      .ctl_err     (ctl_d[S_ERR-1]),
+      .offset_x    (own_offset[0]),
+      .offset_y    (own_offset[1]),
+      .early_offset(early_offset),
+      .sync_ok     (sync_ok),
+      .epoch       (sb_d[S_ERR-1].epoch),
+      .err         (err)
   );
 
   if (P < 8 || P > 64 || (P & (P - 1)) != 0) begin : g_check
@@ -769,6 +693,10 @@ module osd_carrier
 
   if (SYNC_LAST + SYNC_LAT > T_PAYLOAD - 1 + S_CLASS) begin : g_check_class
     $error("osd_carrier: frame sync decides after the search needs its symbol classes");
+  end
+
+  if (S_NOISE >= S_RAW) begin : g_check_raw
+    $error("osd_carrier: the noise tap must lie ahead of the raw phase");
   end
 
   if (EST_LAST < EST_FIRST || SYNC_LAST + SYNC_LAT > EST_FIRST + S_NOISE) begin : g_check_window
