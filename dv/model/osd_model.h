@@ -308,5 +308,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
                        const osd_burst_t *truth, osd_rx_result_t *res);
 int  osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res);
 int  osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, osd_rx_result_t *res);
+int  osd_rx_predict_ctrl(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, int dd_enable,
+                         osd_rx_result_t *res);
 
 #endif

@@ -26,12 +26,13 @@ static struct {
   double    floor_rms;
   double    skew[4];
   uint32_t  qam_cfg;
+  int       dd_enable;
   entry_t **entries;
   int       count;
   int       capacity;
   int64_t   last_t;
   int       warned;
-} model = {64, 1, OSD_DEFAULT_FLOOR, {0, 0, 0, 0}, OSD_QAM_CFG_RESET, NULL, 0, 0, -1, 0};
+} model = {64, 1, OSD_DEFAULT_FLOOR, {0, 0, 0, 0}, OSD_QAM_CFG_RESET, 1, NULL, 0, 0, -1, 0};
 
 static entry_t *lookup(int h) {
   if (h < 0 || h >= model.count) {
@@ -78,6 +79,7 @@ void osd_model_init(int p, unsigned int seed) {
   model.floor_rms = OSD_DEFAULT_FLOOR;
   for (int i = 0; i < 4; i++) model.skew[i] = 0.0;
   model.qam_cfg = OSD_QAM_CFG_RESET;
+  model.dd_enable = 1;
   model.last_t = -1;
   model.warned = 0;
 }
@@ -86,6 +88,9 @@ void osd_model_set_floor(double rms_lsb) { model.floor_rms = rms_lsb < 0 ? 0.0 :
 
 // QAM_CFG word of the receiver for every later prediction
 void osd_model_set_qam_cfg(unsigned int word) { model.qam_cfg = word; }
+
+// dd_enable of CTRL for every later prediction
+void osd_model_set_dd_enable(int enable) { model.dd_enable = enable != 0; }
 
 void osd_model_set_skew(int lane, double samples) {
   if (lane >= 0 && lane < 4) model.skew[lane] = samples;
@@ -231,7 +236,7 @@ static entry_t *predicted(int h) {
     osd_burst_t *b = &e->burst;
     int had_wave = b->wave[0] != NULL;
     osd_burst_generate(b);
-    osd_rx_predict_qam(b, model.seed, model.qam_cfg, &e->rx);
+    osd_rx_predict_ctrl(b, model.seed, model.qam_cfg, model.dd_enable, &e->rx);
     if (!had_wave && e->finished) osd_burst_free_wave(b);
     e->predicted = 1;
   }

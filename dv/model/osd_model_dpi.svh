@@ -98,3 +98,4 @@ import "DPI-C" function real osd_model_estimate(
   input int what
 );
 import "DPI-C" function void osd_model_set_qam_cfg(input int unsigned word);
+import "DPI-C" function void osd_model_set_dd_enable(input int enable);

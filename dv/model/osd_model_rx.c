@@ -169,6 +169,11 @@ static osd_cplx decide_qpsk(osd_cplx z, int *bits) {
 // -----------------------------------------------------------------------------
 // At a DGD above a quarter symbol with each transmitted polarization mostly on
 // one principal state, both halves serve, so the clock rule is waived there.
+// CMA runs over the preamble, and over a DP-QPSK payload with dd_enable low
+static int cma_cycle(const osd_rx_cfg_t *cfg, int c, int qam) {
+  return c < OSD_PRE_CYCLES || (!qam && !cfg->dd_enable);
+}
+
 static int loss_cause(const osd_rx_result_t *res, const osd_burst_t *truth) {
   double split = creal(truth->psp_basis[0][0] * conj(truth->psp_basis[0][0]));
   int both_halves = truth->dgd_sym > 0.25 && fabs(2.0 * split - 1.0) >= 0.6;
@@ -510,8 +515,8 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
       yo[1][n] = out[1];
     }
 
-    // delayed block CMA over the preamble, fast step first
-    if (c < OSD_PRE_CYCLES && c + cfg->cma_delay < pending_len && !cfg->adapt_off) {
+    // delayed block CMA, fast step first
+    if (cma_cycle(cfg, c, qam) && c + cfg->cma_delay < pending_len && !cfg->adapt_off) {
       int step_shift = c < cfg->cma_fast_cycles ? cfg->cma_fast_shift : cfg->cma_shift;
       double mu = ldexp(1.0, 2 - step_shift) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
@@ -903,6 +908,10 @@ done:
 // Lock prediction of one burst on its own, with the noise floor
 // -----------------------------------------------------------------------------
 int osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, osd_rx_result_t *res) {
+  return osd_rx_predict_ctrl(b, seed, qam_cfg, 1, res);
+}
+
+int osd_rx_predict_ctrl(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, int dd_enable, osd_rx_result_t *res) {
   int ns = 2 * b->p;
   int64_t first = (floor_div(b->start_sample, ns) - 40) * ns;
   int len = (b->length + 48) * ns + 40 * ns;
@@ -915,6 +924,7 @@ int osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, os
   cfg.cd_ps_nm = b->cd_ps_nm;
   cfg.fmt = b->fmt;
   osd_rx_set_qam_cfg(&cfg, qam_cfg);
+  cfg.dd_enable = dd_enable;
   cfg.ctx_tau = osd_burst_true(b, OSD_TRUE_TAU);
   for (int i = 0; i < 4; i++) cfg.skew[i] = b->skew[i];
   osd_rx_run(&cfg, b->length, lanes, first, len, b, res);
