@@ -321,6 +321,15 @@ following table.
      - both OK, exactly one re-seed in the report, no slip run, BER at most
        1e-3, so X and Y keep their order
      - re-seeds, reported slips, SWAP flag, BER
+   * - ``stale_verdict``
+     - three pairs of 48-cycle bursts, the first of each truncated 6 to 10
+       cycles after the loss window before its end and the second placed at
+       the 32-cycle guard, ``singular_min`` raised to 0xFFFF from 200 cycles
+       after the first start until 185 cycles after the second start
+     - first TRUNCATED with the TRUNC flag, second OK with every field
+       checked and no re-seed in its report, so no verdict on the old taps
+       re-seeds the next burst
+     - re-seeds of both bursts of each pair
    * - ``half_even``
      - two 128-cycle bursts with half a symbol of DGD, principal states
        split evenly over X and Y, clock phase in [0.1, 0.4] and
@@ -465,11 +474,29 @@ following table.
        Es/N0 15 dB
      - as ``pdl_long``
      - as ``pdl_long``
+   * - ``pdl_long16_high_rot``
+     - as ``pdl_long16_rot`` at Es/N0 22 dB, where the decision-directed
+       loop runs at its full gain under rotation
+     - as ``pdl_long`` with no re-seed, and the BER of wrong signs over the
+       second half of each burst also at most twice the model receiver's
+     - as ``pdl_long``
+   * - ``pdl_long_cma``
+     - as ``pdl_long`` at Es/N0 20 dB with ``dd_enable`` low, so the CMA
+       runs over the whole payload at ``cma_shift``, and the model receiver
+       with ``dd_enable`` low as well
+     - as ``pdl_long16_high_rot``
+     - as ``pdl_long``
+   * - ``pdl_long16_cma``
+     - as ``pdl_long_cma`` with DP-16QAM payloads, so the radius-directed
+       loop runs from window cycle 32 to the end of the burst
+     - as ``pdl_long16_high_rot``
+     - as ``pdl_long``
 
 Every test keeps the reset values of the detector thresholds (``DET_ON``
 and ``DET_OFF``). ``acquisition``, ``penalty``, ``tracking``, their
-DP-16QAM versions and the five ``pdl_long`` tests run outside the default
-list. The rotation rate of ``tracking`` and of the ``pdl_long`` tests is
+DP-16QAM versions and the eight ``pdl_long`` tests run outside the default
+list. Every ``pdl_long`` test stops at a cycle watchdog of 20,000 cycles
+beyond its bursts and guards. The rotation rate of ``tracking`` and of the ``pdl_long`` tests is
 scaled by P / 64 at P = 8, like the offsets.
 
 4. Readings of the specification
@@ -574,7 +601,7 @@ stimulus knobs are compiled by ``dv/tb/tb.mk`` apart from the model archive
 and linked into both builds. ``make test-acq``, ``make test-penalty`` and
 ``make test-tracking`` run the long target tests at P = 64, and ``make
 test-acq16``, ``make test-penalty16`` and ``make test-tracking16`` run their
-DP-16QAM versions, and ``make test-pdl-long`` runs the five ``pdl_long``
+DP-16QAM versions, and ``make test-pdl-long`` runs the eight ``pdl_long``
 tests two at a time. The penalty runs write their points to a file in the
 log folder, and the model's BER script judges it with the limit of the
 format (0.6 dB or 1.0 dB). ``dv/tb/run_tests.sh`` runs a list on one build,

@@ -352,3 +352,16 @@ task automatic test_pdl_long16_rot();
   /* verilator no_inline_task */
   pdl_long_run(QAM_TRACK_ESN0, 1'b1, TRACK_RATE);
 endtask
+
+// At 22 dB the decision-directed loop runs at its full gain under rotation
+task automatic test_pdl_long16_high_rot();
+  /* verilator no_inline_task */
+  pdl_long_run(QAM_ESN0, 1'b1, TRACK_RATE, 1'b1);
+endtask
+
+// radius-directed loop through the whole payload with dd_enable low
+task automatic test_pdl_long16_cma();
+  /* verilator no_inline_task */
+  set_dd_enable(1'b0);
+  pdl_long_run(HIGH_ESN0, 1'b1, 0.0, 1'b1);
+endtask

@@ -879,11 +879,12 @@ endtask
 // of wrong signs must stay within twice that of the model receiver on the
 // same samples.
 // The second half of each burst is counted apart, so a loop that drifts off
-// late in the burst shows in late_ber.
+// late in the burst shows in late_ber. A strict run allows no re-seed, and
+// its second half must also stay within twice the model's BER.
 localparam real PDL_LONG_DB = 3.0;
 localparam int PDL_LONG_RESEEDS = 1;
 
-task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64);
+task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64, bit strict = 1'b0);
   int          count = 10;
   int          length = LEN_MAX;
   int          held = 0;
@@ -898,6 +899,7 @@ task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64);
   ch_pdl = PDL_LONG_DB;
   void'($value$plusargs("pdl=%f", ch_pdl));
   void'($value$plusargs("esn0=%f", esn0_db));
+  max_cycles = cycle_count + longint'(count) * (length + GUARD_MIN + 1) + 20000;
   setup_receiver();
 
   start = (now() + 100) * NS;
@@ -933,13 +935,20 @@ task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64);
                         g.slips,
                         g.report.slips
                         ));
-    if (g.reported && int'(g.report.reseeds) > PDL_LONG_RESEEDS)
+    if (g.reported && int'(g.report.reseeds) > (strict ? 0 : PDL_LONG_RESEEDS))
       osd_tb_log::error($sformatf("%s %0d re-seeds", g.name(), g.report.reseeds));
     if (model_bits <= 0.0)
       osd_tb_log::error($sformatf("%s model gives no bit count", g.name()));
     else if (g.hard_ber() > 2.0 * model_ber)
       osd_tb_log::error($sformatf(
                         "%s BER %0.2e, model receiver %0.2e", g.name(), g.hard_ber(), model_ber));
+    else if (strict && g.late_ber() > 2.0 * model_ber)
+      osd_tb_log::error($sformatf(
+                        "%s BER %0.2e over the second half, model receiver %0.2e",
+                        g.name(),
+                        g.late_ber(),
+                        model_ber
+                        ));
     else within_model++;
     held += int'(ok);
     if (g.reported) reseeds += int'(g.report.reseeds);
@@ -983,6 +992,95 @@ endtask
 task automatic test_pdl_long_high();
   /* verilator no_inline_task */
   pdl_long_run(HIGH_ESN0, 1'b0, 0.0);
+endtask
+
+// CMA through the whole DP-QPSK payload with dd_enable low, at reset steps
+task automatic test_pdl_long_cma();
+  /* verilator no_inline_task */
+  set_dd_enable(1'b0);
+  pdl_long_run(HIGH_ESN0, 1'b0, 0.0, 1'b1);
+endtask
+
+// ---------------------------------------------------------------------------
+// dd_enable in CTRL and in the model receiver
+// ---------------------------------------------------------------------------
+localparam int CTRL_DD_ENABLE = 6;
+
+task automatic set_dd_enable(bit enable);
+  logic [31:0] ctrl;
+  reg_read(12'h004, ctrl);
+  ctrl[CTRL_DD_ENABLE] = enable;
+  reg_write(12'h004, ctrl);
+  osd_model_set_dd_enable(int'(enable));
+endtask
+
+// ---------------------------------------------------------------------------
+// Stale verdicts: truncated 48-cycle burst, next burst at the tightest spacing
+// ---------------------------------------------------------------------------
+// Every check is made singular from the truncated burst's last window cycles
+// until shortly after the next burst's handover, so verdicts on the old taps
+// reach the tap update after the next burst's trial and handover loads. They
+// carry the old epoch and must be dropped. The limit is restored well before
+// the 64-cycle hold-off of the next burst ends, so a re-seed in the next
+// burst can only come from a stale verdict.
+localparam int STALE_PAIRS = 3;
+localparam int STALE_FORCE_FROM = 200;  // cycles after the truncated burst's start
+localparam int STALE_FORCE_UNTIL = 185;  // cycles after the next burst's start
+
+task automatic test_stale_verdict();
+  /* verilator no_inline_task */
+  osd_tb_burst        cut                                  [STALE_PAIRS];
+  osd_tb_burst        next                                 [STALE_PAIRS];
+  logic        [31:0] limits;
+  longint             start;
+  longint             cut_cycle;
+  longint             next_cycle;
+  int                 loss_cycles = 16 * SUBBLOCK_SYMS / P;
+  string              text = "reseeds_cut/next=";
+
+  max_cycles = cycle_count + STALE_PAIRS * 400 + 20000;
+  setup_receiver();
+  reg_read(12'h038, limits);
+  start = (now() + 100) * NS;
+  for (int i = 0; i < STALE_PAIRS; i++) begin
+    // truncated so that the loss is seen before the grant's end
+    cut[i] = new_grant(140 + i, start / NS - 1, 3, LEN_MIN);
+    add_burst(cut[i], start, HIGH_ESN0, osd_tb_rand::uniform(-3.0, 3.0));
+    expect_clean(cut[i]);
+    cut[i].allow        = ALLOW_TRUNC;
+    cut[i].check_fields = 1'b0;
+    cut[i].trunc_symbol = (LEN_MIN - loss_cycles - 4 - 2 * i) * P;
+    osd_model_truncate(cut[i].h, cut[i].trunc_symbol);
+    send(cut[i]);
+    cut_cycle = start / NS;
+
+    // guard of 32 cycles plus one sub-block and three samples
+    start += (LEN_MIN + GUARD_MIN) * NS + 2 * SUBBLOCK_SYMS + 3;
+    next[i] = new_grant(150 + i, start / NS - 1, 3, LEN_MIN);
+    add_burst(next[i], start, HIGH_ESN0, osd_tb_rand::uniform(-3.0, 3.0));
+    expect_clean(next[i]);
+    send(next[i]);
+    next_cycle = start / NS;
+
+    while (now() < cut_cycle + STALE_FORCE_FROM) @(posedge clk);
+    reg_write(12'h038, {limits[31:16], 16'hFFFF});
+    while (now() < next_cycle + STALE_FORCE_UNTIL) @(posedge clk);
+    reg_write(12'h038, limits);
+    start += 400 * NS;
+  end
+  wait_done(start / NS - now() + 3000);
+
+  foreach (next[i]) begin
+    if (cut[i].reported && !cut[i].report.flags[FLAG_TRUNC])
+      osd_tb_log::error($sformatf("%s TRUNC flag missing", cut[i].name()));
+    if (next[i].reported && next[i].report.reseeds != 0)
+      osd_tb_log::error(
+          $sformatf(
+          "%s %0d re-seeds after the truncated burst", next[i].name(), next[i].report.reseeds));
+    text = {text, $sformatf("%0d/%0d,", cut[i].report.reseeds, next[i].report.reseeds)};
+  end
+  figure(text);
+  summarize_llr();
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1034,64 +1132,68 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic run_test(string name);
   case (name)
-    "smoke":              test_smoke();
-    "early":              test_early();
-    "missed":             test_missed();
-    "truncated":          test_truncated();
-    "collision_step":     test_collision_step();
-    "collision_context":  test_collision_context();
-    "invalid":            test_invalid();
-    "sync_fail":          test_sync_fail();
-    "low_conf":           test_low_conf();
-    "window_edges":       test_window_edges();
-    "late_chain":         test_late_chain();
-    "min_spacing":        test_min_spacing();
-    "same_onu":           test_same_onu();
-    "gain":               test_gain();
-    "reset_mid":          test_reset_mid();
-    "rpt_backpressure":   test_rpt_backpressure();
-    "registers":          test_registers();
-    "acquisition":        test_acquisition();
-    "penalty":            test_penalty();
-    "tracking":           test_tracking();
-    "acquisition16":      test_acquisition16();
-    "penalty16":          test_penalty16();
-    "tracking16":         test_tracking16();
-    "pdl_long":           test_pdl_long();
-    "pdl_long_rot":       test_pdl_long_rot();
-    "pdl_long_high":      test_pdl_long_high();
-    "pdl_long16":         test_pdl_long16();
-    "pdl_long16_rot":     test_pdl_long16_rot();
-    "qam_clean":          test_qam_clean();
-    "qam_mixed":          test_qam_mixed();
-    "qam_same_onu":       test_qam_same_onu();
-    "reseed":             test_reseed();
-    "half_even":          test_half_even();
-    "half_skew":          test_half_skew();
-    "half_spacing":       test_half_spacing();
-    "half_limits":        test_half_limits();
-    "half_reseed":        test_half_reseed();
-    "half_reset":         test_half_reset();
-    "half_solver":        test_half_solver();
-    "payload_degenerate": test_payload_degenerate();
-    "collision_late":     test_collision_late();
-    "monitor_short":      test_monitor_short();
-    "monitor_long":       test_monitor_long();
-    "cap_onu":            test_cap_onu();
-    "cap_tag":            test_cap_tag();
-    "cap_status":         test_cap_status();
-    "cap_next":           test_cap_next();
-    "cap_read_busy":      test_cap_read_busy();
-    "cap_rearm":          test_cap_rearm();
-    "cap_reset":          test_cap_reset();
-    "mon_clear_race":     test_mon_clear_race();
-    "late_edge":          test_late_edge();
-    "ctx_prior":          test_ctx_prior();
-    "monitor_dgd":        test_monitor_dgd();
-    "monitor_freq":       test_monitor_freq();
-    "qam_llr":            test_qam_llr();
-    "gain_high":          test_gain_high();
-    "gain_strong":        test_gain_strong();
-    default:              osd_tb_log::error($sformatf("unknown test %s", name));
+    "smoke":               test_smoke();
+    "early":               test_early();
+    "missed":              test_missed();
+    "truncated":           test_truncated();
+    "collision_step":      test_collision_step();
+    "collision_context":   test_collision_context();
+    "invalid":             test_invalid();
+    "sync_fail":           test_sync_fail();
+    "low_conf":            test_low_conf();
+    "window_edges":        test_window_edges();
+    "late_chain":          test_late_chain();
+    "min_spacing":         test_min_spacing();
+    "same_onu":            test_same_onu();
+    "gain":                test_gain();
+    "reset_mid":           test_reset_mid();
+    "rpt_backpressure":    test_rpt_backpressure();
+    "registers":           test_registers();
+    "acquisition":         test_acquisition();
+    "penalty":             test_penalty();
+    "tracking":            test_tracking();
+    "acquisition16":       test_acquisition16();
+    "penalty16":           test_penalty16();
+    "tracking16":          test_tracking16();
+    "pdl_long":            test_pdl_long();
+    "pdl_long_rot":        test_pdl_long_rot();
+    "pdl_long_high":       test_pdl_long_high();
+    "pdl_long16":          test_pdl_long16();
+    "pdl_long16_rot":      test_pdl_long16_rot();
+    "pdl_long_cma":        test_pdl_long_cma();
+    "pdl_long16_cma":      test_pdl_long16_cma();
+    "pdl_long16_high_rot": test_pdl_long16_high_rot();
+    "stale_verdict":       test_stale_verdict();
+    "qam_clean":           test_qam_clean();
+    "qam_mixed":           test_qam_mixed();
+    "qam_same_onu":        test_qam_same_onu();
+    "reseed":              test_reseed();
+    "half_even":           test_half_even();
+    "half_skew":           test_half_skew();
+    "half_spacing":        test_half_spacing();
+    "half_limits":         test_half_limits();
+    "half_reseed":         test_half_reseed();
+    "half_reset":          test_half_reset();
+    "half_solver":         test_half_solver();
+    "payload_degenerate":  test_payload_degenerate();
+    "collision_late":      test_collision_late();
+    "monitor_short":       test_monitor_short();
+    "monitor_long":        test_monitor_long();
+    "cap_onu":             test_cap_onu();
+    "cap_tag":             test_cap_tag();
+    "cap_status":          test_cap_status();
+    "cap_next":            test_cap_next();
+    "cap_read_busy":       test_cap_read_busy();
+    "cap_rearm":           test_cap_rearm();
+    "cap_reset":           test_cap_reset();
+    "mon_clear_race":      test_mon_clear_race();
+    "late_edge":           test_late_edge();
+    "ctx_prior":           test_ctx_prior();
+    "monitor_dgd":         test_monitor_dgd();
+    "monitor_freq":        test_monitor_freq();
+    "qam_llr":             test_qam_llr();
+    "gain_high":           test_gain_high();
+    "gain_strong":         test_gain_strong();
+    default:               osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
