@@ -312,8 +312,10 @@ keeps the Viterbi-Viterbi reference (QPSK points at 45 degrees), so the
 unwrapping, the quadrant, the pilot slip check and the frequency feedback
 run on unchanged. Hard decisions at data positions give four bits, pilots
 two, and the loss rules of 6.5 apply to both formats. With ``dd_enable``
-low no decision-directed error is taken, and the radius-directed error runs
-to the end of the burst.
+low no decision-directed error is taken, the radius-directed error runs to
+the end of a DP-16QAM burst and the CMA at ``cma_shift`` to the end of a
+DP-QPSK burst. ``osd_model_set_dd_enable`` sets ``dd_enable`` for the
+predictions of the testbench.
 
 6.3 Settings
 ------------
@@ -457,7 +459,7 @@ counterpart in the hardware.
        random axis per burst
    * - ``--no-dd``
      - ``dd_enable`` low, so a DP-16QAM payload keeps the radius-directed
-       error to its end
+       error and a DP-QPSK payload the CMA to its end
    * - ``--rde-fast``
      - radius-directed step and number of cycles of a fast phase from
        window cycle 32
