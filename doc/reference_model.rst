@@ -235,6 +235,15 @@ step 2^(2 - ``cma_fast_shift``) below window cycle ``cma_fast_cycles`` and
 ``dd_shift``) runs from window cycle 32. Both take the mean over the lanes
 and reach the taps after the loop delays of 6.3.
 
+Every step of a burst is scaled by s / 256 of the tap update section, with
+s = round(128 (1 + 10^(-k / 80))) and k the PDL estimate rounded to 1/8 dB
+and limited to 0 to 4 dB. The estimate is 10 log10((1 + r) / (1 - r)) with r
+the degree of polarization of the input samples, noise included, over every
+sample of t0 + 2 to t0 + 16, the window of the seed. The CMA of window cycle
+32 and later, which runs only on a DP-QPSK burst with ``dd_enable`` low,
+takes (s - floor(s / 4)) / 256 instead. The model keeps the scale in floating
+point and does not floor the scaled errors.
+
 The frequency search of the frequency unit section is modelled exactly. The
 fourth-power lag products of both outputs are summed per window cycle for
 every lag from 1 to 16, the sums R_k of the lag set are taken over window
@@ -283,8 +292,10 @@ following table.
      - 0 to 31
      - as for DP-QPSK
    * - Radius-directed LMS
-     - from 32 until the first decision-directed error reaches the tap
-       update, 30 cycles after its own window cycle
+     - from 32 until two cycles before the first decision-directed error
+       reaches the tap update, 26 cycles after its own window cycle, because
+       the first two errors take the places of the two radius-directed
+       sources before them
      - e = y max(R2 - abs(y)^2, -2), R2 = 0.2, 1.0 or 1.8 for abs(y)^2
        below 0.6, below 1.4 or above, step 2^(2 - ``rde_shift``), loop
        delay of the CMA
@@ -336,10 +347,11 @@ specification, except for the settings in the following table.
      - true tau
      - stands for a previous burst of the same ONU
    * - CMA and DD loop delays
-     - 14 and 44 cycles
+     - 14 and 38 cycles
      - counted as in the tap update section, equalizer (7) and tap update
-       (7) for the CMA and radius-directed errors, with NCO (5) and carrier
-       recovery (25) in addition for decision-directed errors
+       (7) for the CMA and radius-directed errors, equalizer (7), NCO (5),
+       carrier recovery to the raw phase (21) and tap update (5) for
+       decision-directed errors
    * - ``conf_min``, ``power_min``
      - 0xC800, 0x6000 at P = 64, 0x999A, 0x6800 at P = 8
      - reset values of ``STK_CFG`` in each build
@@ -473,6 +485,8 @@ counterpart in the hardware.
    * - ``--rde-delay``, ``--dd-delay``
      - loop delay of the radius-directed error, and of the
        decision-directed error
+   * - ``--no-pdl-scale``
+     - every step without the PDL scale (s = 256)
 
 7. Targets and results
 ======================

@@ -17,7 +17,7 @@ typedef double complex osd_cplx;
 #define OSD_PRE_CYCLES     32
 #define OSD_PILOT_PERIOD   64
 #define OSD_QAM_CFG_RESET  0x000F0899u
-#define OSD_ERR_TRAIL      30       // cycles from an equalizer output to its error at the tap update
+#define OSD_ERR_TRAIL      26       // cycles from an equalizer output to its error at the tap update
 #define OSD_NTAPS          9
 #define OSD_ROLLOFF        0.5
 #define OSD_NOMINAL_RMS    16.0     // ADC LSB per lane at power 0 dB, signal only
@@ -240,6 +240,7 @@ typedef struct {
   int    cma_keep_cycles; // CMA error in place of the radius-directed one
   int    rde_keep;        // radius-directed error beside the decision-directed one, 1 every cycle, 2 alternating
   int    rde_delay;       // loop delay of the radius-directed error, cma_delay when 0
+  int    pdl_scale_off;   // steps without the PDL scale of the tap update
 
   // study switches, off in normal runs
   int    interp_sinc;     // 32-tap windowed sinc in place of the cubic Farrow

@@ -40,7 +40,7 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->vv_half = 8;
   cfg->slip_pilots = 4;
   cfg->cma_delay = 14;
-  cfg->dd_delay = 44;
+  cfg->dd_delay = 38;
   cfg->cma_shift = 7;
   cfg->cma_fast_shift = 6;
   cfg->cma_fast_cycles = 8;
@@ -169,6 +169,38 @@ static osd_cplx decide_qpsk(osd_cplx z, int *bits) {
 // -----------------------------------------------------------------------------
 // At a DGD above a quarter symbol with each transmitted polarization mostly on
 // one principal state, both halves serve, so the clock rule is waived there.
+// -----------------------------------------------------------------------------
+// Step scale from the preamble PDL estimate
+// -----------------------------------------------------------------------------
+// PDL of the Stokes cloud of the input samples over [begin, end), noise
+// included, as the Stokes unit reports it
+static double pdl_estimate_db(const osd_cplx *x, const osd_cplx *y, int64_t begin, int64_t end) {
+  double mean[4] = {0.0, 0.0, 0.0, 0.0};
+  for (int64_t i = begin; i < end; i++) {
+    double st[3];
+    osd_stokes_of(x[i], y[i], st);
+    mean[0] += creal(x[i] * conj(x[i]) + y[i] * conj(y[i]));
+    for (int a = 0; a < 3; a++) mean[a + 1] += st[a];
+  }
+  if (mean[0] <= 0.0) return 0.0;
+  double r = sqrt(mean[1] * mean[1] + mean[2] * mean[2] + mean[3] * mean[3]) / mean[0];
+  if (r >= 65535.0 / 65536.0) return 32767.0 / 256.0;
+  return 10.0 * log10((1.0 + r) / (1.0 - r));
+}
+
+// scale s in U1.8, 1 / (1 + r) of the estimate in 1/8 dB steps up to 4 dB
+static int step_scale_code(double pdl_db) {
+  int q88 = (int)floor(pdl_db * 256.0);
+  int k = (int)floor((q88 + 16) / 32.0);
+  k = k < 0 ? 0 : (k > 32 ? 32 : k);
+  return (int)lround(128.0 * (1.0 + pow(10.0, -k / 80.0)));
+}
+
+// scale of a CMA step, three quarters of s on the payload
+static double cma_scale(int s_code, int c) {
+  return (c < OSD_PRE_CYCLES ? s_code : s_code - s_code / 4) / 256.0;
+}
+
 // CMA runs over the preamble, and over a DP-QPSK payload with dd_enable low
 static int cma_cycle(const osd_rx_cfg_t *cfg, int c, int qam) {
   return c < OSD_PRE_CYCLES || (!qam && !cfg->dd_enable);
@@ -436,6 +468,12 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   res->shift = shift;
 
   // ---------------------------------------------------------------------------
+  // Step scale of the burst, from the Stokes window of the seed
+  // ---------------------------------------------------------------------------
+  const int s_code =
+      cfg->pdl_scale_off ? 256 : step_scale_code(pdl_estimate_db(x, y, (t0 + 2) * ns - first, (t0 + 17) * ns - first));
+
+  // ---------------------------------------------------------------------------
   // Per-burst state
   // ---------------------------------------------------------------------------
   const osd_freq_search_t *frq = &cfg->frq;
@@ -518,7 +556,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     // delayed block CMA, fast step first
     if (cma_cycle(cfg, c, qam) && c + cfg->cma_delay < pending_len && !cfg->adapt_off) {
       int step_shift = c < cfg->cma_fast_cycles ? cfg->cma_fast_shift : cfg->cma_shift;
-      double mu = ldexp(1.0, 2 - step_shift) / cfg->ng;
+      double mu = ldexp(1.0, 2 - step_shift) * cma_scale(s_code, c) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
         int n = c * p + g * stride;
         for (int r = 0; r < 2; r++) {
@@ -530,8 +568,9 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
       }
     }
 
-    // radius-directed LMS on 16QAM payloads until the first decision-directed error reaches the tap update
-    int rde_live = cfg->rde_keep || !(dd_first_cycle_taken >= 0 && c >= dd_first_cycle_taken + OSD_ERR_TRAIL);
+    // radius-directed LMS on 16QAM payloads until the first decision-directed error reaches the tap
+    // update, where the first two errors take the places of the two cycles before them
+    int rde_live = cfg->rde_keep || !(dd_first_cycle_taken >= 0 && c >= dd_first_cycle_taken + OSD_ERR_TRAIL - 2);
     if (cfg->rde_keep == 2 && (c & 1)) rde_live = 0;
     const int rde_delay = cfg->rde_delay > 0 ? cfg->rde_delay : cfg->cma_delay;
     if (qam && c >= OSD_PRE_CYCLES && rde_live && c + rde_delay < pending_len && !cfg->adapt_off &&
@@ -540,7 +579,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
       int fast = payload_cycle < cfg->rde_fast_cycles;
       int cma_kept = payload_cycle < cfg->cma_keep_cycles;
       int step_shift = cma_kept ? cfg->cma_shift : (fast ? cfg->rde_fast_shift : cfg->rde_shift);
-      double mu = ldexp(1.0, 2 - step_shift) / cfg->ng;
+      double mu = ldexp(1.0, 2 - step_shift) * (s_code / 256.0) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
         int n = c * p + g * stride;
         for (int r = 0; r < 2; r++) {
@@ -787,7 +826,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
               osd_cplx e = (dec - u) * cexp(I * (ph + 2.0 * M_PI * nco_ph[i]));
               int land = wc + cfg->dd_delay;
               if (land <= c) land = c + 1;
-              double mu = ldexp(1.0, 3 - (qam ? cfg->dd16_shift : cfg->dd_shift)) / cfg->ng;
+              double mu = ldexp(1.0, 3 - (qam ? cfg->dd16_shift : cfg->dd_shift)) * (s_code / 256.0) / cfg->ng;
               if (dd_first_cycle_taken < 0) dd_first_cycle_taken = wc;
               if (land < pending_len && !cfg->adapt_off)
                 for (int q = 0; q < 2; q++)

@@ -71,6 +71,7 @@ typedef struct {
   int      rde_keep;
   int      dd_delay;
   int      rde_delay;
+  int      pdl_scale_off;
   int      verbose;
 } settings_t;
 
@@ -173,6 +174,7 @@ static void run_one(int index, record_t *rec) {
   rx.rde_keep = cfg.rde_keep;
   if (cfg.dd_delay > 0) rx.dd_delay = cfg.dd_delay;
   rx.rde_delay = cfg.rde_delay;
+  rx.pdl_scale_off = cfg.pdl_scale_off;
   rx.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
   osd_rx_run_analog(&rx, cfg.length, lanes, first, len, &b, &rec->rx);
   rec->dgd = b.dgd_sym;
@@ -406,7 +408,7 @@ static void usage(void) {
           "          [--rde-cycles n] [--bps-half n]\n"
           "  payload studies: [--rotation rad_per_s] [--no-dd] radius-directed error to the end,\n"
           "          [--rde-fast shift,cycles] [--cma-keep cycles] [--rde-keep 1|2] [--rde-delay cycles]\n"
-          "          [--dd-delay cycles]\n"
+          "          [--dd-delay cycles] [--no-pdl-scale] steps without the PDL scale\n"
           "  floor study: [--no-round] [--no-clip] ADC without rounding or clipping,\n"
           "          [--sinc] 32-tap windowed-sinc interpolator, [--no-adapt] taps stay at the seed,\n"
           "          [--ls-bound] least-squares 9-tap bound (no offset or phase noise)\n"
@@ -498,6 +500,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "--rde-keep")) cfg.rde_keep = atoi(v), i++;
     else if (!strcmp(a, "--dd-delay")) cfg.dd_delay = atoi(v), i++;
     else if (!strcmp(a, "--rde-delay")) cfg.rde_delay = atoi(v), i++;
+    else if (!strcmp(a, "--no-pdl-scale")) cfg.pdl_scale_off = 1;
     else if (!strcmp(a, "--dump")) cfg.dump = v, i++;
     else if (!strcmp(a, "--replay")) cfg.replay = v, i++;
     else if (!strcmp(a, "--lags")) {
