@@ -11,6 +11,8 @@ import numpy as np
 
 SEED_LAT = 4
 GRAD_LAT = 7
+ERR_AHEAD = 2
+SCALE_ONE = 256
 LAT_MIMO = 9
 TRIAL_SEED_LAT = 3
 TRIAL_DECIDE = 22
@@ -19,6 +21,7 @@ TRIAL_DECIDE_LAT = 7
 RESEED_HOLDOFF = 64
 HEALTH_LAT = 9
 RESEED_LAT = 21
+PULSE_MARGIN = 8
 SINGULAR_MIN = 0x1000
 DIVERGE_MAX = 0xC000
 CORDIC_DEG = 0.03
@@ -92,7 +95,8 @@ def parse(path):
         elif f[0] == "hov":
             log["hov"].append(dict(cycle=int(f[1]), epoch=int(f[2]),
                                    a=(int(f[3]), int(f[4])), b=(int(f[5]), int(f[6])),
-                                   conf=int(f[7]), label=f[8], length=int(f[9])))
+                                   conf=int(f[7]), label=f[8], length=int(f[9]),
+                                   pdl=int(f[10]) if len(f) > 10 else 0))
         elif f[0] == "cfg":
             v = [int(x) for x in f[1:]]
             log["cfg"].append(dict(cycle=v[0], dd=v[1], cma=v[2], dds=v[3], reseed=v[4],
@@ -322,14 +326,27 @@ def last_before(items, t):
     return cur
 
 
+def step_scale(pdl):
+    """Scale s in U1.8 from the PDL estimate in Q8.8 dB."""
+    k = min(max((pdl + 16) // 32, 0), 32)
+    return int(round(128 * (1 + 10 ** (-k / 80))))
+
+
+def source_scale(kind, s, n):
+    """sigma of a source, three quarters of s for CMA on the payload."""
+    if kind == "cma" and n >= T_PAYLOAD:
+        return s - s // 4
+    return s
+
+
 def ring_of(power):
     return 0 if power < RING_LOW else 1 if power < RING_HIGH else 2
 
 
-def radius_error(yr, yi, r2):
+def radius_error(yr, yi, r2, sigma=SCALE_ONE):
     q = r2 - (yr * yr + yi * yi)
     r = max(q, -2 ** 19) // 16
-    return (yr * r) // 2 ** 14, (yi * r) // 2 ** 14
+    return ((yr * sigma) // 64 * r) // 2 ** 16, ((yi * sigma) // 64 * r) // 2 ** 16
 
 
 def reseed_window_cycle(eq_list, t_from, t_load):
@@ -380,13 +397,35 @@ DD_KINDS = tuple(row.kind for row in SCHEDULE if row.port == "err")
 
 
 class Accepted(tuple):
-    """Kind and epoch of an accepted source, with its step shift and window cycle."""
+    """Kind and epoch of an accepted source, with its step shift, window cycle,
+    scale and cycles to its tap write."""
 
-    def __new__(cls, kind, epoch, shift, n):
+    def __new__(cls, kind, epoch, shift, n, sigma=SCALE_ONE, lat=GRAD_LAT):
         obj = super().__new__(cls, (kind, epoch))
         obj.shift = shift
         obj.n = n
+        obj.sigma = sigma
+        obj.lat = lat
         return obj
+
+    @property
+    def port(self):
+        return ROWS[self[0]].port
+
+
+def write_source(accepted, t, grad_lat):
+    """Accepted source whose step is written in cycle t, or None."""
+    a = accepted.get(t - grad_lat + ERR_AHEAD)
+    if a is not None and a.port == "err":
+        return a
+    a = accepted.get(t - grad_lat)
+    if a is not None and a.port == "eq":
+        return a
+    return None
+
+
+def write_cycle(accepted, t):
+    return t + accepted[t].lat
 
 
 class State:
@@ -398,11 +437,11 @@ class State:
 
     def clear(self):
         self.epoch, self.fmt, self.stop, self.handed = None, 0, False, False
-        self.base, self.hov_load = T_PAYLOAD, None
+        self.base, self.hov_load, self.scale = T_PAYLOAD, None, SCALE_ONE
 
-    def handover(self, t, fmt):
+    def handover(self, t, fmt, pdl):
         self.handed, self.fmt, self.stop = True, fmt, False
-        self.base, self.hov_load = T_PAYLOAD, t
+        self.base, self.hov_load, self.scale = T_PAYLOAD, t, step_scale(pdl)
 
     def reseed(self, c_r):
         self.base = max(T_PAYLOAD, c_r if c_r is not None else 0)
@@ -424,10 +463,11 @@ class State:
         return None, None
 
 
-def source_model(log, loads):
-    """Kind, epoch and step of the source accepted in each cycle."""
+def source_model(log, loads, grad_lat=GRAD_LAT):
+    """Kind, epoch and step of the source accepted in each cycle. An equalizer
+    source two cycles ahead of an accepted error source is dropped."""
     regs = log["reg"]
-    hov_loads = {h["cycle"] + SEED_LAT for h in log["hov"]}
+    hov_loads = {h["cycle"] + SEED_LAT: h["pdl"] for h in log["hov"]}
     load_at = {ld["cycle"]: ld for ld in loads}
     eq = {v[0]: v for v in log["eq"]}
     err = {v[0]: v for v in log["err"]}
@@ -449,7 +489,7 @@ def source_model(log, loads):
         if ld is not None and (state.epoch is None or ld["epoch"] != state.epoch):
             state.epoch = ld["epoch"]
             if t in hov_loads:
-                state.handover(t, state.reg["fmt"])
+                state.handover(t, state.reg["fmt"], hov_loads[t])
             elif ld["reseed"] and state.hov_load is not None:
                 state.reseed(reseed_window_cycle(log["eq"], state.hov_load, t))
         if not state.handed:
@@ -459,7 +499,13 @@ def source_model(log, loads):
             continue
         if row.stops:
             state.stop = True
-        accepted[t] = Accepted(row.kind, state.epoch, row.shift(state, n), n)
+        lat = grad_lat - ERR_AHEAD if row.port == "err" else grad_lat
+        accepted[t] = Accepted(row.kind, state.epoch, row.shift(state, n), n,
+                               source_scale(row.kind, state.scale, n), lat)
+    for t in sorted(accepted):
+        behind = accepted.get(t - ERR_AHEAD)
+        if accepted[t].port == "err" and behind is not None and behind.port == "eq":
+            del accepted[t - ERR_AHEAD]
     return accepted
 
 
@@ -514,7 +560,7 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
         if row.error == "err":
             v = err_data[t_src]
             epoch, wcycle = v[1], v[2]
-            e = np.array(v[3:3 + 4 * ng]).reshape(ng, 4)
+            e = np.array(v[3:3 + 4 * ng]).reshape(ng, 4) * source.sigma // SCALE_ONE
             ex = [(e[g, 0], e[g, 1]) for g in range(ng)]
             ey = [(e[g, 2], e[g, 3]) for g in range(ng)]
             # the shift of the equalizer output that the error refers to
@@ -538,7 +584,7 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
                 for g in range(ng):
                     yr, yi = int(lanes[g, col]), int(lanes[g, col + 1])
                     r2 = RING_R2[ring_of(yr * yr + yi * yi)] if row.error == "rde" else 2 ** 18
-                    errs_of_pol.append(radius_error(yr, yi, r2))
+                    errs_of_pol.append(radius_error(yr, yi, r2, source.sigma))
                 errs.append(errs_of_pol)
             ex, ey = errs
             t_in = t_src - LAT_MIMO
@@ -631,7 +677,7 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
             continue
         d = increment(t, accepted[t])
         if d is not None:
-            pending[t + grad_lat].append((epoch, d, (accepted[t][0], t)))
+            pending[write_cycle(accepted, t)].append((epoch, d, (accepted[t][0], t)))
 
     tally("gradient", sum(checked.values()) > 0, "gradient steps checked", "all bursts",
           "> 0", sum(checked.values()))
@@ -646,6 +692,29 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
         mine = [x for x in missing if x[-1] == label]
         tally(label, not mine, "every nonzero step is written", "%d steps" % checked[label],
               "write", "missing %s" % mine[:2])
+
+
+def uncovered(eq, accepted, epoch, after, until):
+    """Equalizer cycles of the epoch after the first error with no source."""
+    if after is None:
+        return []
+    return [t for t, v in eq.items() if after < t < until and v[1] == epoch and not v[3] and
+            t not in accepted]
+
+
+def stray_writes(gaps, accepted, writes, grad_lat):
+    """Uncovered cycles whose write slot holds a step that no error explains."""
+    return [t for t in gaps if t + grad_lat in writes and
+            write_source(accepted, t + grad_lat, grad_lat) is None]
+
+
+def check_last_first(tally, group, stim, accepted, rde, dd, writes):
+    """The last radius-directed step and the first decision-directed one are written."""
+    want = [write_cycle(accepted, rde[-1]), write_cycle(accepted, dd[0])] if dd and rde else []
+    tally(group, bool(want) and rde[-1] < dd[0] and set(want) <= writes,
+          "last radius-directed and first decision-directed steps written", stim,
+          "writes at %s" % (want or "-"),
+          "write cycles near %s" % sorted(w for w in writes if want and abs(w - want[1]) <= 3))
 
 
 def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat):
@@ -685,19 +754,13 @@ def check_handoffs(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat)
         tally(group, refused or group == "qam_gap", "errors of the burst refused before the "
               "hand-off", stim, "> 0", len(refused))
         # cycles after the hand-off with an equalizer source and no current error
-        gaps = [t for t, v in eq.items() if dd and dd[0] < t < b["until"] and
-                v[1] == epoch and not v[3] and t not in accepted]
-        tally(group, len(gaps) > 0 and not [t for t in gaps if t + grad_lat in writes],
+        gaps = uncovered(eq, accepted, epoch, dd[0] if dd else None, b["until"])
+        stray = stray_writes(gaps, accepted, writes, grad_lat)
+        tally(group, len(gaps) > 0 and not stray,
               "no radius-directed step after the first error", stim,
               "no write %d cycles after an uncovered equalizer cycle" % grad_lat,
-              "%d such cycles, written %s" % (len(gaps), [t for t in gaps
-                                                         if t + grad_lat in writes][:3]))
-        tally(group, bool(dd) and dd[0] + grad_lat in writes and
-              (not rde or rde[-1] < dd[0]) and rde[-1] + grad_lat in writes,
-              "last radius-directed and first decision-directed steps written", stim,
-              "writes at %s" % ([rde[-1] + grad_lat, dd[0] + grad_lat] if dd and rde else "-"),
-              "write cycles near %s" % sorted(w for w in writes if dd and
-                                              abs(w - dd[0] - grad_lat) <= 3))
+              "%d such cycles, written %s" % (len(gaps), stray[:3]))
+        check_last_first(tally, group, stim, accepted, rde, dd, writes)
     else:
         last_eq = max(t for t, v in eq.items() if ld["cycle"] < t < b["until"] and
                       v[1] == epoch and not v[3])
@@ -766,26 +829,38 @@ def check_schedule(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat,
         edges = [t for i, t in enumerate(span) if i > 0 and
                  (accepted[span[i - 1]][0], accepted[span[i - 1]].shift) !=
                  (accepted[t][0], accepted[t].shift)]
-        lost = [t for t in edges if t + grad_lat not in writes]
+        lost = [t for t in edges if write_cycle(accepted, t) not in writes]
         tally(group, not lost, "first step of each run written",
               "%s, load at %d" % (stim, x["cycle"]),
-              "writes %d cycles after %s" % (grad_lat, edges), lost)
+              "writes after %s" % edges, lost)
 
 
 def check_marks(tally, group, stim, b, log, accepted, in_burst, grad_lat):
     """Stale equalizer cycles and forced re-seeds that the bench placed."""
     writes = {x["cycle"] for x in in_burst}
     for t in [t for t in log["stale_eq"] if b["cycle"] < t < b["until"]]:
-        tally(group, (t + grad_lat in writes) == (t in accepted),
+        explained = write_source(accepted, t + grad_lat, grad_lat) is not None
+        tally(group, (t + grad_lat in writes) == explained,
               "equalizer cycle of an older epoch refused", "%s, stale output at %d" % (stim, t),
-              "write at %d only for a current error" % (t + grad_lat),
+              "write at %d only for a current source" % (t + grad_lat),
               "write" if t + grad_lat in writes else "none")
+
+    # Verdicts stop at the first truncated output, so a pulse from then on
+    # starts nothing, and one well ahead of it starts a re-seed that completes.
     reseeds = [x["cycle"] for x in in_burst if x["reseed"]]
+    truncated = [v[0] for v in log["eq"] if b["cycle"] < v[0] < b["until"] and v[3]]
+    cut = min(truncated) if truncated else None
     for start, end in [v for v in log["pulse"] if b["cycle"] < v[0] < b["until"]]:
         loads = [t for t in reseeds if start < t <= end + HEALTH_LAT + RESEED_LAT]
-        tally(group, len(loads) == 1, "re-seed forced by a divergence pulse",
-              "%s, diverge_max 1 from %d to %d" % (stim, start, end), "one re-seed load",
-              loads)
+        if cut is not None and start >= cut:
+            want = 0
+        elif cut is not None and start > cut - HEALTH_LAT - PULSE_MARGIN:
+            continue
+        else:
+            want = 1
+        tally(group, len(loads) == want, "re-seed forced by a divergence pulse",
+              "%s, diverge_max 1 from %d to %d, first truncated output %s" %
+              (stim, start, end, cut), "%d re-seed loads" % want, loads)
 
 
 def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_lat):
@@ -855,21 +930,15 @@ def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_la
               (gate - 1 in cycles and gate in cycles) else "both")
         tally(group, bool(dd) and err[dd[0]][2] == gate, "first error taken at the gate",
               stim, gate, err[dd[0]][2] if dd else "none")
-        tally(group, bool(dd) and dd[0] + grad_lat in writes and bool(rde) and
-              rde[-1] < dd[0] and rde[-1] + grad_lat in writes,
-              "last radius-directed and first decision-directed steps written", stim,
-              "writes at %s" % ([rde[-1] + grad_lat, dd[0] + grad_lat] if dd and rde else "-"),
-              "write cycles near %s" % sorted(w for w in writes if dd and
-                                              abs(w - dd[0] - grad_lat) <= 3))
+        check_last_first(tally, group, stim, accepted, rde, dd, writes)
 
         # equalizer cycles with no current error after the first one taken
-        gaps = [t for t, v in eq.items() if dd and dd[0] < t < until and v[1] == epoch and
-                not v[3] and t not in accepted]
-        tally(group, len(gaps) > 0 and not [t for t in gaps if t + grad_lat in writes],
+        gaps = uncovered(eq, accepted, epoch, dd[0] if dd else None, until)
+        stray = stray_writes(gaps, accepted, writes, grad_lat)
+        tally(group, len(gaps) > 0 and not stray,
               "radius-directed stop set again by the first error", stim,
               "no write %d cycles after an uncovered equalizer cycle" % grad_lat,
-              "%d such cycles, written %s" % (len(gaps), [t for t in gaps
-                                                         if t + grad_lat in writes][:3]))
+              "%d such cycles, written %s" % (len(gaps), stray[:3]))
 
     # stale errors that pass the gate on their window cycle
     stop_at = dd[0] if dd else until
@@ -955,7 +1024,7 @@ def main():
         return cur
 
     # accepted sources by cycle, with their epoch
-    accepted = source_model(log, loads)
+    accepted = source_model(log, loads, grad_lat)
     sources = defaultdict(list)
     for t, epoch, wcycle, trunc in log["eq"]:
         sources[t].append(("cma", epoch, wcycle, trunc))
@@ -993,12 +1062,13 @@ def main():
             seed_loads.append(ld)
         else:
             # a gradient write traced back to an accepted source of this epoch
-            src = accepted.get(t - grad_lat)
+            src = write_source(accepted, t, grad_lat)
             if src is None or src[1] != ld["epoch"]:
                 grad_bad.append(t)
         prev = ld
-    tally("epoch", not grad_bad, "every gradient write has an accepted source %d cycles "
-          "earlier with the current epoch" % grad_lat, "all writes", "none without",
+    tally("epoch", not grad_bad, "every gradient write has an accepted error source %d or "
+          "equalizer source %d cycles earlier with the current epoch" %
+          (grad_lat - ERR_AHEAD, grad_lat), "all writes", "none without",
           "%d writes, first %s" % (len(grad_bad), grad_bad[:5]))
 
     for b in bursts:
@@ -1022,11 +1092,10 @@ def main():
         mine = sorted(t for t, (kind, e) in accepted.items()
                       if ld["cycle"] <= t < b["until"] + SEED_LAT and e == ld["epoch"])
         first_src = mine[0] if mine else None
-        early = [x["cycle"] for x in loads
-                 if ld["cycle"] < x["cycle"] < (first_src or 10 ** 9) + grad_lat]
-        tally(group, not early, "no write before the first current source + %d (stale "
-              "errors dropped)" % grad_lat, stim, "after %s" % ((first_src or 0) + grad_lat),
-              "writes at %s" % early[:4])
+        first_write = write_cycle(accepted, first_src) if first_src is not None else 10 ** 9
+        early = [x["cycle"] for x in loads if ld["cycle"] < x["cycle"] < first_write]
+        tally(group, not early, "no write before the step of the first current source (stale "
+              "errors dropped)", stim, "from %s" % first_write, "writes at %s" % early[:4])
 
         in_burst = [x for x in loads if ld["cycle"] <= x["cycle"] < b["until"]]
         j = b["jones"]
@@ -1036,7 +1105,8 @@ def main():
         if b["cfg"]["dd"]:
             dd_writes = [x["cycle"] for x in in_burst
                          if x["epoch"] == ld["epoch"] and x["cycle"] != ld["cycle"] and
-                         accepted.get(x["cycle"] - grad_lat, ("", -1))[0] in DD_KINDS]
+                         (write_source(accepted, x["cycle"], grad_lat) or ("", -1))[0] in
+                         DD_KINDS]
             rises = [t for t, v in log["tapdd"] if v == 1 and ld["cycle"] <= t < b["until"]]
             if group in ("dd_switch", "track", "track16", "qam_handoff", "qam_gap",
                          "qpsk_after_qam") + \
@@ -1060,14 +1130,14 @@ def main():
         def xt(x):
             return crosstalk_db(cursor(x) @ jones_at(j, x["cycle"]))
 
-        if group in ("cma_seed", "cma_fast", "dd_switch", "cma_identity", "track", "track16") + \
-                QAM_GROUPS:
+        if group in ("cma_seed", "cma_fast", "dd_switch", "cma_identity", "track", "track16",
+                     "pdl_cma", "pdl_track") + QAM_GROUPS:
             first_db = xt(in_burst[0])[0]
             last = in_burst[-1]
             last_db = xt(last)[0]
             limit = {"cma_seed": -25, "cma_fast": -25, "dd_switch": -20, "cma_identity": -15,
                      "track": -17, "track16": -20, "qam_handoff": -20, "qam_gap": -20,
-                     "qam_rde_only": -20}[group]
+                     "qam_rde_only": -20, "pdl_cma": -20, "pdl_track": -15}[group]
             print("FIGURE %s crosstalk seed %.1f dB, end %.1f dB, energy %.2f" % (
                 group, first_db, last_db, energy(last)))
             tally(group, last_db <= limit, "crosstalk at the burst end", stim,
@@ -1083,7 +1153,7 @@ def main():
             if group == "cma_identity":
                 tally(group, rho(last) >= 0.5, "separating solution (rho)", stim, ">= 0.5",
                       "%.3f" % rho(last))
-            if group in ("track", "track16"):
+            if group in ("track", "track16", "pdl_track"):
                 half = [x for x in in_burst if x["cycle"] > (in_burst[0]["cycle"] +
                                                              in_burst[-1]["cycle"]) / 2]
                 worst = max(xt(x)[0] for x in half)

@@ -78,6 +78,8 @@ module osd_tap_update_tb #(
   // decisions and stale errors until the first error arrives, 6 as 5 with
   // the errors of the refused cycles left out, 7 as 5 with output Y pulled
   // onto X until the first re-seed and stale errors in the slots after it.
+  // pdl: PDL estimate of the handover, Q8.8 dB. trunc_at: first truncated
+  // window cycle, or -1.
   // trial: 0 none, 1 shift h clearly better, 2 both halves equal, 3 as 1
   // with large symbols on the lanes that the decision must leave out, 4
   // shift 0 clearly better. trial_lead: seed to handover, 7 to 9 cycles as
@@ -108,6 +110,8 @@ module osd_tap_update_tb #(
     int    rde_shift;
     int    dd16_shift;
     int    rde_cycles;
+    int    pdl;
+    int    trunc_at;
     int    reseed_at[MARKS];
     int    stale_at[MARKS];
   } burst_t;
@@ -187,7 +191,7 @@ module osd_tap_update_tb #(
     b.tilt            = tilt;
     b.rate            = 0.0;
     b.err_mode        = err_mode;
-    b.err_delay       = 29;
+    b.err_delay       = 25;
     b.dd_enable       = dd_enable;
     b.cma_shift       = 8;
     b.dd_shift        = 9;
@@ -205,6 +209,8 @@ module osd_tap_update_tb #(
     b.rde_shift       = 9;
     b.dd16_shift      = 9;
     b.rde_cycles      = 8;
+    b.pdl             = 0;
+    b.trunc_at        = -1;
     for (int k = 0; k < MARKS; k++) begin
       b.reseed_at[k] = -1;
       b.stale_at[k]  = -1;
@@ -553,6 +559,43 @@ module osd_tap_update_tb #(
     t += 1500 + win_extra + guard_gap + 40;
     nburst++;
 
+    // PDL step scale: CMA through a QPSK payload at 3 dB, 16QAM above the
+    // 4 dB limit, a negative estimate, and 1.5 dB under rotation
+    plan[nburst] = make_burst("pdl_cma", t, 300, 1, 0.2, 0, 0);
+    plan[nburst].cma_shift = 7;
+    plan[nburst].fast_shift = 6;
+    plan[nburst].fast_cycles = 8;
+    plan[nburst].pdl = 768;
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("pdl_qam", t, 300, 1, 0.2, 5, 1);
+    plan[nburst].fmt = 1;
+    plan[nburst].pdl = 1200;
+    plan[nburst].stale_at[0] = T_PAYLOAD;
+    t += 300 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("pdl_negative", t, 200, 1, 0.2, 1, 1);
+    plan[nburst].pdl = -300;
+    t += 200 + win_extra + guard_gap + 40;
+    nburst++;
+    plan[nburst] = make_burst("pdl_track", t, 800, 0, 0.0, 1, 1);
+    plan[nburst].rate = 1.25e-3;
+    plan[nburst].pdl = 400;
+    t += 800 + win_extra + guard_gap + 40;
+    nburst++;
+
+    // verdicts stop at the first truncated cycle, a re-seed started before it
+    // is completed
+    for (int k = 0; k < 2; k++) begin
+      plan[nburst] = make_burst(k == 0 ? "trunc_stop" : "trunc_late", t, 300, 1, 0.2, 1, 1);
+      plan[nburst].reseed_enable = 1;
+      plan[nburst].estimate = 1;
+      plan[nburst].trunc_at = 150;
+      plan[nburst].reseed_at[0] = (k == 0) ? 152 : 130;
+      t += 300 + win_extra + guard_gap + 40;
+      nburst++;
+    end
+
     // QPSK right behind a 16QAM burst
     plan[nburst] = make_burst("qpsk_after_16", t, 200, 1, 0.2, 1, 1);
     plan[nburst].fast_shift = 5;
@@ -819,6 +862,7 @@ module osd_tap_update_tb #(
           hov.acq.a_im            = JONES_W'(int'(s_im[0][0] * 16384.0));
           hov.acq.b_re            = JONES_W'(int'(s_re[0][1] * 16384.0));
           hov.acq.b_im            = JONES_W'(int'(s_im[0][1] * 16384.0));
+          hov.acq.pdl             = 16'(plan[b].pdl);
 
           // controls for the burst
           cfg.cfg.dd_enable       = plan[b].dd_enable[0];
@@ -848,9 +892,10 @@ module osd_tap_update_tb #(
             cfg.cfg.precomp[0][1] = 16'sd32767;
           end
 
-          $fwrite(log_file, "hov %0d %0d %0d %0d %0d %0d %0d %s %0d\n", cycle, epoch_live,
+          $fwrite(log_file, "hov %0d %0d %0d %0d %0d %0d %0d %s %0d %0d\n", cycle, epoch_live,
                   int'(hov.acq.a_re), int'(hov.acq.a_im), int'(hov.acq.b_re), int'(hov.acq.b_im),
-                  int'(hov.acq.confident), plan[b].label, plan[b].length);
+                  int'(hov.acq.confident), plan[b].label, plan[b].length, int'($signed(hov.acq.pdl)
+                  ));
           $fwrite(log_file, "cfg %0d %0d %0d %0d %0d", cycle, plan[b].dd_enable, plan[b].cma_shift,
                   plan[b].dd_shift, plan[b].reseed_enable);
           for (int k = 0; k < NTAPS; k++) begin
@@ -935,13 +980,15 @@ module osd_tap_update_tb #(
       in_sb[HIST-1] = '0;
       in_active[HIST-1] = 0;
       if (active_burst >= 0 && window_cycle < window_length) begin
-        in_active[HIST-1]    = 1;
+        in_active[HIST-1] = 1;
         in_sb[HIST-1].active = 1'b1;
-        in_sb[HIST-1].first  = window_cycle == 0;
-        in_sb[HIST-1].last   = window_cycle == window_length - 1;
-        in_sb[HIST-1].cycle  = CYC_W'(window_cycle);
+        in_sb[HIST-1].first = window_cycle == 0;
+        in_sb[HIST-1].last = window_cycle == window_length - 1;
+        in_sb[HIST-1].cycle = CYC_W'(window_cycle);
         in_sb[HIST-1].length = LEN_W'(plan[active_burst].length);
-        in_sb[HIST-1].epoch  = EPOCH_W'(epoch_live);
+        in_sb[HIST-1].epoch = EPOCH_W'(epoch_live);
+        in_sb[HIST-1].trunc  = plan[active_burst].trunc_at >= 0 &&
+            window_cycle >= plan[active_burst].trunc_at;
         window_cycle++;
       end else if (cycle >= trial_base + TRIAL_SEED_LAT &&
                    cycle < trial_base + TRIAL_SEED_LAT + TRIAL_CYCLES) begin
@@ -1093,8 +1140,8 @@ module osd_tap_update_tb #(
       // cases every sixteenth error after the hand-off is left out, so a cycle
       // with an equalizer source and no error shows that the radius-directed
       // source has stopped.
-      if (eq.valid && eq.sb.active && int'(eq.sb.cycle) >= T_PAYLOAD && active_burst >= 0 &&
-          plan[active_burst].err_mode != 0 && !(plan[active_burst].err_mode == 6 &&
+      if (eq.valid && eq.sb.active && !eq.sb.trunc && int'(eq.sb.cycle) >= T_PAYLOAD &&
+          active_burst >= 0 && plan[active_burst].err_mode != 0 && !(plan[active_burst].err_mode == 6 &&
           int'(eq.sb.cycle) < T_PAYLOAD + plan[active_burst].rde_cycles) &&
           !(plan[active_burst].err_mode >= 5 && int'(eq.sb.cycle) % 16 == 5 &&
           int'(eq.sb.cycle) >= gap_from) && !(plan[active_burst].err_mode == 7 &&
