@@ -13,7 +13,7 @@ import numpy as np
 SYM_ONE = 512
 PRE_CYCLES = 32
 LAT_CARRIER = 24
-LAT_ERR = 25
+LAT_ERR = 21
 LAT_FFB = 20
 QPSK_LEVEL = 362
 QAM_INNER = 162
@@ -904,7 +904,8 @@ def check_err(tally, group, stim, p, ng, b, err, out, ok_hw, q0, order, early):
                     where = (n, lane, pol, expect_e, seen_e)
                 checked += 1
     tally(group, not bad_timing, "err valid, epoch and cycle", stim,
-          "n >= 32 inside the burst, 25 cycles after in", "bad cycles %s" % bad_timing[:6])
+          "n >= 32 inside the burst, %d cycles after in" % LAT_ERR,
+          "bad cycles %s" % bad_timing[:6])
     if checked:
         tally(group, worst <= 4, "err values in the equalizer domain", stim,
               "within 4 LSB + 2%", "worst excess %.1f at %s" % (worst, where))
