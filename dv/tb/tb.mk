@@ -130,8 +130,8 @@ test-tracking16: tb-p64
 # long bursts at 3 dB PDL, both formats, with and without rotation, at the
 # tracking points and at high Es/N0, with dd_enable low at 20 dB
 test-pdl-long: tb-p64
-	$(TB_RUN) -j 2 -s $(TB_SEED) $(TB_BUILD)/tb_p64 pdl_long pdl_long_rot pdl_long_high \
-	  pdl_long16 pdl_long16_rot pdl_long16_high_rot pdl_long_cma pdl_long16_cma
+	$(TB_RUN) -j 2 -s $(TB_SEED) $(TB_BUILD)/tb_p64 pdl_long16_high_rot pdl_long_cma pdl_long16_cma \
+	  pdl_long pdl_long_rot pdl_long_high pdl_long16 pdl_long16_rot
 
 # monitor estimates over 200 bursts at both sizes
 .PHONY: test-monitor
