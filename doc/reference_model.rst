@@ -578,6 +578,9 @@ chosen on seeds 101 to 120 only, as listed in the following table.
    * - 101 to 104, 112
      - as listed in 7.9
      - second DP-16QAM study
+   * - 1, 2
+     - 50 or 20 of 4,095 cycles per run
+     - loop runs of 7.10, figures only
 
 7.2 Frequency search
 --------------------
@@ -1456,6 +1459,103 @@ not the estimates.
 A preamble schedule of its own for DP-16QAM, a fast radius-directed phase,
 CMA in the payload and a radius-directed mode to the end of the burst were
 therefore not adopted.
+
+7.10 Loop delay 38 and the PDL step scale
+-----------------------------------------
+
+The decision-directed error is now taken at the raw carrier phase, which
+shortens its loop delay from 44 to 38 cycles, and every step is scaled by
+the burst's PDL estimate (6.1). The loop runs of the following table were
+repeated on the sign-off seeds 1 and 2 with ``build/model/osd_stats``,
+bursts of 4,095 cycles, P = 64 and the register reset values, and nothing
+was chosen on them. The tracking runs take 50 bursts with DGD up to half a
+symbol and 1 Mrad/s (``--rotation 1e6``), the others 20 bursts with DGD up
+to a quarter symbol and 3 dB PDL (``-g 3``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Options
+   * - Tracking, DP-QPSK
+     - ``-e 8 -d 0.5 --rotation 1e6``
+   * - Tracking, DP-16QAM
+     - ``-q -e 15 -d 0.5 --rotation 1e6``
+   * - DP-QPSK at 3 dB PDL
+     - ``-e 20 -g 3 -d 0.25``
+   * - DP-16QAM at 3 dB PDL under rotation
+     - ``-q -e 22 -g 3 -d 0.25 --rotation 1e6``
+   * - CMA over the DP-QPSK payload at 3 dB PDL
+     - ``-e 20 -g 3 -d 0.25 --no-dd``
+   * - Radius-directed error over the DP-16QAM payload at 3 dB PDL
+     - ``-q -e 20 -g 3 -d 0.25 --no-dd``
+
+The results are given in the following table. A burst is held when it is
+acquired by the rule of 6.4 over its whole length, and the effective SNR is
+the mean over the held bursts. The earlier model has the delays 14 and 44
+and no step scale, with the CMA over the DP-QPSK payload of 6.2 already in
+place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Held, delays 14 and 44
+     - Held, delay 38 with the scale
+     - Effective SNR, 14 and 44
+     - Effective SNR, 38 with the scale
+   * - Tracking, DP-QPSK
+     - 1, 2
+     - 50, 50
+     - 50, 50
+     - 8.25, 8.29 dB
+     - 8.28, 8.31 dB
+   * - Tracking, DP-16QAM
+     - 1, 2
+     - 46, 46
+     - 46, 46
+     - 13.47, 13.81 dB
+     - 13.48, 13.82 dB
+   * - DP-QPSK at 3 dB PDL
+     - 1, 2
+     - 11, 12
+     - 19, 20
+     - 8.65, 8.72 dB
+     - 17.95, 17.94 dB
+   * - DP-16QAM at 3 dB PDL under rotation
+     - 1, 2
+     - 15, 19
+     - 18, 19
+     - 15.49, 15.51 dB
+     - 17.54, 17.86 dB
+   * - CMA over the DP-QPSK payload
+     - 1, 2
+     - 18, 20
+     - 19, 20
+     - 14.22, 14.11 dB
+     - 17.93, 17.91 dB
+   * - Radius-directed error over the DP-16QAM payload
+     - 1, 2
+     - 15, 17
+     - 18, 19
+     - 17.67, 17.56 dB
+     - 17.50, 17.58 dB
+
+The tracking runs do not change, because at 8 and 15 dB without PDL both
+loops were already within their margins. At 3 dB PDL and 20 dB the DP-QPSK
+decision-directed loop of the earlier model diverged in about half of the
+bursts (effective SNR near 8.7 dB), and the CMA over the payload lost about
+3.7 dB of effective SNR. With the new delay and scale 19 and 20 of 20
+DP-QPSK bursts hold without a bit error, and every loss left in the four
+runs at 3 dB PDL on both seeds is an estimate loss of 6.5 (half-symbol clock
+phase or normal, one burst each), except one DP-16QAM slip under rotation
+on seed 2. Runs of seed 1 at delay 38 without the scale (``--no-pdl-scale``)
+hold 19, 15 and 19 bursts in the first three runs at 3 dB PDL (effective SNR
+17.50, 17.79 and 17.80 dB), so the shorter delay alone keeps the DP-QPSK
+loops stable, and the scale adds three DP-16QAM bursts under rotation on
+seed 1 and about 0.4 dB of DP-QPSK effective SNR. The model has no
+divergence detection (8), so a loop beyond its margin shows as lost bursts.
 
 8. Limitations
 ==============
