@@ -679,7 +679,68 @@ is counted from the FIGURE lines and the logs.
 7. Results
 ==========
 
-7.1 Loop delays 14 and 44
+7.1 Loop delay 38 and the PDL step scale
+----------------------------------------
+
+The design with the decision-directed error at the raw carrier phase (loop
+delay 38), the PDL step scale and the verdict epochs was run at seed 1 on the
+layout build (``make TB_JOBS=2 tb-p8``), with the reference model of the same
+delay and scale. The long tests were run by ``dv/tb/run_tests.sh -s 1
+build/tb_p8`` with the tests of ``make test-pdl-long``, whose rotation rate is
+scaled by P / 64. The product build was not run for these results, because
+other product builds occupied the host for the whole window of the run. The
+unit testbenches ran at P = 8 (``make test-unit-tap-update-p8`` and ``make
+test-unit-carrier-p8``). The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at P = 8
+     - Figures
+   * - ``stale_verdict``
+     - PASS
+     - no re-seed in the report of any burst of the three pairs
+   * - ``pdl_long_cma``
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error
+   * - ``pdl_long16_cma``
+     - PASS
+     - 10 of 10 held, no re-seed, BER 4.7e-5 to 2.2e-3, within the model
+       receiver's on every burst
+   * - ``pdl_long16_high_rot``
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth burst (DGD 0.249 symbol) takes
+       one pilot-corrected slip, and the model receiver loses it as well.
+   * - ``pdl_long_high``
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error, where an earlier design lost
+       every burst of a shorter control run at P = 8 (7.3)
+   * - ``pdl_long``, ``pdl_long_rot``
+     - FAIL
+     - 1 and 0 of 10 held, no re-seed, BER within the model receiver's on
+       every burst, one burst ends in SYNC_FAIL
+   * - ``pdl_long16``, ``pdl_long16_rot``
+     - FAIL
+     - 0 of 10 held with 2 to 15 slip runs each, no re-seed, BER within the
+       model receiver's on every burst, four bursts of ``pdl_long16`` above
+       3e-2
+   * - tap update unit testbench
+     - PASS
+     - 591 checks, every step bit-exact with the PDL scale of each burst
+   * - carrier unit testbench
+     - PASS
+     - 2,335 checks, ``err`` 21 cycles after ``in``
+   * - default list
+     - 42 of 47
+     - the four listed failures, and ``monitor_freq`` with 36 of 39 bursts
+       within both frequency bounds (37 required)
+
+At P = 8 the long tests at the tracking points fail on the model receiver's
+own errors (the layout build's weaker DP-16QAM search, design-review R-13),
+and they are judged at P = 64 only. No burst of any long test re-seeds.
+
+7.2 Loop delays 14 and 44
 -------------------------
 
 The design of commit b0480a4 (CMA and radius-directed loop delay 14,
@@ -765,7 +826,7 @@ and the DP-16QAM tracking, and halve the loss of ``pdl_long_high``, whose
 decision-directed loop at ``dd_shift`` 9 is still below a margin of 1 at
 3 dB PDL.
 
-7.2 Long bursts with PDL
+7.3 Long bursts with PDL
 ------------------------
 
 The ``pdl_long`` tests were run at seed 1 on the product build of commit
@@ -832,7 +893,7 @@ dB are slips of the phase search, which the model receiver makes on the same
 bursts, with no re-seed. With rotation the DP-16QAM bursts fail as in
 ``tracking16``.
 
-7.3 DP-16QAM tests
+7.4 DP-16QAM tests
 ------------------
 
 The DP-16QAM tests were run at seed 1 on the design with the DP-16QAM logic,
@@ -873,7 +934,7 @@ The results are given in the following table.
        without rotation (``+rotation=0 +bursts=20``) held 19 of 20
      - not run
 
-7.4 Earlier results
+7.5 Earlier results
 -------------------
 
 The results below were measured at seed 1 on the design of commit 61d4479,
