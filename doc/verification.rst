@@ -322,10 +322,11 @@ following table.
        1e-3, so X and Y keep their order
      - re-seeds, reported slips, SWAP flag, BER
    * - ``stale_verdict``
-     - three pairs of 48-cycle bursts, the first of each truncated 6 to 10
-       cycles after the loss window before its end and the second placed at
-       the 32-cycle guard, ``singular_min`` raised to 0xFFFF from 200 cycles
-       after the first start until 185 cycles after the second start
+     - three pairs of 48-cycle bursts, the first of each cut 4, 6 or 8
+       cycles plus the span of ``loss_count`` sub-blocks before its end and
+       the second placed at the 32-cycle guard, ``singular_min`` raised to
+       0xFFFF from 200 cycles after the first start until 185 cycles after
+       the second start
      - first TRUNCATED with the TRUNC flag, second OK with every field
        checked and no re-seed in its report, so no verdict on the old taps
        re-seeds the next burst
