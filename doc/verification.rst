@@ -690,8 +690,9 @@ delay and scale. The long tests were run by ``dv/tb/run_tests.sh -s 1
 build/tb_p8`` with the tests of ``make test-pdl-long``, whose rotation rate is
 scaled by P / 64. The product build was not run for these results, because
 other product builds occupied the host for the whole window of the run. The
-unit testbenches ran at P = 8 (``make test-unit-tap-update-p8`` and ``make
-test-unit-carrier-p8``). The results are given in the following table.
+unit testbenches ran at both sizes (``make test-unit-tap-update-p8``,
+``-p64`` and ``make test-unit-carrier-p8``, ``-p64``, seed 1). The results
+are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -727,11 +728,12 @@ test-unit-carrier-p8``). The results are given in the following table.
        model receiver's on every burst, four bursts of ``pdl_long16`` above
        3e-2
    * - tap update unit testbench
-     - PASS
-     - 591 checks, every step bit-exact with the PDL scale of each burst
+     - PASS, and PASS at P = 64
+     - 591 checks at each size, every step bit-exact with the PDL scale of
+       each burst
    * - carrier unit testbench
-     - PASS
-     - 2,335 checks, ``err`` 21 cycles after ``in``
+     - PASS, and PASS at P = 64
+     - 2,335 checks (1,039 at P = 64), ``err`` 21 cycles after ``in``
    * - default list
      - 42 of 47
      - the four listed failures, and ``monitor_freq`` with 36 of 39 bursts
