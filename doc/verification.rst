@@ -683,10 +683,10 @@ is counted from the FIGURE lines and the logs.
 7.1 Loop delay 38 and the PDL step scale
 ----------------------------------------
 
-The design with the decision-directed error at the raw carrier phase (loop
-delay 38), the PDL step scale and the verdict epochs was run at seed 1 on the
-layout build (``make TB_JOBS=2 tb-p8``), with the reference model of the same
-delay and scale. The long tests were run by ``dv/tb/run_tests.sh -s 1
+The design of commit 62dd7ec, with the decision-directed error at the raw
+carrier phase (loop delay 38), the PDL step scale and the verdict epochs, was
+run at seed 1 on the layout build (``make TB_JOBS=2 tb-p8``) with this
+testbench and the reference model of the same delay and scale. The long tests were run by ``dv/tb/run_tests.sh -s 1
 build/tb_p8`` with the tests of ``make test-pdl-long``, whose rotation rate is
 scaled by P / 64. The product build was not run for these results, because
 other product builds occupied the host for the whole window of the run. The
