@@ -266,6 +266,15 @@ step 2^(2 - ``cma_fast_shift``) below window cycle ``cma_fast_cycles`` and
 ``dd_shift``) runs from window cycle 32. Both take the mean over the lanes
 and reach the taps after the loop delays of 6.3.
 
+Every step of a burst is scaled by s / 256 of the tap update section, with
+s = round(128 (1 + 10^(-k / 80))) and k the PDL estimate rounded to 1/8 dB
+and limited to 0 to 4 dB. The estimate is 10 log10((1 + r) / (1 - r)) with r
+the degree of polarization of the input samples, noise included, over every
+sample of t0 + 2 to t0 + 16, the window of the seed. The CMA of window cycle
+32 and later, which runs only on a DP-QPSK burst with ``dd_enable`` low,
+takes (s - floor(s / 4)) / 256 instead. The model keeps the scale in floating
+point and does not floor the scaled errors.
+
 The frequency search of the frequency unit section is modelled exactly. The
 fourth-power lag products of both outputs are summed per window cycle for
 every lag from 1 to 16, the sums R_k of the lag set are taken over window
@@ -314,8 +323,10 @@ following table.
      - 0 to 31
      - as for DP-QPSK
    * - Radius-directed LMS
-     - from 32 until the first decision-directed error reaches the tap
-       update, 30 cycles after its own window cycle
+     - from 32 until two cycles before the first decision-directed error
+       reaches the tap update, 26 cycles after its own window cycle, because
+       the first two errors take the places of the two radius-directed
+       sources before them
      - e = y max(R2 - abs(y)^2, -2), R2 = 0.2, 1.0 or 1.8 for abs(y)^2
        below 0.6, below 1.4 or above, step 2^(2 - ``rde_shift``), loop
        delay of the CMA
@@ -343,8 +354,10 @@ keeps the Viterbi-Viterbi reference (QPSK points at 45 degrees), so the
 unwrapping, the quadrant, the pilot slip check and the frequency feedback
 run on unchanged. Hard decisions at data positions give four bits, pilots
 two, and the loss rules of 6.5 apply to both formats. With ``dd_enable``
-low no decision-directed error is taken, and the radius-directed error runs
-to the end of the burst.
+low no decision-directed error is taken, the radius-directed error runs to
+the end of a DP-16QAM burst and the CMA at ``cma_shift`` to the end of a
+DP-QPSK burst. ``osd_model_set_dd_enable`` sets ``dd_enable`` for the
+predictions of the testbench.
 
 6.3 Settings
 ------------
@@ -365,10 +378,11 @@ specification, except for the settings in the following table.
      - true tau
      - stands for a previous burst of the same ONU
    * - CMA and DD loop delays
-     - 14 and 44 cycles
+     - 14 and 38 cycles
      - counted as in the tap update section, equalizer (7) and tap update
-       (7) for the CMA and radius-directed errors, with NCO (5) and carrier
-       recovery (25) in addition for decision-directed errors
+       (7) for the CMA and radius-directed errors, equalizer (7), NCO (5),
+       carrier recovery to the raw phase (21) and tap update (5) for
+       decision-directed errors
    * - ``conf_min``, ``power_min``
      - 0xC800, 0x6000 at P = 64, 0x999A, 0x6800 at P = 8
      - reset values of ``STK_CFG`` in each build
@@ -492,7 +506,7 @@ the model only and have no counterpart in the hardware.
        random axis per burst
    * - ``--no-dd``
      - ``dd_enable`` low, so a DP-16QAM payload keeps the radius-directed
-       error to its end
+       error and a DP-QPSK payload the CMA to its end
    * - ``--rde-fast``
      - radius-directed step and number of cycles of a fast phase from
        window cycle 32
@@ -526,6 +540,8 @@ the model only and have no counterpart in the hardware.
      - PMD rotation and dispersion group delay at the offset (7.13) left
        alone (0), corrected at ``T_NCO_VALID`` from the estimate (1), or
        from the seed on with the true offset (2)
+   * - ``--no-pdl-scale``
+     - every step without the PDL scale (s = 256)
 
 7. Targets and results
 ======================
@@ -629,6 +645,9 @@ chosen on seeds 101 to 120 only, as listed in the following table.
    * - 101, 102, 103, 111, 112
      - as listed in 7.10
      - PMD seed with the true Omega
+   * - 1, 2
+     - 50 or 20 of 4,095 cycles per run
+     - loop runs of 7.14, figures only
 
 7.2 Frequency search
 --------------------
@@ -1900,6 +1919,103 @@ therefore start from the ONU context's stored offset when that is valid.
 The first burst of an ONU keeps the loss, which at DGD uniform up to half a
 symbol and uniform offset is a fraction of the figures above, since both
 errors scale with the offset and the rotation with the DGD.
+
+7.14 Loop delay 38 and the PDL step scale
+-----------------------------------------
+
+The decision-directed error is now taken at the raw carrier phase, which
+shortens its loop delay from 44 to 38 cycles, and every step is scaled by
+the burst's PDL estimate (6.1). The loop runs of the following table were
+repeated on the sign-off seeds 1 and 2 with ``build/model/osd_stats``,
+bursts of 4,095 cycles, P = 64 and the register reset values, and nothing
+was chosen on them. The tracking runs take 50 bursts with DGD up to half a
+symbol and 1 Mrad/s (``--rotation 1e6``), the others 20 bursts with DGD up
+to a quarter symbol and 3 dB PDL (``-g 3``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Options
+   * - Tracking, DP-QPSK
+     - ``-e 8 -d 0.5 --rotation 1e6``
+   * - Tracking, DP-16QAM
+     - ``-q -e 15 -d 0.5 --rotation 1e6``
+   * - DP-QPSK at 3 dB PDL
+     - ``-e 20 -g 3 -d 0.25``
+   * - DP-16QAM at 3 dB PDL under rotation
+     - ``-q -e 22 -g 3 -d 0.25 --rotation 1e6``
+   * - CMA over the DP-QPSK payload at 3 dB PDL
+     - ``-e 20 -g 3 -d 0.25 --no-dd``
+   * - Radius-directed error over the DP-16QAM payload at 3 dB PDL
+     - ``-q -e 20 -g 3 -d 0.25 --no-dd``
+
+The results are given in the following table. A burst is held when it is
+acquired by the rule of 6.4 over its whole length, and the effective SNR is
+the mean over the held bursts. The earlier model has the delays 14 and 44
+and no step scale, with the CMA over the DP-QPSK payload of 6.2 already in
+place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Held, delays 14 and 44
+     - Held, delay 38 with the scale
+     - Effective SNR, 14 and 44
+     - Effective SNR, 38 with the scale
+   * - Tracking, DP-QPSK
+     - 1, 2
+     - 50, 50
+     - 50, 50
+     - 8.25, 8.29 dB
+     - 8.28, 8.31 dB
+   * - Tracking, DP-16QAM
+     - 1, 2
+     - 46, 46
+     - 46, 46
+     - 13.47, 13.81 dB
+     - 13.48, 13.82 dB
+   * - DP-QPSK at 3 dB PDL
+     - 1, 2
+     - 11, 12
+     - 19, 20
+     - 8.65, 8.72 dB
+     - 17.95, 17.94 dB
+   * - DP-16QAM at 3 dB PDL under rotation
+     - 1, 2
+     - 15, 19
+     - 18, 19
+     - 15.49, 15.51 dB
+     - 17.54, 17.86 dB
+   * - CMA over the DP-QPSK payload
+     - 1, 2
+     - 18, 20
+     - 19, 20
+     - 14.22, 14.11 dB
+     - 17.93, 17.91 dB
+   * - Radius-directed error over the DP-16QAM payload
+     - 1, 2
+     - 15, 17
+     - 18, 19
+     - 17.67, 17.56 dB
+     - 17.50, 17.58 dB
+
+The tracking runs do not change, because at 8 and 15 dB without PDL both
+loops were already within their margins. At 3 dB PDL and 20 dB the DP-QPSK
+decision-directed loop of the earlier model diverged in about half of the
+bursts (effective SNR near 8.7 dB), and the CMA over the payload lost about
+3.7 dB of effective SNR. With the new delay and scale 19 and 20 of 20
+DP-QPSK bursts hold without a bit error, and every loss left in the four
+runs at 3 dB PDL on both seeds is an estimate loss of 6.5 (half-symbol clock
+phase or normal, one burst each), except one DP-16QAM slip under rotation
+on seed 2. Runs of seed 1 at delay 38 without the scale (``--no-pdl-scale``)
+hold 19, 15 and 19 bursts in the first three runs at 3 dB PDL (effective SNR
+17.50, 17.79 and 17.80 dB), so the shorter delay alone keeps the DP-QPSK
+loops stable, and the scale adds three DP-16QAM bursts under rotation on
+seed 1 and about 0.4 dB of DP-QPSK effective SNR. The model has no
+divergence detection (8), so a loop beyond its margin shows as lost bursts.
 
 8. Limitations
 ==============

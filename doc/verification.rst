@@ -321,6 +321,16 @@ following table.
      - both OK, exactly one re-seed in the report, no slip run, BER at most
        1e-3, so X and Y keep their order
      - re-seeds, reported slips, SWAP flag, BER
+   * - ``stale_verdict``
+     - three pairs of 48-cycle bursts, the first of each cut 4, 6 or 8
+       cycles plus the span of ``loss_count`` sub-blocks before its end and
+       the second placed at the 32-cycle guard, ``singular_min`` raised to
+       0xFFFF from 200 cycles after the first start until 185 cycles after
+       the second start
+     - first TRUNCATED with the TRUNC flag, second OK with every field
+       checked and no re-seed in its report, so no verdict on the old taps
+       re-seeds the next burst
+     - re-seeds of both bursts of each pair
    * - ``half_even``
      - two 128-cycle bursts with half a symbol of DGD, principal states
        split evenly over X and Y, clock phase in [0.1, 0.4] and
@@ -465,11 +475,29 @@ following table.
        Es/N0 15 dB
      - as ``pdl_long``
      - as ``pdl_long``
+   * - ``pdl_long16_high_rot``
+     - as ``pdl_long16_rot`` at Es/N0 22 dB, where the decision-directed
+       loop runs at its full gain under rotation
+     - as ``pdl_long`` with no re-seed, and the BER of wrong signs over the
+       second half of each burst also at most twice the model receiver's
+     - as ``pdl_long``
+   * - ``pdl_long_cma``
+     - as ``pdl_long`` at Es/N0 20 dB with ``dd_enable`` low, so the CMA
+       runs over the whole payload at ``cma_shift``, and the model receiver
+       with ``dd_enable`` low as well
+     - as ``pdl_long16_high_rot``
+     - as ``pdl_long``
+   * - ``pdl_long16_cma``
+     - as ``pdl_long_cma`` with DP-16QAM payloads, so the radius-directed
+       loop runs from window cycle 32 to the end of the burst
+     - as ``pdl_long16_high_rot``
+     - as ``pdl_long``
 
 Every test keeps the reset values of the detector thresholds (``DET_ON``
 and ``DET_OFF``). ``acquisition``, ``penalty``, ``tracking``, their
-DP-16QAM versions and the five ``pdl_long`` tests run outside the default
-list. The rotation rate of ``tracking`` and of the ``pdl_long`` tests is
+DP-16QAM versions and the eight ``pdl_long`` tests run outside the default
+list. Every ``pdl_long`` test stops at a cycle watchdog of 20,000 cycles
+beyond its bursts and guards. The rotation rate of ``tracking`` and of the ``pdl_long`` tests is
 scaled by P / 64 at P = 8, like the offsets.
 
 4. Readings of the specification
@@ -574,7 +602,7 @@ stimulus knobs are compiled by ``dv/tb/tb.mk`` apart from the model archive
 and linked into both builds. ``make test-acq``, ``make test-penalty`` and
 ``make test-tracking`` run the long target tests at P = 64, and ``make
 test-acq16``, ``make test-penalty16`` and ``make test-tracking16`` run their
-DP-16QAM versions, and ``make test-pdl-long`` runs the five ``pdl_long``
+DP-16QAM versions, and ``make test-pdl-long`` runs the eight ``pdl_long``
 tests two at a time. The penalty runs write their points to a file in the
 log folder, and the model's BER script judges it with the limit of the
 format (0.6 dB or 1.0 dB). ``dv/tb/run_tests.sh`` runs a list on one build,
@@ -652,7 +680,70 @@ is counted from the FIGURE lines and the logs.
 7. Results
 ==========
 
-7.1 Loop delays 14 and 44
+7.1 Loop delay 38 and the PDL step scale
+----------------------------------------
+
+The design of commit 62dd7ec, with the decision-directed error at the raw
+carrier phase (loop delay 38), the PDL step scale and the verdict epochs, was
+run at seed 1 on the layout build (``make TB_JOBS=2 tb-p8``) with this
+testbench and the reference model of the same delay and scale. The long tests were run by ``dv/tb/run_tests.sh -s 1
+build/tb_p8`` with the tests of ``make test-pdl-long``, whose rotation rate is
+scaled by P / 64. The product build was not run for these results, because
+other product builds occupied the host for the whole window of the run. The
+unit testbenches ran at both sizes (``make test-unit-tap-update-p8``,
+``-p64`` and ``make test-unit-carrier-p8``, ``-p64``, seed 1). The results
+are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at P = 8
+     - Figures
+   * - ``stale_verdict``
+     - PASS
+     - no re-seed in the report of any burst of the three pairs
+   * - ``pdl_long_cma``
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error
+   * - ``pdl_long16_cma``
+     - PASS
+     - 10 of 10 held, no re-seed, BER 4.7e-5 to 2.2e-3, within the model
+       receiver's on every burst
+   * - ``pdl_long16_high_rot``
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth burst (DGD 0.249 symbol) takes
+       one pilot-corrected slip, and the model receiver loses it as well.
+   * - ``pdl_long_high``
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error, where an earlier design lost
+       every burst of a shorter control run at P = 8 (7.3)
+   * - ``pdl_long``, ``pdl_long_rot``
+     - FAIL
+     - 1 and 0 of 10 held, no re-seed, BER within the model receiver's on
+       every burst, one burst ends in SYNC_FAIL
+   * - ``pdl_long16``, ``pdl_long16_rot``
+     - FAIL
+     - 0 of 10 held with 2 to 15 slip runs each, no re-seed, BER within the
+       model receiver's on every burst, four bursts of ``pdl_long16`` above
+       3e-2
+   * - tap update unit testbench
+     - PASS, and PASS at P = 64
+     - 591 checks at each size, every step bit-exact with the PDL scale of
+       each burst
+   * - carrier unit testbench
+     - PASS, and PASS at P = 64
+     - 2,335 checks (1,039 at P = 64), ``err`` 21 cycles after ``in``
+   * - default list
+     - 42 of 47
+     - the four listed failures, and ``monitor_freq`` with 36 of 39 bursts
+       within both frequency bounds (37 required)
+
+At P = 8 the long tests at the tracking points fail on the model receiver's
+own errors (the layout build's weaker DP-16QAM search, design-review R-13),
+and they are judged at P = 64 only. No burst of any long test re-seeds.
+
+7.2 Loop delays 14 and 44
 -------------------------
 
 The design of commit b0480a4 (CMA and radius-directed loop delay 14,
@@ -738,7 +829,7 @@ and the DP-16QAM tracking, and halve the loss of ``pdl_long_high``, whose
 decision-directed loop at ``dd_shift`` 9 is still below a margin of 1 at
 3 dB PDL.
 
-7.2 Long bursts with PDL
+7.3 Long bursts with PDL
 ------------------------
 
 The ``pdl_long`` tests were run at seed 1 on the product build of commit
@@ -805,7 +896,7 @@ dB are slips of the phase search, which the model receiver makes on the same
 bursts, with no re-seed. With rotation the DP-16QAM bursts fail as in
 ``tracking16``.
 
-7.3 DP-16QAM tests
+7.4 DP-16QAM tests
 ------------------
 
 The DP-16QAM tests were run at seed 1 on the design with the DP-16QAM logic,
@@ -846,7 +937,7 @@ The results are given in the following table.
        without rotation (``+rotation=0 +bursts=20``) held 19 of 20
      - not run
 
-7.4 Earlier results
+7.5 Earlier results
 -------------------
 
 The results below were measured at seed 1 on the design of commit 61d4479,

@@ -119,3 +119,4 @@ import "DPI-C" function int osd_model_pmd_tap(
   input int  k,
   input int  part
 );
+import "DPI-C" function void osd_model_set_dd_enable(input int enable);
