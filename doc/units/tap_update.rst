@@ -819,8 +819,9 @@ the energy ``E = sum of e[k]`` and the first moment
 tested in that order. That is M / E rounded to whole taps and limited to
 +/-2. The offset is ready with the check result of the same taps.
 
-A path whose energy E is zero (a cross path of an identity seed without
-PMD, for example) has no centre and gets the offset 0. The offsets of the
+A path whose energy E is below 1024 (taps of about 0.02 and less, such as
+a cross path of a seed on the principal states) has no reliable centre,
+because the floor of its cut taps decides it, and gets the offset 0. The offsets of the
 first check result of the epoch of each handover load are kept as the
 offsets of the burst's seed (7.7.6). The trial loads and re-seeds do not
 change them.

@@ -24,6 +24,7 @@ module osd_tap_centre (
   localparam int ES_W = E_W + 4;  // path energy
   localparam int CMP_W = M_W + 2;
   localparam int CENTRE = (NTAPS - 1) / 2;
+  localparam int E_FLOOR = 1024;  // path energy without a reliable centre
 
   // the moment weights below are written out for nine taps
   if (NTAPS != 9) begin : g_taps_check
@@ -115,8 +116,9 @@ module osd_tap_centre (
       twice = CMP_W'(m_4[f]) <<< 1;
       one   = CMP_W'(es_4[f]);
       three = CMP_W'(es_4[f]) + (CMP_W'(es_4[f]) <<< 1);
-      // an empty path has no centre and is not moved
-      if (es_4[f] == '0) begin
+      // A nearly empty path, such as a cross path of a seed on the principal
+      // states, is not moved, because the floor of its cut taps sets its centre.
+      if (es_4[f] < ES_W'(E_FLOOR)) begin
         off_5[f] <= 3'sd0;
       end else if (twice >= three) begin
         off_5[f] <= 3'sd2;
