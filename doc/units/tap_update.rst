@@ -979,6 +979,18 @@ lies past the deadline of the Stokes solver and is not covered further.
 A burst whose trial started but gave no decision takes the plus buffer with
 its PMD filter, although its half was not checked.
 
+The score of the trial separates the halves through the PMD filter. With
+Omega = 0 (weak lines, or no estimate) and a DGD near half a symbol, both
+readings sample each principal state the same distance from a symbol
+centre, the summed output power is alike at both shifts, and the decision
+is left to noise.
+
+On the skewed half, a re-seed after the principal states have turned loses
+lock (top-level test half_reseed at P = 8, seed 1, and on the trial before
+this revision with seeds 101, 102, 104 and 105, whenever the skewed half was
+chosen). Centring each path to the nearest tap does not keep the skew of the
+turned channel.
+
 The PMD filters have five taps and are cut with the pre-compensation to
 nine. The fit of the delay filter leaves an error of 3.7% rms of the band at
 half a sample and 1.3% at an eighth of a sample, as printed by the table
