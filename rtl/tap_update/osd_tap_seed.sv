@@ -376,17 +376,23 @@ module osd_tap_seed #(
   // ---------------------------------------------------------------------------
   // Tap k of filter f lands at k + offset. A tap whose source lies outside
   // the filter is cleared with the first write of the job.
+  function automatic int source_tap(int tap, logic [2:0] offset_bits);
+    return tap - int'($signed(offset_bits));
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int f = 0; f < NFILT; f++) begin
       for (int j = 0; j < NTAPS; j++) begin
-        int src;
-        src = j - int'($signed(off_q[f]));
-        if (f6_valid && int'(f6_tap) == src) begin
+        if (f6_valid && int'(f6_tap) == source_tap(j, off_q[f])) begin
           for (int part = 0; part < 2; part++) begin
             plus[f][j][part]  <= sat_acc(sum_plus[f/2][f%2][part]);
             minus[f][j][part] <= sat_acc(sum_minus[f/2][f%2][part]);
           end
-        end else if (f6_valid && f6_tap == '0 && (src < 0 || src >= NTAPS)) begin
+        end else if (f6_valid && f6_tap == '0 && (source_tap(
+                j, off_q[f]
+            ) < 0 || source_tap(
+                j, off_q[f]
+            ) >= NTAPS)) begin
           plus[f][j]  <= '0;
           minus[f][j] <= '0;
         end
