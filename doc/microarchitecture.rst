@@ -317,14 +317,15 @@ decision. The delay line delivers nothing that was written before the reset
 ---------------------------
 
 The reference model attributes every lost burst to one cause by the rules
-of the reference model's documentation (section 6.4). The budget below was
+of the reference model's documentation (section 6.5). The budget below was
 measured by ``make model-stats`` (20,000 DP-QPSK bursts at the acquisition
 conditions, seed 1) and ``make model-dgd`` (1,000 bursts at half a symbol of
-DGD with an even split, seed 2) at the register reset values, with the trial
-over every clean lane and the loop delays of the tap update (14 and 44
-cycles). The target is a total loss below 1%. It is missed, and the largest
-shares are left by cycle slips at 7 dB and by the normal and frequency
-estimates at DGD near half a symbol.
+DGD with an even split, seed 2) at the register reset values, with the
+first-order PMD estimate in the seed, the trial over the summed output
+power and the loop delays of the tap update (14 and 44 cycles). The target
+is a total loss below 1%, with margin. ``model-stats`` meets it with 0.26
+points of margin. At half a symbol with an even split the normal of the
+Stokes fit is the largest cause.
 
 .. list-table::
    :header-rows: 1
@@ -332,38 +333,52 @@ estimates at DGD near half a symbol.
    * - Cause
      - Lost, ``model-stats``
      - Lost, ``model-dgd``
+     - ``model-stats`` before PMD in the seed
    * - Detection
      - 0.00%
      - 0.0%
+     - 0.00%
    * - Gain
      - 0.00%
      - 0.0%
+     - 0.00%
    * - Clock phase and half symbol
+     - 0.01%
+     - 0.0%
      - 0.08%
-     - 0.6%
    * - Normal
+     - 0.34%
+     - 6.1%
      - 1.60%
-     - 23.2%
    * - Frequency
+     - 0.10%
+     - 0.0%
      - 1.07%
-     - 10.4%
    * - Frame sync
      - 0.00%
      - 0.0%
+     - 0.00%
    * - Convergence
-     - 0.01%
+     - 0.00%
      - 0.0%
+     - 0.01%
    * - Cycle slips
+     - 0.28%
+     - 0.4%
      - 2.49%
-     - 4.8%
    * - Total
+     - 0.74% (99.26% acquired)
+     - 6.5% (93.5% acquired)
      - 5.25% (94.75% acquired)
-     - 39.0% (61.0% acquired)
 
-Runs with the true value in place of one estimate (tuning seed 108,
-1,500 bursts, with the trial as first specified over the gradient lanes)
-gained 3.6 points for the frequency, 2.8 for the half symbol and 1.5 for the
-normal, and all three together left 1.5% to slips.
+The PMD filter in the seed removes most of the frequency and slip losses,
+because the fourth-power lag sums and the preamble CMA no longer start from
+outputs that mix the two polarizations. In the worst DGD decile of
+``model-stats`` 97.3% of the bursts are acquired, against 73.1% before. The
+budget holds for the offset spread of the acquisition conditions. At
++/-2 GHz and half a symbol of DGD the PMD rotation and the dispersion group
+delay at the offset still cost several points (reference model, 7.13),
+which a seed corrected from the ONU context's stored offset removes.
 
 5. Latency
 ==========
