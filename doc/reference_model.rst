@@ -944,11 +944,22 @@ following table gives.
      - 0.31 dB
      - window length not part of the floor
 
+The table above was measured before the loop delays were shortened and
+before first-order PMD entered the seed. ``make model-penalty`` runs the
+same conditions on seed 1 with the receiver of 6.1 (PMD estimate in the seed,
+loop delays of 14 and 44 cycles) and gives a BER of 2.42e-3, 1.47e-3,
+8.47e-4 and 4.69e-4 at 9.5, 10.0, 10.5 and 11.0 dB, a penalty of 0.55 dB,
+within the 0.6 dB target. On tuning seed 111 the same receiver without PMD
+in the seed gave 0.64 dB, and with the true Omega 0.56 dB (7.10), so the
+PMD filter is worth about 0.08 dB and the shorter delays most of the rest
+of the 0.78 dB above.
+
 Fixed point and LLR scaling are not measured, because the model is floating
 point and the BER is taken on hard decisions, which the LLR scale does not
 change. The sum of the single contributions (0.52 dB) exceeds the 0.44 dB
-between the full and the ideal channel, because the impairments interact. The
-model misses the 0.6 dB target by 0.18 dB before any fixed-point loss. The
+between the full and the ideal channel, because the impairments interact. At
+the earlier settings the model missed the 0.6 dB target by 0.18 dB before
+any fixed-point loss, and it now meets it with 0.05 dB to spare. The
 floor of 0.3 dB does not move with the decision-directed step or the window
 length. Section 7.7 splits the floor further by the effective SNR.
 
