@@ -731,8 +731,10 @@ against 91.3% on seed 108 and 52.3% against 51.8% on seed 109.
 ---------------
 
 The acquisition target of the requirements is at least 99% of bursts in
-decision-directed lock with no cycle slip at Es/N0 7 dB. The model misses it
-at the settings of 6.3. ``model-stats`` took 22 minutes of wall time with
+decision-directed lock with no cycle slip at Es/N0 7 dB. The runs of this
+section were made before first-order PMD entered the seed, and the model
+missed the target with them. With the PMD estimate in the seed it meets the
+target (7.14). ``model-stats`` took 22 minutes of wall time with
 ``MODEL_THREADS=3`` on a shared machine. The results at P = 64 are given in
 the following table, with the runs at the earlier loop delays of 17 and 46
 cycles for comparison.
@@ -789,8 +791,8 @@ the same two runs.
 7.5 Loss budget
 ---------------
 
-The loss budget of ``model-stats`` and ``model-dgd`` at the settings of 6.3
-by the rules of 6.5 is given in the following table, next to the budget that
+The loss budget of ``model-stats`` and ``model-dgd`` before first-order PMD
+entered the seed, by the rules of 6.5, is given in the following table, next to the budget that
 the truth switches measured on seeds 108 (1,500 bursts, DGD up to half a
 symbol) and 109 (400 bursts at half a symbol, even split) with the trial
 over the gradient lanes (7.4). A switch's share is the rise in the acquired
@@ -856,7 +858,9 @@ estimate or a wrong half often also leaves a pilot correction or a late bad
 block (counted as a slip by rule) and because a burst can carry more than
 one poor estimate. With all three switches seed 108 reaches 98.5% and seed
 109 reaches 97.0%, so what remains after the estimates is a slip loss of 1.5%
-to 3% at 7 dB.
+to 3% at 7 dB. The budget with the PMD estimate in the seed is kept in
+section 4.2 of the Receiver Microarchitecture (0.74% by rule for
+``model-stats``).
 
 The half-symbol trial as first specified scored only the gradient lanes,
 about 60 terms per shift, which at 7 dB is too few. It picks the wrong half in about 1% of the bursts without
@@ -1911,6 +1915,51 @@ therefore start from the ONU context's stored offset when that is valid.
 The first burst of an ONU keeps the loss, which at DGD uniform up to half a
 symbol and uniform offset is a fraction of the figures above, since both
 errors scale with the offset and the rotation with the DGD.
+
+7.14 Sign-off with the PMD estimate
+-----------------------------------
+
+The sign-off targets were run on seeds 1 and 2 with the receiver of 6.1,
+which holds the PMD estimate of the timing unit in the seed, with
+``MODEL_THREADS=2`` on a shared machine. The results are given in the
+following table, each against its target in the requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target (seed)
+     - Result
+     - Requirement
+   * - ``model-stats`` (1)
+     - 19,852 of 20,000 acquired (99.26%), worst DGD decile 97.30%,
+       PASS
+     - 99% at 7 dB
+   * - ``model-stats16`` (1)
+     - @S16@
+     - 99% at 14 dB
+   * - ``model-dgd`` (2)
+     - 935 of 1,000 (93.5%), 61 lost to the normal, FAIL
+     - stress case beyond the target's uniform DGD
+   * - ``model-penalty`` (1)
+     - 0.55 dB at BER 1e-3, PASS
+     - 0.6 dB
+   * - ``model-penalty16`` (1)
+     - @P16@
+     - 1.0 dB
+   * - ``model-tracking`` (1)
+     - @TRK@
+     - no loss of lock at 8 dB and 1 Mrad/s
+   * - ``model-tracking16`` (1)
+     - @TRK16@
+     - no loss of lock at 15 dB and 1 Mrad/s
+
+The tracking targets use bursts of 512 cycles rather than the 4,095 cycles
+of the top-level tracking test, so that 2,000 bursts fit a run. The rotation
+turns the state by about 1.3 rad over each burst, and the 2,000 bursts hold
+five times the payload of the 50 bursts of the top-level test. Runs of
+4,095 cycles on tuning seed 103 are given in 7.10. A burst counts as held
+only when it is also acquired, so the figures include the acquisition
+losses at 1 dB above the acquisition points.
 
 8. Limitations
 ==============
