@@ -1979,6 +1979,13 @@ divergence is not detected, a step beyond its loop margin shows as lost
 bursts and not as a re-seed. The trial's Farrow reads zeros outside the
 snapshot, which only touches lanes that are not scored.
 
+The PMD estimate, the filter table and the seed engine are bit exact, but
+the line entries come from the model's floating-point samples, and the
+normalization shift is the model's reading of the timing unit. The channel
+has first-order PMD only, so the seed's first-order filter is never tested
+against second-order PMD. The correction at the frequency offset (7.13) is
+a model study, which the specification does not hold.
+
 The carrier recovery section still gives ``T_NCO_VALID`` = 24 and the
 quadrant and noise cycles 24 to 27, and the microarchitecture gives window
 cycles 1 to 8 for the frequency estimate. The model follows the frequency
