@@ -1203,7 +1203,8 @@ time with three threads on a shared machine.
      - normal 7, convergence 9
      - 12.21 dB
 
-The model still misses the 99% target, by 2.2 points. Against the earlier
+The model missed the 99% target at these settings by 2.2 points. With the
+PMD estimate in the seed it acquires 99.94% (7.14). Against the earlier
 settings the lost bursts fall from 1,456 to 642, and those of the worst DGD
 decile from 788 to 405, so that decile still carries most of the losses.
 Frame sync was correct in every burst and no frequency error exceeded
@@ -1277,7 +1278,8 @@ following table, next to the earlier runs.
      - 1.83 dB
 
 The current settings gain 0.37 dB, but the penalty still misses the 1.0 dB
-target. At the crossing (18.45 dB) the effective SNR is 16.76 dB, so the
+target. With the PMD estimate in the seed ``model-penalty16`` gives 1.77 dB
+(7.14). At the crossing (18.45 dB) the effective SNR is 16.76 dB, so the
 floor accounts for 1.69 dB and a BER above the theory at the effective SNR
 for the other 0.22 dB. The 512-cycle bursts gain from the longer time for
 the taps to converge.
@@ -1935,7 +1937,7 @@ following table, each against its target in the requirements.
        PASS
      - 99% at 7 dB
    * - ``model-stats16`` (1)
-     - @S16@
+     - 19,988 of 20,000 acquired (99.94%), worst DGD decile 99.85%, 12 lost to slips, PASS
      - 99% at 14 dB
    * - ``model-dgd`` (2)
      - 935 of 1,000 (93.5%), 61 lost to the normal, FAIL
@@ -1944,10 +1946,10 @@ following table, each against its target in the requirements.
      - 0.55 dB at BER 1e-3, PASS
      - 0.6 dB
    * - ``model-penalty16`` (1)
-     - @P16@
+     - 1.77 dB at BER 1e-3 (BER 5.87e-3, 2.88e-3, 1.31e-3, 5.55e-4, 2.21e-4 at 16 to 20 dB), FAIL
      - 1.0 dB
    * - ``model-tracking`` (1)
-     - @TRK@
+     - 1,997 of 2,000 held (99.85%), 2 lost to the normal and 1 to the frequency at acquisition, no slip, PASS
      - no loss of lock at 8 dB and 1 Mrad/s
    * - ``model-tracking16`` (1)
      - @TRK16@
