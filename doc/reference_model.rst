@@ -152,7 +152,7 @@ options given after a burst has been drawn are ignored with a warning.
      - a[0], a[1], a[2], d[1] or d[2] (``what`` 0 to 4) of entry 0 to 128
        of the PMD filter table of the tap update section, an addition
    * - ``osd_model_pmd_tap(a_re, a_im, b_re, b_im, confident, pmd_tau, p1,
-       p2, p3, weak, cd, minus, f, k, part)``
+       p2, p3, pmd_weak, cd, minus, f, k, part)``
      - tap code of the plus (``minus`` 0) or minus seed buffer that the
        seed engine builds from those fields and the PRECOMP codes of
        ``cd`` ps/nm, filter f, tap k, an addition

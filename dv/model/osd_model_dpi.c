@@ -284,7 +284,7 @@ int osd_model_pmd_table(int entry, int what) {
 // Tap code of the plus (minus = 0) or minus seed buffer for the seed matrix
 // from (a, b, confident), the PMD fields and the PRECOMP codes of cd_ps_nm
 int osd_model_pmd_tap(int a_re, int a_im, int b_re, int b_im, int confident, int pmd_tau, int p1, int p2, int p3,
-                      int weak, double cd_ps_nm, int minus, int f, int k, int part) {
+                      int pmd_weak, double cd_ps_nm, int minus, int f, int k, int part) {
   if (f < 0 || f > 3 || k < 0 || k >= OSD_NTAPS || part < 0 || part > 1) return 0;
   if (!confident) {
     a_re = 16384;
@@ -293,7 +293,7 @@ int osd_model_pmd_tap(int a_re, int a_im, int b_re, int b_im, int confident, int
   int neg_b_re = -b_re > 32767 ? 32767 : -b_re, neg_a_im = -a_im > 32767 ? 32767 : -a_im;
   const int m[4][2] = {{a_re, a_im}, {b_re, b_im}, {neg_b_re, b_im}, {a_re, neg_a_im}};
   int pv[3] = {p1, p2, p3};
-  if (weak) {
+  if (pmd_weak) {
     pmd_tau = 0;
     pv[0] = 16384;
     pv[1] = pv[2] = 0;

@@ -112,7 +112,7 @@ import "DPI-C" function int osd_model_pmd_tap(
   input int  p1,
   input int  p2,
   input int  p3,
-  input int  weak,
+  input int  pmd_weak,
   input real cd_ps_nm,
   input int  minus,
   input int  f,

@@ -21,7 +21,7 @@ int    osd_model_bit(int h, int pol, int n, int b);
 double osd_model_true(int h, int what);
 int    osd_model_precomp(double cd_ps_nm, int k, int part);
 int    osd_model_pmd_tap(int a_re, int a_im, int b_re, int b_im, int confident, int pmd_tau, int p1, int p2, int p3,
-                         int weak, double cd_ps_nm, int minus, int f, int k, int part);
+                         int pmd_weak, double cd_ps_nm, int minus, int f, int k, int part);
 
 static int passed, failed;
 
