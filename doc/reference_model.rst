@@ -629,6 +629,18 @@ chosen on seeds 101 to 120 only, as listed in the following table.
    * - 101, 102, 103, 111, 112
      - as listed in 7.10
      - PMD seed with the true Omega
+   * - 101, 102
+     - 4,000 and 1,000
+     - PMD estimate in the seed (7.12), trial scores (7.12)
+   * - 106, 107
+     - 600 and 200
+     - CMA schedule with the PMD estimate (7.12)
+   * - 113
+     - 500 per run
+     - PMD rotation and group delay at the offset (7.13)
+   * - 121
+     - 300 per point
+     - accuracy of the PMD estimate (7.11)
 
 7.2 Frequency search
 --------------------
