@@ -1802,6 +1802,16 @@ removes what is left. On seed 101 the trial took shift h in 154 bursts and
 left 48 with a clock phase more than a quarter symbol off, and one burst was
 lost to that cause.
 
+The trial score over the summed output power was compared with the score
+of each output on the full seed (``--trial-score 1``) only at P = 8, on
+2,000 bursts of seed 101 (``osd_stats -p 8 -n 2000 -s 101``). There the
+clock phase with the trial's shift is more than a quarter symbol off in 630
+bursts with the summed score and in 544 with the score of each output, and
+neither build acquires more than 5% at 7 dB, because 232 samples per
+polarization leave the clock line too weak. At P = 64 the summed score
+leaves 48 of the 4,000 bursts of seed 101 a quarter symbol off, and one of
+them is lost to it. The score of each output was not run at P = 64.
+
 The CMA schedule was swept again with the estimate in the seed, on 600 bursts
 of seed 106 (DGD up to half a symbol) and 200 bursts of seed 107 (half a
 symbol, even split), with the results of the following table
