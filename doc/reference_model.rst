@@ -152,7 +152,7 @@ options given after a burst has been drawn are ignored with a warning.
      - a[0], a[1], a[2], d[1] or d[2] (``what`` 0 to 4) of entry 0 to 128
        of the PMD filter table of the tap update section, an addition
    * - ``osd_model_pmd_tap(a_re, a_im, b_re, b_im, confident, pmd_tau, p1,
-       p2, p3, weak, cd, minus, f, k, part)``
+       p2, p3, pmd_weak, cd, minus, f, k, part)``
      - tap code of the plus (``minus`` 0) or minus seed buffer that the
        seed engine builds from those fields and the PRECOMP codes of
        ``cd`` ps/nm, filter f, tap k, an addition
@@ -648,6 +648,18 @@ chosen on seeds 101 to 120 only, as listed in the following table.
    * - 1, 2
      - 50 or 20 of 4,095 cycles per run
      - loop runs of 7.14, figures only
+   * - 101, 102
+     - 4,000 and 1,000
+     - PMD estimate in the seed (7.12), trial scores (7.12)
+   * - 106, 107
+     - 600 and 200
+     - CMA schedule with the PMD estimate (7.12)
+   * - 113
+     - 500 per run
+     - PMD rotation and group delay at the offset (7.13)
+   * - 121
+     - 300 per point
+     - accuracy of the PMD estimate (7.11)
 
 7.2 Frequency search
 --------------------
@@ -750,8 +762,10 @@ against 91.3% on seed 108 and 52.3% against 51.8% on seed 109.
 ---------------
 
 The acquisition target of the requirements is at least 99% of bursts in
-decision-directed lock with no cycle slip at Es/N0 7 dB. The model misses it
-at the settings of 6.3. ``model-stats`` took 22 minutes of wall time with
+decision-directed lock with no cycle slip at Es/N0 7 dB. The runs of this
+section were made before first-order PMD entered the seed, and the model
+missed the target with them. With the PMD estimate in the seed it meets the
+target (7.15). ``model-stats`` took 22 minutes of wall time with
 ``MODEL_THREADS=3`` on a shared machine. The results at P = 64 are given in
 the following table, with the runs at the earlier loop delays of 17 and 46
 cycles for comparison.
@@ -808,8 +822,8 @@ the same two runs.
 7.5 Loss budget
 ---------------
 
-The loss budget of ``model-stats`` and ``model-dgd`` at the settings of 6.3
-by the rules of 6.5 is given in the following table, next to the budget that
+The loss budget of ``model-stats`` and ``model-dgd`` before first-order PMD
+entered the seed, by the rules of 6.5, is given in the following table, next to the budget that
 the truth switches measured on seeds 108 (1,500 bursts, DGD up to half a
 symbol) and 109 (400 bursts at half a symbol, even split) with the trial
 over the gradient lanes (7.4). A switch's share is the rise in the acquired
@@ -875,7 +889,9 @@ estimate or a wrong half often also leaves a pilot correction or a late bad
 block (counted as a slip by rule) and because a burst can carry more than
 one poor estimate. With all three switches seed 108 reaches 98.5% and seed
 109 reaches 97.0%, so what remains after the estimates is a slip loss of 1.5%
-to 3% at 7 dB.
+to 3% at 7 dB. The budget with the PMD estimate in the seed is kept in
+section 4.2 of the Receiver Microarchitecture (0.74% by rule for
+``model-stats``).
 
 The half-symbol trial as first specified scored only the gradient lanes,
 about 60 terms per shift, which at 7 dB is too few. It picks the wrong half in about 1% of the bursts without
@@ -963,11 +979,22 @@ following table gives.
      - 0.31 dB
      - window length not part of the floor
 
+The table above was measured before the loop delays were shortened and
+before first-order PMD entered the seed. ``make model-penalty`` runs the
+same conditions on seed 1 with the receiver of 6.1 (PMD estimate in the seed,
+loop delays of 14 and 44 cycles) and gives a BER of 2.42e-3, 1.47e-3,
+8.47e-4 and 4.69e-4 at 9.5, 10.0, 10.5 and 11.0 dB, a penalty of 0.55 dB,
+within the 0.6 dB target. On tuning seed 111 the same receiver without PMD
+in the seed gave 0.64 dB, and with the true Omega 0.56 dB (7.10), so the
+PMD filter is worth about 0.08 dB and the shorter delays most of the rest
+of the 0.78 dB above.
+
 Fixed point and LLR scaling are not measured, because the model is floating
 point and the BER is taken on hard decisions, which the LLR scale does not
 change. The sum of the single contributions (0.52 dB) exceeds the 0.44 dB
-between the full and the ideal channel, because the impairments interact. The
-model misses the 0.6 dB target by 0.18 dB before any fixed-point loss. The
+between the full and the ideal channel, because the impairments interact. At
+the earlier settings the model missed the 0.6 dB target by 0.18 dB before
+any fixed-point loss, and it now meets it with 0.05 dB to spare. The
 floor of 0.3 dB does not move with the decision-directed step or the window
 length. Section 7.7 splits the floor further by the effective SNR.
 
@@ -1207,7 +1234,8 @@ time with three threads on a shared machine.
      - normal 7, convergence 9
      - 12.21 dB
 
-The model still misses the 99% target, by 2.2 points. Against the earlier
+The model missed the 99% target at these settings by 2.2 points. With the
+PMD estimate in the seed it acquires 99.94% (7.15). Against the earlier
 settings the lost bursts fall from 1,456 to 642, and those of the worst DGD
 decile from 788 to 405, so that decile still carries most of the losses.
 Frame sync was correct in every burst and no frequency error exceeded
@@ -1281,7 +1309,8 @@ following table, next to the earlier runs.
      - 1.83 dB
 
 The current settings gain 0.37 dB, but the penalty still misses the 1.0 dB
-target. At the crossing (18.45 dB) the effective SNR is 16.76 dB, so the
+target. With the PMD estimate in the seed ``model-penalty16`` gives 1.77 dB
+(7.15). At the crossing (18.45 dB) the effective SNR is 16.76 dB, so the
 floor accounts for 1.69 dB and a BER above the theory at the effective SNR
 for the other 0.22 dB. The 512-cycle bursts gain from the longer time for
 the taps to converge.
@@ -1792,6 +1821,16 @@ removes what is left. On seed 101 the trial took shift h in 154 bursts and
 left 48 with a clock phase more than a quarter symbol off, and one burst was
 lost to that cause.
 
+The trial score over the summed output power was compared with the score
+of each output on the full seed (``--trial-score 1``) only at P = 8, on
+2,000 bursts of seed 101 (``osd_stats -p 8 -n 2000 -s 101``). There the
+clock phase with the trial's shift is more than a quarter symbol off in 630
+bursts with the summed score and in 544 with the score of each output, and
+neither build acquires more than 5% at 7 dB, because 232 samples per
+polarization leave the clock line too weak. At P = 64 the summed score
+leaves 48 of the 4,000 bursts of seed 101 a quarter symbol off, and one of
+them is lost to it. The score of each output was not run at P = 64.
+
 The CMA schedule was swept again with the estimate in the seed, on 600 bursts
 of seed 106 (DGD up to half a symbol) and 200 bursts of seed 107 (half a
 symbol, even split), with the results of the following table
@@ -2017,6 +2056,51 @@ loops stable, and the scale adds three DP-16QAM bursts under rotation on
 seed 1 and about 0.4 dB of DP-QPSK effective SNR. The model has no
 divergence detection (8), so a loop beyond its margin shows as lost bursts.
 
+7.15 Sign-off with the PMD estimate
+-----------------------------------
+
+The sign-off targets were run on seeds 1 and 2 with the receiver of 6.1 before the loop changes of 7.14,
+which holds the PMD estimate of the timing unit in the seed, with
+``MODEL_THREADS=2`` on a shared machine. The results are given in the
+following table, each against its target in the requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target (seed)
+     - Result
+     - Requirement
+   * - ``model-stats`` (1)
+     - 19,852 of 20,000 acquired (99.26%), worst DGD decile 97.30%,
+       PASS
+     - 99% at 7 dB
+   * - ``model-stats16`` (1)
+     - 19,988 of 20,000 acquired (99.94%), worst DGD decile 99.85%, 12 lost to slips, PASS
+     - 99% at 14 dB
+   * - ``model-dgd`` (2)
+     - 935 of 1,000 (93.5%), 61 lost to the normal, FAIL
+     - stress case beyond the target's uniform DGD
+   * - ``model-penalty`` (1)
+     - 0.55 dB at BER 1e-3, PASS
+     - 0.6 dB
+   * - ``model-penalty16`` (1)
+     - 1.77 dB at BER 1e-3 (BER 5.87e-3, 2.88e-3, 1.31e-3, 5.55e-4, 2.21e-4 at 16 to 20 dB), FAIL
+     - 1.0 dB
+   * - ``model-tracking`` (1)
+     - 1,997 of 2,000 held (99.85%), 2 lost to the normal and 1 to the frequency at acquisition, no slip, PASS
+     - no loss of lock at 8 dB and 1 Mrad/s
+   * - ``model-tracking16`` (1)
+     - @TRK16@
+     - no loss of lock at 15 dB and 1 Mrad/s
+
+The tracking targets use bursts of 512 cycles rather than the 4,095 cycles
+of the top-level tracking test, so that 2,000 bursts fit a run. The rotation
+turns the state by about 1.3 rad over each burst, and the 2,000 bursts hold
+five times the payload of the 50 bursts of the top-level test. Runs of
+4,095 cycles on tuning seed 103 are given in 7.10. A burst counts as held
+only when it is also acquired, so the figures include the acquisition
+losses at 1 dB above the acquisition points.
+
 8. Limitations
 ==============
 
@@ -2034,6 +2118,13 @@ use them, and they use rotation only with ``--rotation``. Because
 divergence is not detected, a step beyond its loop margin shows as lost
 bursts and not as a re-seed. The trial's Farrow reads zeros outside the
 snapshot, which only touches lanes that are not scored.
+
+The PMD estimate, the filter table and the seed engine are bit exact, but
+the line entries come from the model's floating-point samples, and the
+normalization shift is the model's reading of the timing unit. The channel
+has first-order PMD only, so the seed's first-order filter is never tested
+against second-order PMD. The correction at the frequency offset (7.13) is
+a model study, which the specification does not hold.
 
 The carrier recovery section still gives ``T_NCO_VALID`` = 24 and the
 quadrant and noise cycles 24 to 27, and the microarchitecture gives window
