@@ -737,7 +737,10 @@ are given in the following table.
    * - default list
      - 42 of 47
      - the four listed failures, and ``monitor_freq`` with 36 of 39 bursts
-       within both frequency bounds (37 required)
+       within both frequency bounds (37 required). The third burst outside
+       (grant 20, 0.129 turns per symbol off) keeps the estimate of the
+       earlier design, which reported it without LOCKED, but is now reported
+       LOCKED with no slip. The reference model loses it.
 
 At P = 8 the long tests at the tracking points fail on the model receiver's
 own errors (the layout build's weaker DP-16QAM search, design-review R-13),
