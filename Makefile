@@ -15,7 +15,7 @@ JOBS       ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test venv clean mutants mutant-test
+.PHONY: all lint lint-verilator lint-slang elab test venv clean mutants mutant-test formal
 
 all: lint test elab
 
@@ -59,6 +59,15 @@ elab:
 	  OSD_P=$$p OSD_FLIST=$(RTL_F) OSD_STAT=$(BUILD)/elab/stat_p$$p.txt yosys -q -l $(BUILD)/elab/elab_p$$p.log -c syn/elab.tcl > /dev/null \
 	    || { tail -20 $(BUILD)/elab/elab_p$$p.log; exit 1; }; \
 	done
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Placeholder until the proofs land. It stands ahead of the included files,
+# so a formal rule in any of them replaces it.
+formal:
+	@echo "formal: not built"
+	@exit 1
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -39,24 +39,28 @@ P = 8 from the same sources.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs what the tests need (a Python environment with SciPy in
 `build/venv`) and runs that command as one `make -k -j8 -O`, so every target
 starts as soon as its inputs exist. The mutant copies need only the
 unmutated P = 8 testbenches, so they run while the P = 64 testbench is built
-and tested. Under `make -j` the C++ compiles of all Verilator builds share
-the job slots of that make. The tools are Verilator 5.052, slang, Yosys with
-read_slang and a C compiler. Tests listed in `dv/tests/known_failures.txt`
-are reported as KNOWN and do not fail the run. Every such test is a known
-issue below.
+and tested. When `test` and `coverage` run in one make, the P = 8 top-level
+list and the P = 8 unit tests run once, on the coverage builds, and their
+results count for both targets. Under `make -j` the C++ compiles of all
+Verilator builds share the job slots of that make. The tools are Verilator
+5.052 with `verilator_coverage`, slang, Yosys with read_slang and a C
+compiler. Tests listed in `dv/tests/known_failures.txt` are reported as
+KNOWN and do not fail the run. Every such test is a known issue below.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the product build (P = 64) and the layout build (P = 8), waivers with reasons in `rtl/lint/osd_waivers.vlt` |
 | `make elab` | Yosys on the layout build: no latch, no initial value, no loop, no undriven or multiply driven net |
 | `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update, carrier recovery), top-level default list at P = 64 and P = 8 |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of the test plan, from the P = 8 top-level default list and the P = 8 unit testbenches built with Verilator coverage; fails below 90% of the lines or of the branches, on a cover point never hit or on a stale exclusion (`dv/coverage/exclusions.txt`), unless listed as known; table and hit counts in `build/cov/summary.txt` |
+| `make formal` | SymbiYosys proofs; not built yet, so it fails with `formal: not built` |
 | `make mutants` | the 40 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
 | `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
 | `make test-pdl-long` | five runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at P = 64 (not in CI) |
