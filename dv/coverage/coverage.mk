@@ -63,11 +63,11 @@ $(eval $(call COV_UNIT,unit_stokes_solver,STK,,,test-unit-stokes-solver))
 # When one make runs both test and coverage, as CI does, the P = 8 runs of
 # test are the instrumented runs above, so no P = 8 test runs twice. The
 # plain P = 8 builds are still made for the mutant copies. Explicit rules
-# take the place of the pattern rules of tb.mk and the unit.mk files.
+# take the place of the pattern rules of tb.mk and the unit.mk files. The
+# solver bench has an explicit rule of its own, so it runs in both.
 ifneq ($(and $(filter test,$(MAKECMDGOALS)),$(filter coverage,$(MAKECMDGOALS))),)
 COV_SHARED := test-list-p8:top test-unit-carrier-p8:unit_carrier test-unit-freq-p8:unit_freq \
-              test-unit-tap-update-p8:unit_tap_update test-unit-stokes-p8:unit_stokes \
-              test-unit-stokes-solver:unit_stokes_solver
+              test-unit-tap-update-p8:unit_tap_update test-unit-stokes-p8:unit_stokes
 
 define COV_SHARE
 $(1): cov-$(2)
