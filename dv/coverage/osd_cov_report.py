@@ -57,7 +57,11 @@ def source_lines(fields):
 # Exclusions
 # -----------------------------------------------------------------------------
 def read_exclusions(path):
-    """Rows of 'file:first[-last] | kind | text | reason', and rules."""
+    """Rows of 'file:first[-last] | kind | text | reason', and rules.
+
+    The kind is line, branch, branch:ARM (one arm, as Verilator names it) or
+    all.
+    """
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
@@ -65,7 +69,7 @@ def read_exclusions(path):
             if not text or text.startswith("#"):
                 continue
             parts = [part.strip() for part in text.split(" | ")]
-            if len(parts) != 4 or parts[1] not in ("line", "branch", "all") or not parts[3]:
+            if len(parts) != 4 or not re.match(r"^(line|all|branch(:\w+)?)$", parts[1]) or not parts[3]:
                 raise ValueError("%s:%d: expected 'file:lines | kind | text | reason'" % (path, number))
             place, kind, fragment, reason = parts
             if place.startswith("rule:"):
@@ -93,9 +97,11 @@ def check_exclusion(row):
     return None
 
 
-def excluded(rows, name, line, kind):
+def excluded(rows, name, line, kind, arm=None):
+    """A kind of 'branch:arm' excludes one arm of the branches on its lines."""
+    kinds = (kind, "all", "%s:%s" % (kind, arm))
     return any("file" in r and r["file"] == name and r["first"] <= line <= r["last"]
-               and r["kind"] in (kind, "all") for r in rows)
+               and r["kind"] in kinds for r in rows)
 
 
 class Sources:
@@ -160,20 +166,20 @@ def measure(points, rows):
         units[name.split("/")[1]]["branch_excl"] += 1
     missed = []
 
-    def tally(name, line, kind, label, count):
+    def tally(name, line, kind, arm, count):
         unit = units[name.split("/")[1]]
-        if excluded(rows, name, line, kind):
+        if excluded(rows, name, line, kind, arm):
             unit[kind + "_excl"] += 1
             return
         unit[{"line": "lines", "branch": "branches"}[kind]] += 1
         unit[kind + "_hit"] += count > 0
         if count == 0:
-            missed.append((name, line, label))
+            missed.append((name, line, kind + (" " + arm if arm else "")))
 
     for (name, line), count in sorted(line_hits.items()):
-        tally(name, line, "line", "line", count)
+        tally(name, line, "line", None, count)
     for (name, line, _, arm), count in sorted(branches.items()):
-        tally(name, line, "branch", "branch " + (arm or ""), count)
+        tally(name, line, "branch", arm, count)
     return units, missed
 
 
