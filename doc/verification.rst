@@ -600,54 +600,317 @@ split at 3,000 statements (``TB_SPLIT``), and the code that runs once stays
 at ``-O0`` (``TB_OPT_SLOW``). The split keeps the build of the product size
 near that of ``-O0``, and the tests run 4 to 7 times faster than at ``-O0``.
 
-6. Cover points
-===============
+6. Coverage
+===========
 
-The following table gives the cover points that the tests must reach. Each
-is counted from the FIGURE lines and the logs.
+6.1 Code coverage
+-----------------
+
+``make coverage`` builds the top-level testbench and the unit testbenches of
+the Stokes estimator (solver and whole unit), the frequency estimator, the
+tap update and the carrier recovery at P = 8 with Verilator's line coverage
+(``--coverage-line``) and user coverage (``--coverage-user``). It runs the
+default list of ``dv/tb/tests.txt`` and the unit tests at ``TB_SEED`` 1,
+merges the databases with ``verilator_coverage`` and judges the result with
+``dv/coverage/osd_cov_report.py``. Each top-level test writes its own
+database, named after the test by ``osd_cov_database``. The report, a table
+per unit and the hit count of every cover point are written to
+``build/cov/summary.txt``, the uncovered lines and branches to
+``build/cov/missed.txt`` and annotated sources to ``build/cov/annotate``.
+
+P = 8 is measured because both builds elaborate the same statements. No
+generate branch of ``rtl/`` selects logic by P, and the only ones that
+depend on it are elaboration checks, so every line and branch of the
+product build exists at P = 8, where the builds are smaller and the tests
+run faster. A branch that only the product build could reach would have no
+coverage point at P = 8, and none was found.
+
+The figures count the points of files under ``rtl/`` only, so the
+testbenches and checker modules are left out. Verilator 5.052 gives two
+kinds of point, and they are counted as follows:
+
+* Lines are the source lines of every line and branch point. A line is
+  covered when a point that holds it was hit, as in the lcov output of
+  ``verilator_coverage``.
+* Branches are Verilator's branch points, the two arms of every ``if`` and
+  of every conditional operator. Case items are line points in Verilator
+  and count as lines.
+
+Points of one source position in several builds or parameter sets are
+added. The check fails below 90% of the lines or of the branches. It also
+fails when a run left no database or an exclusion no longer matches its
+source line.
+
+6.2 Exclusions
+--------------
+
+Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its reason.
+A row names a file, a line range, the kind of point and a text that must
+appear on its first line, so a row that no longer matches the source fails
+the check. The rule for arms ending in ``return`` is one row that applies to every
+file. The classes of exclusion are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Reason
+   * - arms ending in ``return``
+     - Verilator 5.052 increments the counter of an ``if``, ``else`` or
+       case arm after the arm's last statement, which a ``return`` skips,
+       so such an arm never counts even where it runs. These arms are not
+       measured.
+   * - constant functions
+     - functions evaluated only at elaboration, for parameters and
+       constant tables, never run in simulation
+   * - constant conditions
+     - an arm whose condition is fixed by parameters, among them the one
+       arm of the tap update that is taken at P = 64 only
+   * - unreachable defaults
+     - the default arm of a case whose selector can take no value outside
+       the listed items (a reset state register assigned only listed
+       states, or a full-range address or mode)
+
+6.3 Cover points
+----------------
+
+The cover points are covergroups and cover properties in checker modules
+bound into the design (``dv/coverage/osd_cov_*.sv``). They are built into
+the coverage builds only. ``osd_cov_tap`` is also bound into the tap-update
+unit testbench, so its re-seed and trial points count the unit cases as
+well. The report prints the hit count of each, and a cover point that is
+never hit fails the check unless it is listed in
+``dv/tests/known_failures.txt`` as ``cover:<name>``. The cover points are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counts
+     - Reached by
+   * - ``cg_report.cp_status``
+     - a report of each status 0 to 7
+     - status tests
+   * - ``cg_report.cp_fmt``
+     - a report of each format
+     - ``smoke``, ``qam_clean``
+   * - ``cg_report.cp_invalid``
+     - every invalid code in use (1, 3, 4 and 5)
+     - ``invalid``
+   * - ``cg_report.cp_locked`` to ``cp_freq_prior``
+     - a report with each flag set
+     - status tests, ``qam_same_onu``
+   * - ``cg_report.cp_reseeds``
+     - a report with and without re-seeds
+     - ``reseed``
+   * - ``cg_format_order.cp_order``
+     - received bursts back to back in each order of the two formats
+     - ``qam_mixed``
+   * - ``cg_trial.x_trial``
+     - trial outcome 0 or h for h = -1 and +1
+     - ``half_even``, ``half_skew``
+   * - ``osd_cov_tap.c_trial_unconfident``
+     - a trial seeded without a confident estimate
+     - ``low_conf``
+   * - ``cg_reseed.cp_cause``, ``cp_phase``, ``cp_stored``
+     - a re-seed started by a singular or a diverging response, in each
+       loop phase of each format, with and without a stored healthy
+       response
+     - ``reseed``, ``half_reseed``, tap-update unit cases
+   * - ``osd_cov_tap.c_reseed_*``
+     - a re-seed held off, disabled, aborted by a trial or handover, and
+       loaded before and within the payload
+     - as above
+   * - ``cg_cap_arm``, ``cg_cap_start``, ``cg_cap_filled``
+     - the capture buffer armed, started and filled in each selection
+       (next, ONU, tag, status)
+     - capture tests
+   * - ``osd_cov_capture.c_*``
+     - a status mismatch that re-arms, a full buffer, a cancel while
+       capturing, an arm and a read of a filled buffer
+     - capture tests
+   * - ``osd_cov_reports.c_slots_full``
+     - all 16 report slots reserved
+     - ``rpt_backpressure``
+   * - ``osd_cov_reports.c_access_after_reset``, ``c_reserve_after_reset``
+     - an APB access and a grant in the first two cycles after reset
+     - ``reset_mid``, ``half_reset``
+   * - ``osd_cov_reports.c_both_ctx_busy``
+     - both acquisition contexts busy
+     - ``collision_context``
+   * - ``osd_cov_reports.c_ctx_wait``, ``c_ctx_write``, ``c_pslverr``,
+       ``c_partial_strobe``
+     - context-table wait states and writes, PSLVERR, partial strobes
+     - ``registers``
+   * - ``osd_cov_reports.c_access_*``, ``c_write_burst_live``,
+       ``c_status_read_live``
+     - a register access completing while a burst is live, while both
+       contexts are busy, while a report beat is offered, in the cycle of a
+       grant reservation and in the cycle of a report fill
+     - register and capture tests under traffic
+   * - ``osd_cov_reports.c_ctx_write_back``
+     - a context-table access while a write-back is offered
+     - none yet
+   * - ``osd_cov_reports.c_cap_data_busy``, ``c_cap_data_read``
+     - a capture data read while capturing and a capture read while a burst
+       is live
+     - ``cap_read_busy``
+   * - ``osd_cov_reports.c_clear_measured``
+     - a counter clear in the cycle of a measured burst
+     - ``mon_clear_race``
+   * - ``osd_cov_reports.c_fill_both``, ``c_reserve_pop``
+     - a sequencer and a monitor fill in one cycle, and a reservation in the
+       cycle a report leaves
+     - none yet
+
+The test plan's other cover points have no counter. Each is reached by the
+stimulus of the test named in the following table, which checks its
+outcome.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Reached by
-   * - every report status 0 to 7
-     - status tests
-   * - every invalid code in use (1, 3, 4 and 5)
-     - ``invalid``
    * - start at every sub-block of a cycle at P = 64 and every sample phase at
        P = 8
      - ``min_spacing``
    * - partial first and last beats at several lane offsets
      - ``smoke`` and ``min_spacing``
-   * - all 16 report slots reserved
-     - ``rpt_backpressure``
-   * - grant and APB access in the first cycle after reset
-     - ``reset_mid``
-   * - APB wait states on the context table, PSLVERR, partial strobes
-     - ``registers``
    * - two bursts of one ONU within one write-back delay
      - ``same_onu``
    * - 20 dB power step between bursts
      - ``gain``
-   * - both acquisition contexts busy
-     - ``collision_context``
-   * - half-symbol shift of +1 and of -1 sample, principal states split and
-       on X or Y
-     - ``half_even``, ``half_skew``
    * - placement 15 to 16 symbols early and late
      - ``half_limits``
    * - reset between t0 + 138 and t0 + 171
      - ``half_reset``
    * - payload and preamble jobs in the Stokes solver together
      - ``half_solver``
-   * - DP-QPSK and DP-16QAM bursts back to back in both orders
-     - ``qam_mixed``
    * - DP-16QAM burst after a DP-QPSK burst of the same ONU, and a
        write-back forwarded into an armed grant
      - ``qam_same_onu``
    * - DP-16QAM LLRs at the burst's scale and at a fixed scale
      - ``qam_clean``
+
+6.4 Results
+-----------
+
+``make coverage`` was run at seed 1 on this tree, and the per-unit figures
+after the exclusions are given in the following table. The line and branch
+targets are met on the whole RTL. The Stokes estimator's lines are low
+because the generated PDL table has one case item per entry and the
+stimulus reaches only the entries of the PDL range of the tests (up to
+3 dB). The table is counted, because its entries are reachable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded lines, branches
+   * - burst_seq
+     - 612 of 629 (97.3%)
+     - 248 of 264 (93.9%)
+     - 3, 2
+   * - carrier
+     - 1,022 of 1,026 (99.6%)
+     - 170 of 172 (98.8%)
+     - 22, 22
+   * - common
+     - 11 of 11 (100%)
+     - 8 of 8 (100%)
+     - 30, 4
+   * - demapper
+     - 100 of 100 (100%)
+     - 25 of 25 (100%)
+     - 5, 5
+   * - freq
+     - 656 of 656 (100%)
+     - 57 of 57 (100%)
+     - 112, 11
+   * - frontend
+     - 207 of 218 (95.0%)
+     - 46 of 50 (92.0%)
+     - 21, 14
+   * - mimo
+     - 180 of 186 (96.8%)
+     - 28 of 29 (96.6%)
+     - 3, 1
+   * - monitor
+     - 674 of 680 (99.1%)
+     - 182 of 188 (96.8%)
+     - 3, 2
+   * - regfile
+     - 300 of 300 (100%)
+     - 72 of 72 (100%)
+     - 1, 0
+   * - stokes
+     - 1,168 of 1,465 (79.7%)
+     - 185 of 187 (98.9%)
+     - 19, 5
+   * - tap_update
+     - 809 of 817 (99.0%)
+     - 154 of 160 (96.2%)
+     - 8, 10
+   * - timing
+     - 317 of 323 (98.1%)
+     - 95 of 99 (96.0%)
+     - 3, 11
+   * - total
+     - 6,056 of 6,411 (94.5%)
+     - 1,270 of 1,311 (96.9%)
+     - 230, 87
+
+``osd_top`` holds no statement with a coverage point. Outside the PDL table
+the uncovered lines are mostly saturation arms of datapath clamps that the
+stimulus does not drive into, the sequencer's forwarding of a write-back
+into a live acquisition or around a register access to the context table,
+the equalizer's hold of a trial decision that arrives outside the first
+window cycle, and a payload Stokes estimate that arrives before the
+handover of its burst.
+
+Of the 88 cover points, 76 were hit. The 12 that were never hit are listed
+in ``dv/tests/known_failures.txt`` and reported as KNOWN, and they are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Missing stimulus
+   * - ``cg_report.cp_clk_fallback.set``
+     - a clock line weak enough for the context's clock phase
+   * - ``cg_reseed.cp_stored.none``
+     - a re-seed before the first healthy check of a burst
+   * - ``osd_cov_capture.c_cancel_capturing``
+     - a cancel while the capture buffer fills
+   * - ``osd_cov_reports.c_access_both_ctx``
+     - a register access while both acquisition contexts are busy
+   * - ``osd_cov_reports.c_access_reserve``
+     - a register access in the cycle of a slot reservation
+   * - ``osd_cov_reports.c_cap_data_read``
+     - a capture read while a burst is live
+   * - ``osd_cov_reports.c_ctx_write_back``
+     - a context-table access that meets a write-back
+   * - ``osd_cov_reports.c_fill_both``
+     - a sequencer and a monitor fill in one cycle
+   * - ``osd_cov_reports.c_reserve_pop``
+     - a reservation in the cycle a report leaves the queue
+   * - ``osd_cov_reports.c_status_read_live``
+     - a STATUS read while a burst window is live
+   * - ``osd_cov_tap.c_reseed_aborted``
+     - a re-seed match cut short by a trial seed or a handover
+   * - ``osd_cov_tap.c_reseed_load_preamble``
+     - a re-seed load before payload window cycle 32
+
+The P = 8 default list gives the same TEST, FIGURE and REPORT lines on the
+coverage build as on the plain build for all 46 tests at seed 1, since both
+are built with the same assertion and timing options. The coverage build
+takes about 1.6 times the CPU time of the plain build for the list (74 s
+against 47 s over all tests, both on a loaded host).
 
 7. Results
 ==========
