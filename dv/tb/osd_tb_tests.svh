@@ -1092,6 +1092,7 @@ task automatic run_test(string name);
     "qam_llr":            test_qam_llr();
     "gain_high":          test_gain_high();
     "gain_strong":        test_gain_strong();
+    "status_traffic":     test_status_traffic();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
