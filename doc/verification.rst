@@ -403,6 +403,15 @@ following table.
        every burst
      - as ``qam_clean`` and ``qam_mixed`` without the estimate bounds
      - BER of the RTL and of the model receiver per burst
+   * - ``status_traffic``
+     - 16 bursts of 48 cycles at 32-cycle guards, STATUS read back to back
+       through the train, a capture armed ahead of it and cancelled while
+       it fills
+     - all OK, no COLLISION flag, every STATUS read without wait state,
+       reserved bits zero and both levels at most 16, capture IDLE with
+       no symbols after the cancel, reads that see a live window and both
+       contexts busy
+     - STATUS reads, reads with a live window and with both contexts busy
    * - ``monitor_freq``
      - 40 bursts of 128 cycles at 32-cycle guards, Es/N0 7 to 20 dB, DGD
        up to half a symbol, PDL up to 3 dB
@@ -729,7 +738,7 @@ given in the following table.
    * - ``osd_cov_capture.c_*``
      - a status mismatch that re-arms, a full buffer, a cancel while
        capturing, an arm and a read of a filled buffer
-     - capture tests
+     - capture tests, ``status_traffic``
    * - ``osd_cov_reports.c_slots_full``
      - all 16 report slots reserved
      - ``rpt_backpressure``
@@ -748,7 +757,7 @@ given in the following table.
      - a register access completing while a burst is live, while both
        contexts are busy, while a report beat is offered, in the cycle of a
        grant reservation and in the cycle of a report fill
-     - register and capture tests under traffic
+     - ``status_traffic``, register and capture tests under traffic
    * - ``osd_cov_reports.c_ctx_write_back``
      - a context-table access while a write-back is offered
      - none yet
@@ -872,7 +881,7 @@ the equalizer's hold of a trial decision that arrives outside the first
 window cycle, and a payload Stokes estimate that arrives before the
 handover of its burst.
 
-Of the 88 cover points, 76 were hit. The 12 that were never hit are listed
+Of the 88 cover points, 80 were hit. The 8 that were never hit are listed
 in ``dv/tests/known_failures.txt`` and reported as KNOWN, and they are given
 in the following table.
 
@@ -885,12 +894,6 @@ in the following table.
      - a clock line weak enough for the context's clock phase
    * - ``cg_reseed.cp_stored.none``
      - a re-seed before the first healthy check of a burst
-   * - ``osd_cov_capture.c_cancel_capturing``
-     - a cancel while the capture buffer fills
-   * - ``osd_cov_reports.c_access_both_ctx``
-     - a register access while both acquisition contexts are busy
-   * - ``osd_cov_reports.c_access_reserve``
-     - a register access in the cycle of a slot reservation
    * - ``osd_cov_reports.c_cap_data_read``
      - a capture read while a burst is live
    * - ``osd_cov_reports.c_ctx_write_back``
@@ -899,15 +902,18 @@ in the following table.
      - a sequencer and a monitor fill in one cycle
    * - ``osd_cov_reports.c_reserve_pop``
      - a reservation in the cycle a report leaves the queue
-   * - ``osd_cov_reports.c_status_read_live``
-     - a STATUS read while a burst window is live
    * - ``osd_cov_tap.c_reseed_aborted``
      - a re-seed match cut short by a trial seed or a handover
    * - ``osd_cov_tap.c_reseed_load_preamble``
      - a re-seed load before payload window cycle 32
 
+The directed test ``status_traffic`` was added for the cover points of
+register accesses that meet traffic, and it reached four that no other test
+reached. It raised no line or branch figure.
+
 The P = 8 default list gives the same TEST, FIGURE and REPORT lines on the
-coverage build as on the plain build for all 46 tests at seed 1, since both
+coverage build as on the plain build for all 46 tests at seed 1 (before
+``status_traffic`` was added), since both
 are built with the same assertion and timing options. The coverage build
 takes about 1.6 times the CPU time of the plain build for the list (74 s
 against 47 s over all tests, both on a loaded host).

@@ -174,9 +174,9 @@ for that model only.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 42 of 46 at P = 64 and at P = 8 (`.ci/run`); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
+| Default top-level list | every test passes | 43 of 47 at P = 8 (`make coverage`); 42 of 46 at P = 64 (`.ci/run`, before `status_traffic` was added); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
 | Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
-| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.5% (6,056 of 6,411) and branches 96.9% (1,270 of 1,311) of `rtl/` at P = 8, after 230 line and 87 branch exclusions with their reasons; 76 of 88 cover points hit, the 12 others listed as known | `make coverage` |
+| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.5% (6,056 of 6,411) and branches 96.9% (1,270 of 1,311) of `rtl/` at P = 8, after 230 line and 87 branch exclusions with their reasons; 80 of 88 cover points hit, the 8 others listed as known | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: killed by the host's out-of-memory killer at 9.75 GB, 15 to 20 minutes after its start, while read_slang's process lowering was at process 6,063 of 6,912 (`proc_mux`); it never reached `synth` | `make synth` |
 
@@ -291,14 +291,15 @@ found by a probe or by reasoning, with its reason.
   elaborated by both linters.
 - Not built: formal proofs. `make formal` fails with `formal: not built`,
   so `.ci/run` ends with a non-zero status.
-- Cover points never hit (`make coverage`, seed 1): 12 of 88, each listed in
-  `dv/tests/known_failures.txt` as `cover:<name>`. Most are register
-  accesses that meet traffic in a given cycle (a slot reservation, both
-  acquisition contexts busy, a live burst window, a write-back to the
-  context table), and the others are a cancel while the capture buffer
-  fills, CLK_FALLBACK, a sequencer and a monitor fill in one cycle, and
-  three re-seed cases (no stored healthy response, a match cut short, a
-  load before the payload). No directed test has been added for them.
+- Cover points never hit (`make coverage`, seed 1): 8 of 88, each listed in
+  `dv/tests/known_failures.txt` as `cover:<name>`. They are a capture read
+  while a burst is live, a context-table access that meets a write-back,
+  a sequencer and a monitor fill in one cycle, a reservation in the cycle
+  a report leaves, CLK_FALLBACK, and three re-seed cases (no stored healthy
+  response, a match cut short, a load before the payload).
+- `status_traffic`, the directed test for register accesses during bursts,
+  was run at P = 8 only (`make coverage`, seed 1). Its first P = 64 run is
+  that of the next `.ci/run`.
 - Coverage is measured at P = 8 only. The lines of the Stokes estimator are
   at 79.7%, because the generated PDL table is counted entry by entry and
   the tests reach the entries up to 3 dB only.
