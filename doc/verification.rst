@@ -626,6 +626,12 @@ database, named after the test by ``osd_cov_database``. The report, a table
 per unit and the hit count of every cover point are written to
 ``build/cov/summary.txt``, the uncovered lines and branches to
 ``build/cov/missed.txt`` and annotated sources to ``build/cov/annotate``.
+When ``test`` and ``coverage`` run in one make, as in ``.ci/run``, the P = 8
+default list and the P = 8 unit tests (all but the Stokes solver bench) run
+on the coverage builds only, and their results count for ``test`` as well.
+The cover modules are read after the testbench sources, because Verilator
+5.052 no longer finds the testbench's mailbox class when a covergroup is
+read ahead of it.
 
 P = 8 is measured because both builds elaborate the same statements. No
 generate branch of ``rtl/`` selects logic by P, and the only ones that
