@@ -44,15 +44,17 @@ cov-top: $(MODEL_LIB) $(PYTHON)
 define COV_UNIT
 cov-$(1): $(PYTHON) $(3)
 	mkdir -p $(COV_DATA)
+	rm -f $(COV_DATA)/$(1).dat
 	+$$(COV_MAKE) $(2)_BUILD=$(COV_BUILD)/$(patsubst %_solver,%,$(1)) \
 	  $(2)_VFLAGS='$$($(2)_VFLAGS) $(COV_FLAGS)' $(4) \
 	  $(2)_RUNARGS='$$(call COV_RUNARGS,$(1))' $(5); \
 	  $$(call COV_STATUS,$(1))
 endef
 
-# The tap-update bench also reaches the re-seed cover points.
 $(eval $(call COV_UNIT,unit_carrier,CAR,,,test-unit-carrier-p8))
 $(eval $(call COV_UNIT,unit_freq,FRQ,,,test-unit-freq-p8))
+
+# The tap-update bench also reaches the re-seed cover points.
 $(eval $(call COV_UNIT,unit_tap_update,TAP,,TAP_RTL='$$(TAP_RTL) $(COV_DIR)/osd_cov_tap.sv',test-unit-tap-update-p8))
 $(eval $(call COV_UNIT,unit_stokes,STK,$(MODEL_LIB),,test-unit-stokes-p8))
 $(eval $(call COV_UNIT,unit_stokes_solver,STK,,,test-unit-stokes-solver))
