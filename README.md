@@ -97,6 +97,20 @@ Note that the two clean-clone runs do not compare directly. The later one
 shared four job slots among all compiles while other work kept the host's
 load near 20, and the earlier one started up to 16 compiles at once.
 
+Coverage adds one top-level build (the instrumented P = 8 testbench, about
+500 s of Verilator time on a loaded host) and five instrumented unit builds
+to CI. The P = 8 tests do not run twice, because with `test` and `coverage`
+in one make they run on the instrumented builds only. That build prints the
+same TEST, FIGURE and REPORT lines as the plain build for every test of the
+default list at seed 1 and takes about 1.6 times its CPU time (74 s against
+47 s for the list). The plain P = 8 builds are still made, so the mutant
+copies keep their compiler-cache hits. The run of the test command with
+coverage is given in the following table.
+
+| Measurement | Result |
+|---|---|
+| `.ci/run` of commit 7e8419a (coverage, formal placeholder) from a clean clone with an empty HOME, `nice`, shared host at a load of 27 to 49 | not finished within this measurement: started 07:57 UTC, still in the P = 64 build and the mutant stage (5 of 40 rows done) after 5,400 s. The instrumented P = 8 build ended at 5,023 s and the coverage report at 5,376 s (lines 93.8%, branches 96.1% with the exclusions of that commit, 78 checks passed and 12 KNOWN); the plain P = 8 build ended at 4,319 s and elab at 4,546 s. Lint, the unit tests at both sizes and the P = 8 list passed with their known failures, and `formal` failed as a placeholder. On this load the run misses the 30-minute aim and may pass the 120-minute limit |
+
 ## Features
 
 - Four 8-bit ADC lanes of 2P samples per cycle, per-lane DC removal, per-lane
