@@ -12,18 +12,18 @@
 // while it fills and must read IDLE with no symbols afterwards.
 task automatic test_status_traffic();
   /* verilator no_inline_task */
-  osd_tb_burst b;
-  longint      start;
-  longint      last;
-  logic [31:0] value;
-  bit          error;
-  int          waits;
-  int          reads = 0;
-  int          live = 0;
-  int          both = 0;
-  int          state;
-  int          count;
-  bit          cancelled = 1'b0;
+  osd_tb_burst        b;
+  longint             start;
+  longint             last;
+  logic        [31:0] value;
+  bit                 error;
+  int                 waits;
+  int                 reads = 0;
+  int                 live = 0;
+  int                 both = 0;
+  int                 state;
+  int                 count;
+  bit                 cancelled = 1'b0;
 
   setup_receiver();
   cap_arm(CAP_MODE_NEXT, 0, 0);
@@ -43,8 +43,8 @@ task automatic test_status_traffic();
     reads++;
     if (error || waits != 0 || value[31:21] != '0 || value[15:11] != '0 || value[7:5] != '0 ||
         value[4:0] > 16 || value[20:16] > 16)
-      osd_tb_log::error($sformatf("STATUS read %08h, error %0d, %0d wait states", value, error,
-                                  waits));
+      osd_tb_log::error($sformatf(
+                        "STATUS read %08h, error %0d, %0d wait states", value, error, waits));
     live += value[10];
     both += value[9:8] == 2'b11;
     if (!cancelled) begin
@@ -58,8 +58,9 @@ task automatic test_status_traffic();
   end
   if (!cancelled) osd_tb_log::error("the capture never reached CAPTURING");
   if (live == 0 || both == 0)
-    osd_tb_log::error($sformatf("no STATUS read saw a live window (%0d) or both contexts busy (%0d)",
-                                live, both));
+    osd_tb_log::error(
+        $sformatf("no STATUS read saw a live window (%0d) or both contexts busy (%0d)", live, both
+        ));
   figure($sformatf("status_reads=%0d live=%0d both_busy=%0d", reads, live, both));
 
   wait_done(2000);
