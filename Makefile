@@ -15,7 +15,7 @@ JOBS       ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test venv clean mutants mutant-test
+.PHONY: all lint lint-verilator lint-slang elab test venv clean mutants mutant-test formal
 
 all: lint test elab
 
@@ -61,6 +61,15 @@ elab:
 	done
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Placeholder until the proofs land. It stands ahead of the included files,
+# so a formal rule in any of them replaces it.
+formal:
+	@echo "formal: not built"
+	@exit 1
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 TEST_TARGETS :=
@@ -70,6 +79,7 @@ TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
 
 TEST_TARGETS += model-selftest
 

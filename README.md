@@ -39,24 +39,28 @@ P = 8 from the same sources.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs what the tests need (a Python environment with SciPy in
 `build/venv`) and runs that command as one `make -k -j8 -O`, so every target
 starts as soon as its inputs exist. The mutant copies need only the
 unmutated P = 8 testbenches, so they run while the P = 64 testbench is built
-and tested. Under `make -j` the C++ compiles of all Verilator builds share
-the job slots of that make. The tools are Verilator 5.052, slang, Yosys with
-read_slang and a C compiler. Tests listed in `dv/tests/known_failures.txt`
-are reported as KNOWN and do not fail the run. Every such test is a known
-issue below.
+and tested. When `test` and `coverage` run in one make, the P = 8 top-level
+list and the P = 8 unit tests run once, on the coverage builds, and their
+results count for both targets. Under `make -j` the C++ compiles of all
+Verilator builds share the job slots of that make. The tools are Verilator
+5.052 with `verilator_coverage`, slang, Yosys with read_slang and a C
+compiler. Tests listed in `dv/tests/known_failures.txt` are reported as
+KNOWN and do not fail the run. Every such test is a known issue below.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the product build (P = 64) and the layout build (P = 8), waivers with reasons in `rtl/lint/osd_waivers.vlt` |
 | `make elab` | Yosys on the layout build: no latch, no initial value, no loop, no undriven or multiply driven net |
 | `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update, carrier recovery), top-level default list at P = 64 and P = 8 |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of the test plan, from the P = 8 top-level default list and the P = 8 unit testbenches built with Verilator coverage; fails below 90% of the lines or of the branches, on a cover point never hit or on a stale exclusion (`dv/coverage/exclusions.txt`), unless listed as known; table and hit counts in `build/cov/summary.txt` |
+| `make formal` | SymbiYosys proofs; not built yet, so it fails with `formal: not built` |
 | `make mutants` | the 40 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
 | `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
 | `make test-pdl-long` | five runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at P = 64 (not in CI) |
@@ -92,6 +96,20 @@ better.
 Note that the two clean-clone runs do not compare directly. The later one
 shared four job slots among all compiles while other work kept the host's
 load near 20, and the earlier one started up to 16 compiles at once.
+
+Coverage adds one top-level build (the instrumented P = 8 testbench, about
+500 s of Verilator time on a loaded host) and five instrumented unit builds
+to CI. The P = 8 tests do not run twice, because with `test` and `coverage`
+in one make they run on the instrumented builds only. That build prints the
+same TEST, FIGURE and REPORT lines as the plain build for every test of the
+default list at seed 1 and takes about 1.6 times its CPU time (74 s against
+47 s for the list). The plain P = 8 builds are still made, so the mutant
+copies keep their compiler-cache hits. The run of the test command with
+coverage is given in the following table.
+
+| Measurement | Result |
+|---|---|
+| `.ci/run` of commit 7e8419a (coverage, formal placeholder) from a clean clone with an empty HOME, `nice`, shared host at a load of 27 to 49 | not finished within this measurement: started 07:57 UTC, still in the P = 64 build and the mutant stage (5 of 40 rows done) after 5,400 s. The instrumented P = 8 build ended at 5,023 s and the coverage report at 5,376 s (lines 93.8%, branches 96.1% with the exclusions of that commit, 78 checks passed and 12 KNOWN); the plain P = 8 build ended at 4,319 s and elab at 4,546 s. Lint, the unit tests at both sizes and the P = 8 list passed with their known failures, and `formal` failed as a placeholder. On this load the run misses the 30-minute aim and may pass the 120-minute limit |
 
 ## Features
 
@@ -170,8 +188,9 @@ for that model only.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 42 of 46 at P = 64 and at P = 8 (`.ci/run`); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
+| Default top-level list | every test passes | 43 of 47 at P = 8 (`make coverage`); 42 of 46 at P = 64 (`.ci/run`, before `status_traffic` was added); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
 | Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
+| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.5% (6,056 of 6,411) and branches 96.9% (1,270 of 1,311) of `rtl/` at P = 8, after 230 line and 87 branch exclusions with their reasons; 80 of 88 cover points hit, the 8 others listed as known | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: killed by the host's out-of-memory killer at 9.75 GB, 15 to 20 minutes after its start, while read_slang's process lowering was at process 6,063 of 6,912 (`proc_mux`); it never reached `synth` | `make synth` |
 
@@ -284,4 +303,20 @@ found by a probe or by reasoning, with its reason.
   No P = 64 cell count, area or slack exists.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
-- Not built: formal proofs and coverage targets.
+- Not built: formal proofs. `make formal` fails with `formal: not built`,
+  so `.ci/run` ends with a non-zero status.
+- Cover points never hit (`make coverage`, seed 1): 8 of 88, each listed in
+  `dv/tests/known_failures.txt` as `cover:<name>`. They are a capture read
+  while a burst is live, a context-table access that meets a write-back,
+  a sequencer and a monitor fill in one cycle, a reservation in the cycle
+  a report leaves, CLK_FALLBACK, and three re-seed cases (no stored healthy
+  response, a match cut short, a load before the payload).
+- `status_traffic`, the directed test for register accesses during bursts,
+  was run at P = 8 only (`make coverage`, seed 1). Its first P = 64 run is
+  that of the next `.ci/run`.
+- Coverage is measured at P = 8 only. The lines of the Stokes estimator are
+  at 79.7%, because the generated PDL table is counted entry by entry and
+  the tests reach the entries up to 3 dB only.
+- Verilator 5.052 does not count an `if`, `else` or case arm that ends in a
+  `return`, so such arms are excluded by one rule of
+  `dv/coverage/exclusions.txt` and are not measured.
