@@ -1556,6 +1556,10 @@ hold 19, 15 and 19 bursts in the first three runs at 3 dB PDL (effective SNR
 loops stable, and the scale adds three DP-16QAM bursts under rotation on
 seed 1 and about 0.4 dB of DP-QPSK effective SNR. The model has no
 divergence detection (8), so a loop beyond its margin shows as lost bursts.
+The scale also slows the preamble CMA by the estimate's reading, but the
+acquisition run of ``model-stats`` (seed 1, 20,000 bursts) gives 94.715%
+(18,943) with it, against 94.75% (18,950) before. ``model-stats16`` was not
+repeated.
 
 8. Limitations
 ==============
