@@ -1974,7 +1974,7 @@ following table, each against its target in the requirements.
      - 1,997 of 2,000 held (99.85%), 2 lost to the normal and 1 to the frequency at acquisition, no slip, PASS
      - no loss of lock at 8 dB and 1 Mrad/s
    * - ``model-tracking16`` (1)
-     - @TRK16@
+     - 2,000 of 2,000 held (100%), PASS
      - no loss of lock at 15 dB and 1 Mrad/s
 
 The tracking targets use bursts of 512 cycles rather than the 4,095 cycles
