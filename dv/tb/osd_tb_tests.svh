@@ -1092,6 +1092,19 @@ task automatic run_test(string name);
     "qam_llr":            test_qam_llr();
     "gain_high":          test_gain_high();
     "gain_strong":        test_gain_strong();
+    "pmd_even":           test_pmd_even();
+    "pmd_zero":           test_pmd_zero();
+    "pmd_pdl":            test_pmd_pdl();
+    "pmd_weak":           test_pmd_weak();
+    "pmd_offset":         test_pmd_offset();
+    "pmd_reseed":         test_pmd_reseed();
+    "pmd_solver":         test_pmd_solver();
+    "pmd_trunc":          test_pmd_trunc();
+    "pmd_reset":          test_pmd_reset();
+    "pmd_notrial":        test_pmd_notrial();
+    "pmd_decided":        test_pmd_decided();
+    "pmd_reset_early":    test_pmd_reset_early();
+    "pmd_collide":        test_pmd_collide();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

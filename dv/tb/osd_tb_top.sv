@@ -504,6 +504,7 @@ module osd_tb_top #(
   `include "osd_tb_qam.svh"
   `include "osd_tb_directed.svh"
   `include "osd_tb_mutdirected.svh"
+  `include "osd_tb_pmd.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
