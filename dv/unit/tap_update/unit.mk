@@ -36,3 +36,37 @@ test-unit-tap-update-p%: $(TAP_BUILD)/p%/Vosd_tap_update_tb | $(PYTHON)
 	  $(TAP_GRAD_LAT)
 
 .PRECIOUS: $(TAP_BUILD)/p%/Vosd_tap_update_tb
+
+# -----------------------------------------------------------------------------
+# PMD seed taps against the reference model's seed engine
+# -----------------------------------------------------------------------------
+TAP_PMD_BUILD := build/unit_tap_pmd
+TAP_PMD_MODEL := $(addprefix dv/model/,osd_model_math.c osd_model_gen.c osd_model_rx.c \
+                   osd_model_pmd.c)
+
+TEST_TARGETS += test-unit-tap-pmd
+MUTANT_BUILDS += $(TAP_PMD_BUILD)/p8/Vosd_tap_pmd_tb
+
+.PHONY: test-unit-tap-pmd
+
+test-unit-tap-pmd: test-unit-tap-pmd-p8 test-unit-tap-pmd-p64
+
+# The check calls the model through ctypes, so the model is built shared.
+$(TAP_PMD_BUILD)/libosd_model_ref.so: $(TAP_PMD_MODEL) dv/model/osd_model.h
+	mkdir -p $(dir $@)
+	$(CC) -O2 -std=gnu11 -fPIC -shared -Idv/model $(TAP_PMD_MODEL) -o $@ -lm -lpthread
+
+$(TAP_PMD_BUILD)/p%/Vosd_tap_pmd_tb: $(TAP_DIR)/osd_tap_pmd_tb.sv $(TAP_COMMON) $(TAP_RTL)
+	mkdir -p $(dir $@)
+	+verilator $(TAP_VFLAGS) $(TAP_BUILD_JOBS) -GP=$* --top-module osd_tap_pmd_tb -Mdir $(dir $@) \
+	  $(TAP_COMMON) $(TAP_RTL) $< -o $(notdir $@) > $(dir $@)build.log 2>&1 \
+	  || { tail -30 $(dir $@)build.log; exit 1; }
+
+test-unit-tap-pmd-p%: $(TAP_PMD_BUILD)/p%/Vosd_tap_pmd_tb $(TAP_PMD_BUILD)/libosd_model_ref.so \
+                      | $(PYTHON)
+	$< +log=$(TAP_PMD_BUILD)/p$*/tap_pmd.log +seed=$(TAP_SEED) $(TAP_RUNARGS) \
+	  > $(TAP_PMD_BUILD)/p$*/run.log 2>&1 || { tail -20 $(TAP_PMD_BUILD)/p$*/run.log; exit 1; }
+	$(PYTHON) $(TAP_DIR)/osd_tap_pmd_check.py $(TAP_PMD_BUILD)/libosd_model_ref.so \
+	  $(TAP_PMD_BUILD)/p$*/tap_pmd.log
+
+.PRECIOUS: $(TAP_PMD_BUILD)/p%/Vosd_tap_pmd_tb

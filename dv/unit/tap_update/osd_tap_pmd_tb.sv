@@ -1,0 +1,224 @@
+// =============================================================================
+// osd_tap_pmd_tb.sv : seed engine taps with first-order PMD
+// =============================================================================
+
+module osd_tap_pmd_tb #(
+    parameter int P = 64
+);
+
+  import osd_pkg::*;
+
+  localparam int GAP = 120;  // cycles between handovers
+  localparam int LOAD_WAIT = 40;
+  localparam int NCASE = 16;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and interfaces
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  always #1 clk = ~clk;
+
+  osd_cfg_if cfg ();
+  osd_handover_if hov ();
+  osd_samp_if #(
+      .P(P),
+      .W(SMP_W)
+  ) in_smp ();
+  osd_sym_if #(
+      .P(P),
+      .W(SYM_W)
+  ) eq ();
+  osd_err_if #(.P(P)) err ();
+  osd_reseed_if reseed ();
+  osd_tap_if taps ();
+  osd_evt_if evt ();
+  osd_trial_if trial ();
+
+  osd_tap_update #(
+      .P(P)
+  ) u_dut (
+      .clk   (clk),
+      .rst   (rst),
+      .cfg   (cfg.unit),
+      .hov   (hov.snk),
+      .in    (in_smp.snk),
+      .eq    (eq.snk),
+      .err   (err.snk),
+      .reseed(reseed.snk),
+      .trial (trial.tap),
+      .taps  (taps.src),
+      .evt   (evt.tap)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  // precomp: 0 identity at tap 4, 1 dispersion-like random taps, 2 taps near
+  // full scale so that A and D saturate
+  typedef struct {
+    string label;
+    int    confident;
+    int    tau;
+    int    line_weak;
+    int    p1;
+    int    p2;
+    int    p3;
+    int    precomp;
+  } case_t;
+
+  case_t cases[NCASE] = '{
+      '{"dgd0_identity", 1, 0, 0, 16384, 0, 0, 0},
+      '{"dgd0_precomp", 1, 0, 0, 0, 16384, 0, 1},
+      '{"half_plus_s2", 1, 128, 0, 0, 16384, 0, 1},
+      '{"half_minus_s2", 1, 128, 0, 0, -16384, 0, 1},
+      '{"half_plus_s3", 1, 128, 0, 0, 0, 16384, 1},
+      '{"half_minus_s3", 1, 128, 0, 0, 0, -16384, 1},
+      '{"half_plus_s1", 1, 128, 0, 16384, 0, 0, 1},
+      '{"half_minus_s1", 1, 128, 0, -16384, 0, 0, 1},
+      '{"quarter_oblique", 1, 64, 0, 9459, -9459, 9459, 1},
+      '{"entry1", 1, 1, 0, 0, 11585, 11585, 1},
+      '{"entry127", 1, 127, 0, 0, 11585, -11585, 1},
+      '{"tau_clamped", 1, 200, 0, 0, 16384, 0, 1},
+      '{"weak_half", 1, 128, 1, 0, 16384, 0, 1},
+      '{"low_conf_half", 0, 128, 0, 0, -16384, 0, 1},
+      '{"saturating", 1, 128, 0, 0, 16384, 0, 2},
+      '{"half_identity", 1, 128, 0, 0, 16384, 0, 0}
+  };
+
+  int log_file;
+  int seed_value = 1;
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  task automatic program_precomp(int kind);
+    for (int k = 0; k < NTAPS; k++) begin
+      int re = 0;
+      int im = 0;
+      case (kind)
+        0: re = (k == 4) ? 8192 : 0;
+        1: begin
+          re = (k == 4) ? rand_range(6000, 8000) : rand_range(-1500, 1500);
+          im = rand_range(-1500, 1500);
+        end
+        default: begin
+          re = rand_range(0, 1) ? 32767 : -32768;
+          im = rand_range(0, 1) ? 32767 : -32768;
+        end
+      endcase
+      cfg.cfg.precomp[k][0] = TAP_W'(re);
+      cfg.cfg.precomp[k][1] = TAP_W'(im);
+    end
+  endtask
+
+  // unitary seed matrix [[a, b], [-conj(b), conj(a)]] from random angles
+  task automatic random_matrix(output int a_re, output int a_im, output int b_re, output int b_im);
+    real theta = real'($urandom % 10000) / 10000.0 * 1.5707963;
+    real phi_a = real'($urandom % 10000) / 10000.0 * 6.2831853;
+    real phi_b = real'($urandom % 10000) / 10000.0 * 6.2831853;
+    a_re = int'($floor(16383.0 * $cos(theta) * $cos(phi_a) + 0.5));
+    a_im = int'($floor(16383.0 * $cos(theta) * $sin(phi_a) + 0.5));
+    b_re = int'($floor(16383.0 * $sin(theta) * $cos(phi_b) + 0.5));
+    b_im = int'($floor(16383.0 * $sin(theta) * $sin(phi_b) + 0.5));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  initial begin
+    string path = "tap_pmd.log";
+    int    epoch_live = 0;
+    void'($value$plusargs("log=%s", path));
+    void'($value$plusargs("seed=%d", seed_value));
+    void'($urandom(seed_value));
+    log_file = $fopen(path, "w");
+
+    cfg.cfg = '0;
+    cfg.cfg.cma_shift = 4'd8;
+    cfg.cfg.dd_shift = 4'd9;
+    cfg.cfg.singular_min = 16'h1000;
+    cfg.cfg.diverge_max = 16'hC000;
+    cfg.cfg.trial_enable = 1'b1;
+    cfg.cfg.rde_shift = 4'd9;
+    cfg.cfg.dd16_shift = 4'd9;
+    cfg.cfg.rde_cycles = 8'd8;
+    program_precomp(0);
+    hov.valid = 1'b0;
+    hov.sb = '0;
+    hov.acq = '0;
+    in_smp.valid = 1'b0;
+    in_smp.sb = '0;
+    eq.valid = 1'b0;
+    eq.sb = '0;
+    err.valid = 1'b0;
+    reseed.valid = 1'b0;
+    trial.seed_valid = 1'b0;
+    trial.gain = '0;
+    trial.clk_phase = '0;
+    repeat (8) @(negedge clk);
+    rst = 1'b0;
+    repeat (8) @(negedge clk);
+
+    foreach (cases[i]) begin
+      int a_re, a_im, b_re, b_im;
+      int waited = 0;
+      program_precomp(cases[i].precomp);
+      random_matrix(a_re, a_im, b_re, b_im);
+      repeat (GAP) @(negedge clk);
+
+      hov.valid = 1'b1;
+      hov.sb = '0;
+      hov.sb.active = 1'b1;
+      hov.sb.first = 1'b1;
+      hov.sb.length = LEN_W'(128);
+      hov.sb.epoch = EPOCH_W'(epoch_live);
+      hov.acq = '0;
+      hov.acq.confident = cases[i].confident[0];
+      hov.acq.a_re = JONES_W'(a_re);
+      hov.acq.a_im = JONES_W'(a_im);
+      hov.acq.b_re = JONES_W'(b_re);
+      hov.acq.b_im = JONES_W'(b_im);
+      hov.acq.pmd_tau = PMD_TAU_W'(cases[i].tau);
+      hov.acq.pmd_p1 = JONES_W'(cases[i].p1);
+      hov.acq.pmd_p2 = JONES_W'(cases[i].p2);
+      hov.acq.pmd_p3 = JONES_W'(cases[i].p3);
+      hov.acq.pmd_weak = cases[i].line_weak[0];
+      $fwrite(log_file, "CASE %s confident %0d a %0d %0d b %0d %0d tau %0d weak %0d p %0d %0d %0d",
+              cases[i].label, cases[i].confident, a_re, a_im, b_re, b_im, cases[i].tau,
+              cases[i].line_weak, cases[i].p1, cases[i].p2, cases[i].p3);
+      $fwrite(log_file, " precomp");
+      for (int k = 0; k < NTAPS; k++)
+        $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])),
+                int'($signed(cfg.cfg.precomp[k][1])));
+      $fwrite(log_file, "\n");
+      @(negedge clk);
+      hov.valid = 1'b0;
+
+      // first load after the handover, sampled at the falling edge; the
+      // period after the handover's own cycle counts as one
+      while (waited < LOAD_WAIT && !taps.load) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!taps.load) begin
+        $fwrite(log_file, "NOLOAD %s\n", cases[i].label);
+      end else begin
+        $fwrite(log_file, "LOAD %s after %0d epoch %0d taps", cases[i].label, waited + 1,
+                int'(taps.epoch));
+        for (int f = 0; f < NFILT; f++)
+          for (int k = 0; k < NTAPS; k++)
+            $fwrite(log_file, " %0d %0d", int'($signed(taps.re[f][k])),
+                    int'($signed(taps.im[f][k])));
+        $fwrite(log_file, "\n");
+        epoch_live = int'(taps.epoch);
+      end
+    end
+    repeat (GAP) @(negedge clk);
+    $fwrite(log_file, "END\n");
+    $fclose(log_file);
+    $finish;
+  end
+
+endmodule
