@@ -365,6 +365,91 @@ following table.
        solver together
      - as ``half_spacing``
      - as ``half_even``
+   * - ``pmd_even``
+     - six 128-cycle bursts with half a symbol of DGD split evenly, Omega
+       along +s2, -s2, +s3 and -s3, clock phase in either half, then a
+       clean burst
+     - as ``half_even``, and at least 95 % of the reports (rounded down)
+       give ``dgd`` within the bound of the interface specification (9.4)
+     - ``dgd`` error, clock phase, BER and re-seeds per burst
+   * - ``pmd_zero``
+     - four 128-cycle bursts without DGD, principal states on four axes,
+       both clock halves
+     - as ``pmd_even``
+     - as ``pmd_even``
+   * - ``pmd_pdl``
+     - four 128-cycle bursts at 3 dB PDL, three at half a symbol of DGD and
+       one at 0.3 symbol, Omega in the s2-s3 plane
+     - OK with LOCKED, BER at most 1e-3, latency exact
+     - as ``pmd_even``
+   * - ``pmd_weak``
+     - half-symbol bursts alternating with two bursts whose preamble
+       repeats one symbol (no clock line), then a half-symbol burst
+     - CLK_FALLBACK set exactly where the model finds the line weak, the
+       weak bursts LOW_CONF or SYNC_FAIL, the others as ``half_even``
+     - as ``pmd_even``
+   * - ``pmd_offset``
+     - four half-symbol bursts with an even split at +2 GHz and -2 GHz,
+       both halves and both signs of Omega
+     - as ``half_even``
+     - as ``pmd_even``
+   * - ``pmd_reseed``
+     - two 512-cycle half-symbol bursts (Omega in the s2-s3 plane, both
+       halves), each with a singular verdict forced near payload cycle 300
+     - OK, exactly one re-seed, no slip run, BER at most 1e-3 from payload
+       cycle 340, no re-seed in the clean burst that follows
+     - BER after the re-seed
+   * - ``pmd_solver``
+     - four 128-cycle half-symbol bursts at 32-cycle guards (solver at its
+       latest), the first two with a singular verdict forced 40 cycles
+       after their first LLR beat
+     - no COLLISION flag, one re-seed in each forced burst and none in the
+       others, BER at most 1e-3 (forced) and 1e-4
+     - as ``pmd_even``
+   * - ``pmd_trunc``
+     - two pairs of 48-cycle half-symbol bursts at the tightest spacing, the
+       first of each truncated at cycle 36, loss after two quiet
+       sub-blocks; in the second pair ``diverge_max`` is 0 from the
+       truncation until t0 + 170 of the next burst
+     - TRUNC on the first burst, the next burst OK with no re-seed in its
+       report, BER at most 1e-4
+     - re-seeds per burst
+   * - ``pmd_reset``
+     - four rounds: a half-symbol burst with an even split, reset 138, 153,
+       166 and 170 cycles after its t0 (trial start, trial loads, full
+       seeds, decision), then a grant and an ID read in the first cycle and
+       a half-symbol burst with the other sign of Omega
+     - as ``half_reset``
+     - cycles to acceptance
+   * - ``pmd_notrial``
+     - ``trial_enable`` clear, three pairs of 128-cycle bursts at 0.3
+       symbol of DGD and 32-cycle guards, ``diverge_max`` 0 for 28 cycles
+       up to t0 + 130, t0 + 145 and t0 + 158 of the second burst
+     - the second burst of each pair OK with LOCKED, no re-seed in its
+       report, BER at most 1e-4
+     - re-seeds per burst
+   * - ``pmd_decided``
+     - two rounds: a half-symbol burst with its trial, ``trial_enable``
+       cleared after its decision, a burst at 0.3 symbol of DGD along the
+       same axis, ``trial_enable`` set again after that burst's trial
+       start
+     - every burst as ``pmd_even`` (the burst without a trial must take the
+       seed of +Omega at shift 0)
+     - as ``pmd_even``
+   * - ``pmd_reset_early``
+     - reset in the payload of a 512-cycle half-symbol burst, grant in the
+       first cycle and a half-symbol burst whose window opens 12 cycles
+       after reset
+     - the later burst as ``half_even``, no assertion fails
+     - cycles to acceptance, t0
+   * - ``pmd_collide``
+     - two rounds: a half-symbol burst along +s2, then a 48-cycle burst at
+       0.3 symbol along -s2 and a clean 48-cycle burst started 52 or 56
+       cycles after it, inside its PMD estimate, loss after two quiet
+       sub-blocks
+     - all OK with LOCKED, BER at most 1e-4 (stale PMD fields in the middle
+       burst would leave 0.8 symbol of DGD)
+     - as ``pmd_even``
    * - ``payload_degenerate``
      - 512-cycle burst with a 45-degree Jones matrix whose payload data
        symbols are line-shaped from payload cycle 40 to 400 (pilots kept),

@@ -75,7 +75,8 @@ def parse(path, p):
                 b = int(w[1])
                 bursts[b] = dict(label=w[2], t0=int(w[3]), dgd=float(w[5]),
                                  psp=[float(w[6]), float(w[7]), float(w[8])], tau=float(w[9]),
-                                 esn0=float(w[10]), mode=int(w[11]))
+                                 esn0=float(w[10]), mode=int(w[11]),
+                                 model_weak=int(w[12]))
             elif w[0] == "start":
                 starts.append((int(w[1]), int(w[2])))
             elif w[0] == "live":
@@ -147,8 +148,8 @@ def main():
                 if tau_exp > TAU_TOL and angle_deg(p_rtl, pv_exp) > ANGLE_TOL_DEG:
                     problems.append("p %s off the model's by %.2f degree" % (
                         ["%.3f" % a for a in p_rtl], angle_deg(p_rtl, pv_exp)))
-        if v["mode"] == 2 and not weak_rtl:
-            problems.append("clock line of a point preamble judged strong")
+        if len(clk) == 1 and weak_rtl != v["model_weak"]:
+            problems.append("clk_weak %d, model %d" % (weak_rtl, v["model_weak"]))
         if problems:
             failed += 1
             print("FAIL %s: %s | %s" % (v["label"], "; ".join(problems), reference))

@@ -62,8 +62,8 @@ module osd_timing_pmd_tb #(
   // Burst plan: Es/N0, DGD, slow principal state, PDL, dispersion, mode
   // ---------------------------------------------------------------------------
   // frac moves the first symbol centre by a fraction of a sample, so the
-  // clock phase falls in either half. Mode 2 repeats one preamble symbol,
-  // which leaves no clock line.
+  // clock phase falls in either half. Mode 2 confines the preamble to a
+  // point in Stokes space.
   typedef struct {
     string label;
     real   esn0;
@@ -152,11 +152,11 @@ module osd_timing_pmd_tb #(
       if (plan[b].mode != 0) osd_model_set_mode(handle[b], plan[b].mode);
     end
     foreach (plan[b]) begin
-      $fwrite(log_file, "burst %0d %s %0d %0d %0.4f %0.4f %0.4f %0.4f %0.4f %0.1f %0d\n", b,
+      $fwrite(log_file, "burst %0d %s %0d %0d %0.4f %0.4f %0.4f %0.4f %0.4f %0.1f %0d %0d\n", b,
               plan[b].label, burst_start(b), b * 7 % NS, osd_model_true(handle[b], 7),
               osd_model_true(handle[b], 9), osd_model_true(handle[b], 10),
               osd_model_true(handle[b], 11), osd_model_true(handle[b], 2), plan[b].esn0,
-              plan[b].mode);
+              plan[b].mode, int'(osd_model_estimate(handle[b], 7)));
     end
     last_cycle = burst_start(NBURST - 1) + 2 * SPACING;
 

@@ -11,7 +11,7 @@ NTAPS = 9
 NFILT = 4
 HOV_OWN_JOB_LAT = 17
 TABLE_LAST = 128
-EPOCH_MOD = 1 << 8
+EPOCH_MOD = 1 << 4  # EPOCH_W
 
 IntRow = ctypes.c_int * 2
 Matrix = IntRow * 4

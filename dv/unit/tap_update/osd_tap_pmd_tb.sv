@@ -163,7 +163,8 @@ module osd_tap_pmd_tb #(
 
     foreach (cases[i]) begin
       int a_re, a_im, b_re, b_im;
-      int waited = 0;
+      int waited;
+      waited = 0;
       program_precomp(cases[i].precomp);
       random_matrix(a_re, a_im, b_re, b_im);
       repeat (GAP) @(negedge clk);
