@@ -383,10 +383,12 @@ following table.
      - OK with LOCKED, BER at most 1e-3, latency exact
      - as ``pmd_even``
    * - ``pmd_weak``
-     - half-symbol bursts alternating with two bursts whose preamble
-       repeats one symbol (no clock line), then a half-symbol burst
-     - CLK_FALLBACK set exactly where the model finds the line weak, the
-       weak bursts LOW_CONF or SYNC_FAIL, the others as ``half_even``
+     - six 128-cycle bursts at half a symbol of DGD (one at 0.3 symbol), the
+       second with a preamble confined to a point, the third and fourth
+       with ``clk_line_min`` at 0xFFFF, so that every line is weak
+     - CLK_FALLBACK on the third and fourth, elsewhere exactly where the
+       model finds the line weak, the last two bursts as ``half_even``
+       (Omega = 0 must not outlast the weak bursts)
      - as ``pmd_even``
    * - ``pmd_offset``
      - four half-symbol bursts with an even split at +2 GHz and -2 GHz,
@@ -401,15 +403,15 @@ following table.
      - BER after the re-seed
    * - ``pmd_solver``
      - four 128-cycle half-symbol bursts at 32-cycle guards (solver at its
-       latest), the first two with a singular verdict forced 40 cycles
-       after their first LLR beat
+       latest), the first two with a singular verdict forced from their
+       first LLR beat
      - no COLLISION flag, one re-seed in each forced burst and none in the
        others, BER at most 1e-3 (forced) and 1e-4
      - as ``pmd_even``
    * - ``pmd_trunc``
      - two pairs of 48-cycle half-symbol bursts at the tightest spacing, the
-       first of each truncated at cycle 36, loss after two quiet
-       sub-blocks; in the second pair ``diverge_max`` is 0 from the
+       first of each truncated at cycle 36 and lost after two quiet
+       sub-blocks. In the second pair ``diverge_max`` is 0 from the
        truncation until t0 + 170 of the next burst
      - TRUNC on the first burst, the next burst OK with no re-seed in its
        report, BER at most 1e-4
@@ -429,22 +431,23 @@ following table.
        report, BER at most 1e-4
      - re-seeds per burst
    * - ``pmd_decided``
-     - two rounds: a half-symbol burst with its trial, ``trial_enable``
-       cleared after its decision, a burst at 0.3 symbol of DGD along the
-       same axis, ``trial_enable`` set again after that burst's trial
-       start
+     - three rounds of a half-symbol burst with its trial and a burst at
+       0.3 symbol of DGD along the same axis. In the first two
+       ``trial_enable`` is cleared between the decision and the second
+       burst's trial start. In the third the second burst follows after a
+       16-cycle guard, so its trial is skipped
      - every burst as ``pmd_even`` (the burst without a trial must take the
        seed of +Omega at shift 0)
      - as ``pmd_even``
    * - ``pmd_reset_early``
      - reset in the payload of a 512-cycle half-symbol burst, grant in the
-       first cycle and a half-symbol burst whose window opens 12 cycles
-       after reset
+       first cycle and a half-symbol burst whose window opens 18 cycles
+       after reset, the earliest that the grant rules allow
      - the later burst as ``half_even``, no assertion fails
      - cycles to acceptance, t0
    * - ``pmd_collide``
      - two rounds: a half-symbol burst along +s2, then a 48-cycle burst at
-       0.3 symbol along -s2 and a clean 48-cycle burst started 52 or 56
+       0.3 symbol along -s2 and a clean 48-cycle burst started 56 or 64
        cycles after it, inside its PMD estimate, loss after two quiet
        sub-blocks
      - all OK with LOCKED, BER at most 1e-4 (stale PMD fields in the middle

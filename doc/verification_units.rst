@@ -36,6 +36,15 @@ The benches are listed in the following table.
      - ``osd_tap_update``
      - bench with an equalizer model and a behavioural error path
      - seed, trial, gradient and re-seed rules
+   * - ``test-unit-tap-pmd``
+     - ``osd_tap_update``
+     - handovers with PMD fields and no full-seed request
+     - the model's seed engine and filter table (``osd_pmd_seed_engine``)
+   * - ``test-unit-pmd``
+     - ``osd_timing``
+     - C reference model over DPI-C, one burst per 150 cycles
+     - the model's estimator (``osd_pmd_estimate_exact``) on the line
+       components of the captured clock window
    * - ``test-unit-carrier``
      - ``osd_carrier``
      - ``osd_carrier_ref.py gen``, derotated equalizer output
@@ -542,7 +551,42 @@ Symbols within 2 LSB of a 16QAM decision boundary are left out of the
 ``err`` check, because the unit's decision on them depends on rounding
 inside the derotation.
 
-5. Running
+5. PMD seed and estimate
+========================
+
+5.1 Seed taps
+-------------
+
+The seed bench gives the tap update one handover every 120 cycles, with no
+trial and no full-seed request, so the handover builds its own seed and
+loads the plus buffer. Each case sets the seed matrix (a random unitary
+matrix, or the identity when ``confident`` is low), ``pmd_tau``, the
+principal state, ``pmd_weak`` and the pre-compensation. The cases cover
+table entries 0, 1, 64, 127 and 128, a ``pmd_tau`` of 200 (clamped to 128),
+both signs of p on each axis and one oblique p, a weak estimate, a low
+confidence seed, the identity pre-compensation and taps near full scale
+that saturate A and D. The check takes the 36 loaded taps bit-exactly from
+the model's seed engine, the load 17 cycles after ``hov.valid`` and one
+epoch step per load.
+
+5.2 Estimate
+------------
+
+The estimate bench drives the timing unit's live bus from the model (front-end
+LSB a quarter ADC LSB) and its ``acq`` port as the sequencer does, with
+fourteen 48-cycle bursts at 150-cycle spacing. They cover DGD 0, an eighth,
+a quarter, 0.4 and half a symbol, principal states on each axis with both
+signs and in oblique directions, both clock halves, 340 ps/nm of
+dispersion, 3 dB PDL, Es/N0 7 dB and a preamble confined to a point. The
+checker forms C0 to C3 from the logged window samples and calls the model's
+estimator with the unit's own clock phase. It requires ``pmd_valid`` at
+t0 + 70 with the job's context, ``pmd_weak`` equal to ``clk_weak`` and
+``clk_weak`` equal to the model's verdict, the fallback fields when weak,
+and otherwise ``pmd_tau`` within 2 LSB of the model, abs(p) within 2 % of
+one and p within 1.5 degrees of the model's direction (not judged below
+3 LSB of DGD).
+
+6. Running
 ==========
 
 Each target builds both sizes into ``build/unit_<unit>/p8`` and
@@ -551,7 +595,7 @@ Each target builds both sizes into ``build/unit_<unit>/p8`` and
 a unit's RTL can be run with the same bench. ``TAP_GRAD_LAT`` gives the tap
 update's cycles from an accepted source to its tap write (7 by default).
 
-6. Results
+7. Results
 ==========
 
 The results below were measured with the default seed of every bench (1).

@@ -17,6 +17,9 @@ localparam int PMD_TRIAL_DECIDE = 169;
 // end of the stale-verdict window against the next burst's t0, after the
 // previous burst's last check result and before the next burst's first
 localparam int PMD_STALE_END = 170;
+// a grant accepted in the first cycle after reset may open its window 16
+// cycles later, and the first cycle after reset has time base 1
+localparam int PMD_EARLIEST_WINDOW = 18;
 
 // dgd bound of the monitor in symbols, per build
 function automatic real pmd_dgd_bound();
@@ -236,41 +239,48 @@ endtask
 // ---------------------------------------------------------------------------
 // Weak clock lines: the estimate falls back to Omega = 0
 // ---------------------------------------------------------------------------
-// A point preamble (one symbol repeated) has no clock line. The burst is
-// LOW_CONF, and CLK_FALLBACK must follow the model's verdict. The half-symbol
-// bursts around it must keep their own Omega.
+// With clk_line_min at its maximum every line is weak, because rho cannot
+// reach one, so both bursts of that stretch must report CLK_FALLBACK. A
+// point preamble follows the model's verdict, and the half-symbol bursts
+// around the stretch must keep their own Omega.
+localparam logic [31:0] TIM_CFG_WEAK = 32'h0008_FFFF;
+localparam logic [31:0] TIM_CFG_RESET = 32'h0008_0400;
+localparam int PMD_CFG_AT = 60;  // cycles after the previous t0
+
 task automatic test_pmd_weak();
   /* verilator no_inline_task */
-  osd_tb_burst b;
-  osd_tb_burst dark[2];
+  osd_tb_burst b[6];
   longint      w;
+  real         dgd[6] = '{HALF_DGD, HALF_DGD, PMD_DGD_OFF, HALF_DGD, HALF_DGD, HALF_DGD};
   setup_receiver();
   w = now() + 100;
-  for (int i = 0; i < 2; i++) begin
-    b = pmd_burst(195 + 2 * i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD,
-                  0.0, i[0] ? -1.0 : 1.0, 0.0, i[0]);
-    send(b);
-    w = next_window(b, 60);
-    dark[i] = pmd_burst(196 + 2 * i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS),
-                        i[0] ? HALF_DGD : PMD_DGD_OFF, 0.0, 1.0, 0.0, ~i[0]);
-    expect_status(dark[i], ALLOW_LOWC | ALLOW_SYNC);
-    dark[i].mode = PMD_MODE_POINT;
-    osd_model_set_mode(dark[i].h, dark[i].mode);
-    send(dark[i]);
-    w = next_window(dark[i], 60);
+  foreach (b[i]) begin
+    b[i] = pmd_burst(195 + i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), dgd[i],
+                     0.0, i[0] ? -1.0 : 1.0, 0.0, i[1]);
+    if (i >= 1 && i <= 3) expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+    send(b[i]);
+    w = next_window(b[i], 60);
   end
-  b = pmd_burst(199, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD, 0.0, 0.0,
-                1.0, 1'b0);
-  send(b);
-  w = next_window(b, 60);
+  b[1].mode = PMD_MODE_POINT;
+  osd_model_set_mode(b[1].h, b[1].mode);
+  pmd_wait_until(pmd_t0(b[1]) + PMD_CFG_AT);
+  reg_write(12'h028, TIM_CFG_WEAK);
+  pmd_wait_until(pmd_t0(b[3]) + PMD_CFG_AT);
+  reg_write(12'h028, TIM_CFG_RESET);
   wait_done(w - now() + 2000);
-  foreach (dark[i]) begin
-    pmd_fallback_check(dark[i]);
-    if (dark[i].reported && !dark[i].predict_clock_weak())
-      osd_tb_log::error($sformatf("%s: the model finds the clock line of a point preamble",
-                                  dark[i].name()));
+  pmd_fallback_check(b[0]);
+  pmd_fallback_check(b[1]);
+  pmd_fallback_check(b[4]);
+  pmd_fallback_check(b[5]);
+  for (int i = 2; i <= 3; i++) begin
+    if (b[i].reported && osd_tb_report_checker::has_data(b[i].report) &&
+        !b[i].report.flags[FLAG_CLK_FBK])
+      osd_tb_log::error($sformatf(
+                        "%s no CLK_FALLBACK with clk_line_min 0xFFFF (flags %08b)",
+                        b[i].name(),
+                        b[i].report.flags
+                        ));
   end
-  foreach (grants[i]) if (grants[i].allow == ALLOW_OK) pmd_fallback_check(grants[i]);
   pmd_figures();
   summarize_llr();
 endtask
@@ -355,7 +365,7 @@ endtask
 // 128-cycle bursts at the minimum guard keep a payload window of each burst
 // in the solver when the next preamble job enters, so the Stokes result and
 // the full seed come at their latest. The first two bursts are re-seeded.
-localparam int PMD_SOLVER_FORCE = 40;  // cycles after the first LLR beat
+localparam int PMD_SOLVER_FORCE = 0;  // cycles after the first LLR beat
 
 task automatic test_pmd_solver();
   /* verilator no_inline_task */
@@ -503,27 +513,34 @@ endtask
 // ---------------------------------------------------------------------------
 // A burst without a trial after one that decided
 // ---------------------------------------------------------------------------
-// Each half-symbol burst is followed by one at 0.3 symbol of DGD with
-// trial_enable cleared between them. The second must take the plus seed at
-// shift 0, since the minus seed would leave twice its DGD.
+// Each half-symbol burst is followed by one at 0.3 symbol of DGD along the
+// same axis, which must take the plus seed at shift 0, since the minus seed
+// would leave twice its DGD. In the first two rounds trial_enable is cleared
+// between them. In the third the second burst follows after a 16-cycle
+// guard, so the first window is still in the delay line at its t0 + 135 and
+// its trial is skipped.
+localparam int PMD_SHORT_GUARD = 16;
+
 task automatic test_pmd_decided();
   /* verilator no_inline_task */
-  osd_tb_burst a[2];
-  osd_tb_burst b[2];
+  osd_tb_burst a[3];
+  osd_tb_burst b[3];
   longint      w;
   setup_receiver();
+  reg_write(12'h024, 32'h0002_0202);
   w = now() + 100;
   foreach (a[i]) begin
-    a[i] = pmd_burst(226 + 2 * i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS),
-                     HALF_DGD, 0.0, 1.0, 0.0, i[0]);
+    a[i] = pmd_burst(226 + 2 * i, w, (i < 2) ? 8 : 2, 128, (w + i / 2) * NS +
+                     osd_tb_rand::range(0, (i < 2) ? 3 * NS : NS - 1), HALF_DGD, 0.0, 1.0, 0.0,
+                     i[0]);
     send(a[i]);
-    w = next_window(a[i], 60);
+    w = next_window(a[i], (i < 2) ? 60 : PMD_SHORT_GUARD);
     b[i] = pmd_burst(227 + 2 * i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS),
                      PMD_DGD_OFF, 0.0, 1.0, 0.0, ~i[0]);
     send(b[i]);
     w = next_window(b[i], 200);
   end
-  foreach (a[i]) begin
+  for (int i = 0; i < 2; i++) begin
     pmd_wait_until(pmd_t0(a[i]) + PMD_TRIAL_DECIDE + 8);
     pmd_set_trial(1'b0);
     pmd_wait_until(pmd_t0(b[i]) + PMD_TRIAL_START + 8);
@@ -551,11 +568,12 @@ task automatic test_pmd_reset_early();
   send(b);
   for (int k = 0; k < 6000 && !b.llr_started; k++) @(posedge clk);
   repeat (100) @(posedge clk);
-  post = new_grant(233, 12, 4, 128);
+  post = new_grant(233, PMD_EARLIEST_WINDOW, 4, 128);
   expect_clean(post);
   reset_with_grant(post, grant_wait);
   setup_receiver();
-  add_burst(post, 14 * NS + osd_tb_rand::range(0, NS - 1), HIGH_ESN0, 0.0, 1'b0, HALF_DGD,
+  add_burst(post, (PMD_EARLIEST_WINDOW + 2) * NS + osd_tb_rand::range(0, NS - 1), HIGH_ESN0, 0.0,
+            1'b0, HALF_DGD,
             osd_tb_rand::uniform(0.2, 0.8));
   osd_model_set_psp(post.h, 0.0, -1.0, 0.0);
   post.psp              = PSP_EVEN;
@@ -571,11 +589,12 @@ endtask
 // Starts closer than the PMD estimate: the first burst keeps Omega = 0
 // ---------------------------------------------------------------------------
 // A half-symbol burst along +s2 comes first, so stale PMD fields in the next
-// burst (0.3 symbol along -s2) would leave 0.8 symbol. The second burst of
-// each pair starts 52 or 56 cycles after it, inside its PMD estimate.
+// burst (0.3 symbol along -s2) would leave 0.8 symbol. The third burst of
+// each round starts 56 or 64 cycles after it, inside its PMD estimate and
+// as close as the overlap rule for grants allows at P = 8.
 task automatic test_pmd_collide();
   /* verilator no_inline_task */
-  int          spacing[2] = '{52, 56};
+  int          spacing[2] = '{56, 64};
   osd_tb_burst b;
   osd_tb_burst a;
   longint      w;
