@@ -622,3 +622,60 @@ task automatic test_pmd_collide();
   pmd_figures();
   summarize_llr();
 endtask
+
+// ---------------------------------------------------------------------------
+// Low-confidence seed with Omega = 0, then a re-seed from the payload
+// ---------------------------------------------------------------------------
+// A line-confined preamble gives the identity seed, and its DGD of 0.05
+// symbol gives table entry 0 or close to it, so the seed's cross paths are
+// empty. CMA builds them, and the singular verdict forced near payload
+// cycle 300 re-seeds from a confident payload estimate, which must land the
+// cross paths where the healthy taps hold them.
+localparam int PMD_MODE_LINE = 1;
+
+task automatic test_pmd_lowconf();
+  /* verilator no_inline_task */
+  osd_tb_burst b[2];
+  osd_tb_burst after;
+  longint      w;
+  setup_receiver();
+  w = now() + 100;
+  foreach (b[i]) begin
+    b[i] = pmd_burst(240 + i, w, 8, 512, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), 0.05, 0.0,
+                     1.0, 0.0, i[0]);
+    set_jones(b[i], 0.7071, 0.0, 0.3536, 0.6124);
+    expect_status(b[i], ALLOW_LOWC);
+    b[i].check_ber = 1'b1;
+    b[i].max_ber = 1.0;
+    b[i].late_from = (PMD_RESEED_AT + 40) * P;
+    b[i].mode = PMD_MODE_LINE;
+    osd_model_set_mode(b[i].h, b[i].mode);
+    send(b[i]);
+    w = next_window(b[i], 300);
+  end
+  after = clean_burst(242, w, 64);
+  send(after);
+  foreach (b[i]) begin
+    for (int k = 0; k < 6000 && !b[i].llr_started; k++) @(posedge clk);
+    repeat (PMD_RESEED_AT) @(posedge clk);
+    force_singular(PMD_FORCE_CYCLES);
+  end
+  wait_done(next_window(after, 0) - now() + 2000);
+  foreach (b[i]) begin
+    if (!b[i].reported) continue;
+    if (!b[i].report.flags[FLAG_LOW_CONF])
+      osd_tb_log::error($sformatf("%s without LOW_CONF (flags %08b)", b[i].name(),
+                                  b[i].report.flags));
+    check_single_reseed(b[i]);
+    if (b[i].late_ber() > RESEED_BER_MAX)
+      osd_tb_log::error($sformatf(
+                        "%s BER %0.2e after the re-seed, above %0.1e",
+                        b[i].name(),
+                        b[i].late_ber(),
+                        RESEED_BER_MAX
+                        ));
+    figure($sformatf("%0d ber_after_reseed=%0.2e", i, b[i].late_ber()));
+  end
+  pmd_figures();
+  summarize_llr();
+endtask

@@ -1105,6 +1105,7 @@ task automatic run_test(string name);
     "pmd_decided":        test_pmd_decided();
     "pmd_reset_early":    test_pmd_reset_early();
     "pmd_collide":        test_pmd_collide();
+    "pmd_lowconf":        test_pmd_lowconf();
     default:              osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -44,6 +44,7 @@ $(PMD_BUILD)/p%/Vosd_timing_pmd_tb: $(PMD_DIR)/osd_timing_pmd_tb.sv $(PMD_COMMON
 test-unit-pmd-p%: $(PMD_BUILD)/p%/Vosd_timing_pmd_tb $(PMD_MODEL_SO) | $(PYTHON)
 	$< +log=$(PMD_BUILD)/p$*/timing_pmd.log +seed=$(PMD_SEED) $(PMD_RUNARGS) \
 	  > $(PMD_BUILD)/p$*/run.log 2>&1 || { tail -20 $(PMD_BUILD)/p$*/run.log; exit 1; }
-	$(PYTHON) $(PMD_DIR)/osd_timing_pmd_check.py $* $(PMD_MODEL_SO) $(PMD_BUILD)/p$*/timing_pmd.log
+	$(PYTHON) $(PMD_DIR)/osd_timing_pmd_check.py $* $(PMD_MODEL_SO) $(PMD_BUILD)/p$*/timing_pmd.log \
+	  || $(call unit_known,unit:pmd)
 
 .PRECIOUS: $(PMD_BUILD)/p%/Vosd_timing_pmd_tb

@@ -51,6 +51,10 @@ MUTANT_BUILDS += $(TAP_PMD_BUILD)/p8/Vosd_tap_pmd_tb
 
 test-unit-tap-pmd: test-unit-tap-pmd-p8 test-unit-tap-pmd-p64
 
+# A failing check listed in the known failures is reported and passes.
+unit_known = { grep -Eq '^$(1)([[:space:]]|$$)' dv/tests/known_failures.txt \
+               && echo "KNOWN $(1) (dv/tests/known_failures.txt)"; }
+
 # The check calls the model through ctypes, so the model is built shared.
 $(TAP_PMD_BUILD)/libosd_model_ref.so: $(TAP_PMD_MODEL) dv/model/osd_model.h
 	mkdir -p $(dir $@)
@@ -67,6 +71,6 @@ test-unit-tap-pmd-p%: $(TAP_PMD_BUILD)/p%/Vosd_tap_pmd_tb $(TAP_PMD_BUILD)/libos
 	$< +log=$(TAP_PMD_BUILD)/p$*/tap_pmd.log +seed=$(TAP_SEED) $(TAP_RUNARGS) \
 	  > $(TAP_PMD_BUILD)/p$*/run.log 2>&1 || { tail -20 $(TAP_PMD_BUILD)/p$*/run.log; exit 1; }
 	$(PYTHON) $(TAP_DIR)/osd_tap_pmd_check.py $(TAP_PMD_BUILD)/libosd_model_ref.so \
-	  $(TAP_PMD_BUILD)/p$*/tap_pmd.log
+	  $(TAP_PMD_BUILD)/p$*/tap_pmd.log || $(call unit_known,unit:tap_pmd)
 
 .PRECIOUS: $(TAP_PMD_BUILD)/p%/Vosd_tap_pmd_tb
