@@ -453,6 +453,13 @@ following table.
      - all OK with LOCKED, BER at most 1e-4 (stale PMD fields in the middle
        burst would leave 0.8 symbol of DGD)
      - as ``pmd_even``
+   * - ``pmd_lowconf``
+     - two 512-cycle bursts with a line-confined preamble (identity seed),
+       0.05 symbol of DGD and a 45-degree Jones matrix, singular verdict
+       forced near payload cycle 300, then a clean burst
+     - LOW_CONF, exactly one re-seed, no slip run, BER at most 1e-3 from
+       payload cycle 340
+     - BER after the re-seed
    * - ``payload_degenerate``
      - 512-cycle burst with a 45-degree Jones matrix whose payload data
        symbols are line-shaped from payload cycle 40 to 400 (pilots kept),

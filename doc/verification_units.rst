@@ -595,6 +595,10 @@ Each target builds both sizes into ``build/unit_<unit>/p8`` and
 a unit's RTL can be run with the same bench. ``TAP_GRAD_LAT`` gives the tap
 update's cycles from an accepted source to its tap write (7 by default).
 
+The PMD targets report a failed check as known, and succeed, when
+``dv/tests/known_failures.txt`` holds a line for ``unit:tap_pmd`` or
+``unit:pmd``.
+
 7. Results
 ==========
 
