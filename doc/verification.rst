@@ -440,9 +440,10 @@ following table.
        seed of +Omega at shift 0)
      - as ``pmd_even``
    * - ``pmd_reset_early``
-     - reset in the payload of a 512-cycle half-symbol burst, grant in the
-       first cycle and a half-symbol burst whose window opens 18 cycles
-       after reset, the earliest that the grant rules allow
+     - reset 200 cycles after the t0 of a 128-cycle half-symbol burst
+       (window in the equalizer, LLRs leaving), grant in the first cycle
+       and a half-symbol burst whose window opens 18 cycles after reset,
+       the earliest that the grant rules allow
      - the later burst as ``half_even``, no assertion fails
      - cycles to acceptance, t0
    * - ``pmd_collide``

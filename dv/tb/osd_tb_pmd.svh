@@ -553,8 +553,14 @@ task automatic test_pmd_decided();
 endtask
 
 // ---------------------------------------------------------------------------
-// Reset in mid-traffic, then a burst as early as the delay line allows
+// Reset in mid-traffic, then a burst as early as the grant rules allow
 // ---------------------------------------------------------------------------
+// The reset falls while the first burst's window is in the equalizer and
+// its LLRs are leaving, after its last sample has left the ADC, so no power
+// of it reaches the detector after the reset. The next burst's trial then
+// loads taps before the first handover after reset.
+localparam int PMD_RESET_AT = 200;  // cycles after t0
+
 task automatic test_pmd_reset_early();
   /* verilator no_inline_task */
   osd_tb_burst b;
@@ -563,18 +569,16 @@ task automatic test_pmd_reset_early();
   longint      w;
   setup_receiver();
   w = now() + 100;
-  b = pmd_burst(232, w, 8, 512, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD, 0.0, 1.0,
+  b = pmd_burst(232, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD, 0.0, 1.0,
                 0.0, 1'b0);
   send(b);
-  for (int k = 0; k < 6000 && !b.llr_started; k++) @(posedge clk);
-  repeat (100) @(posedge clk);
+  pmd_wait_until(pmd_t0(b) + PMD_RESET_AT);
   post = new_grant(233, PMD_EARLIEST_WINDOW, 4, 128);
   expect_clean(post);
   reset_with_grant(post, grant_wait);
   setup_receiver();
   add_burst(post, (PMD_EARLIEST_WINDOW + 2) * NS + osd_tb_rand::range(0, NS - 1), HIGH_ESN0, 0.0,
-            1'b0, HALF_DGD,
-            osd_tb_rand::uniform(0.2, 0.8));
+            1'b0, HALF_DGD, osd_tb_rand::uniform(0.2, 0.8));
   osd_model_set_psp(post.h, 0.0, -1.0, 0.0);
   post.psp              = PSP_EVEN;
   post.max_ber          = PMD_BER_MAX;
