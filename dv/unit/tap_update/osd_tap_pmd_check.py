@@ -9,7 +9,9 @@ import sys
 
 NTAPS = 9
 NFILT = 4
-HOV_OWN_JOB_LAT = 17
+# loads after the request: handover with its own job, handover after a full
+# seed, and the two trial loads (plus, then minus)
+LOADS = {0: ((17, 0),), 1: ((13, 0),), 2: ((16, 0), (18, 1))}
 TABLE_LAST = 128
 EPOCH_MOD = 1 << 4  # EPOCH_W
 
@@ -25,6 +27,11 @@ def sat(v, bits):
     return max(-lim, min(lim - 1, v))
 
 
+def s16(v):
+    """Tap and pre-compensation codes may be logged as unsigned 16-bit values."""
+    return v - 65536 if v >= 32768 else v
+
+
 def seed_matrix(conf, a, b):
     """Rows xx, xy, yx, yy of [[a, b], [-conj(b), conj(a)]] or the identity."""
     if not conf:
@@ -37,7 +44,8 @@ def model_taps(lib, m, p, entry, precomp):
     pc = Precomp(*[IntRow(*row) for row in precomp])
     out = Taps()
     lib.osd_pmd_seed_engine(mm, Vector(*p), entry, pc, out)
-    return [[(out[0][f][k][0], out[0][f][k][1]) for k in range(NTAPS)] for f in range(NFILT)]
+    return [[[(out[s][f][k][0], out[s][f][k][1]) for k in range(NTAPS)] for f in range(NFILT)]
+            for s in range(2)]
 
 
 def parse(path):
@@ -55,18 +63,16 @@ def parse(path):
                 v["tau"] = int(w[11])
                 v["weak"] = int(w[13])
                 v["p"] = (int(w[15]), int(w[16]), int(w[17]))
-                pc = [int(x) for x in w[19:19 + 2 * NTAPS]]
+                pc = [s16(int(x)) for x in w[19:19 + 2 * NTAPS]]
                 v["precomp"] = [(pc[2 * k], pc[2 * k + 1]) for k in range(NTAPS)]
-                v["load"] = None
+                v["path"] = int(w[20 + 2 * NTAPS])
+                v["loads"] = []
                 cases.append(v)
-            elif w[0] == "NOLOAD":
-                cases[-1]["load"] = "none"
             elif w[0] == "LOAD":
-                t = [int(x) for x in w[7:]]
-                cases[-1]["after"] = int(w[3])
-                cases[-1]["epoch"] = int(w[5])
-                cases[-1]["load"] = [[(t[2 * (f * NTAPS + k)], t[2 * (f * NTAPS + k) + 1])
-                                      for k in range(NTAPS)] for f in range(NFILT)]
+                t = [s16(int(x)) for x in w[7:]]
+                taps = [[(t[2 * (f * NTAPS + k)], t[2 * (f * NTAPS + k) + 1])
+                         for k in range(NTAPS)] for f in range(NFILT)]
+                cases[-1]["loads"].append((int(w[3]), int(w[5]), taps))
             elif w[0] == "END":
                 cases.append(None)
     return cases
@@ -86,24 +92,26 @@ def main():
     epoch = None
     for v in cases:
         entry = 0 if v["weak"] else min(v["tau"], TABLE_LAST)
-        m = seed_matrix(v["conf"], v["a"], v["b"])
+        m = seed_matrix(v["conf"] if v["path"] != 2 else 0, v["a"], v["b"])
         expected = model_taps(lib, m, v["p"], entry, v["precomp"])
         problems = []
-        if v["load"] in (None, "none"):
-            problems.append("no tap load within the wait")
-        else:
-            if v["after"] != HOV_OWN_JOB_LAT:
-                problems.append("load %d cycles after hov.valid, expected %d" %
-                                (v["after"], HOV_OWN_JOB_LAT))
-            if epoch is not None and v["epoch"] != (epoch + 1) % EPOCH_MOD:
-                problems.append("epoch %d after %d" % (v["epoch"], epoch))
-            epoch = v["epoch"]
-            wrong = [(f, k, v["load"][f][k], expected[f][k]) for f in range(NFILT)
-                     for k in range(NTAPS) if v["load"][f][k] != expected[f][k]]
+        want = LOADS[v["path"]]
+        if len(v["loads"]) != len(want):
+            problems.append("%d loads, expected %d" % (len(v["loads"]), len(want)))
+        for (after, buf), (seen_after, seen_epoch, taps) in zip(want, v["loads"]):
+            name = "minus" if buf else "plus"
+            if seen_after != after:
+                problems.append("%s load %d cycles after the request, expected %d" %
+                                (name, seen_after, after))
+            if epoch is not None and seen_epoch != (epoch + 1) % EPOCH_MOD:
+                problems.append("epoch %d after %d" % (seen_epoch, epoch))
+            epoch = seen_epoch
+            wrong = [(f, k, taps[f][k], expected[buf][f][k]) for f in range(NFILT)
+                     for k in range(NTAPS) if taps[f][k] != expected[buf][f][k]]
             if wrong:
                 f, k, seen, exp = wrong[0]
-                problems.append("%d of 36 taps differ, first filter %d tap %d seen %s expected %s"
-                                % (len(wrong), f, k, seen, exp))
+                problems.append("%s: %d of 36 taps differ, first filter %d tap %d seen %s "
+                                "expected %s" % (name, len(wrong), f, k, seen, exp))
         if problems:
             failed += 1
             print("FAIL %s: entry %d p %s | %s" % (v["label"], entry, v["p"], "; ".join(problems)))

@@ -10,7 +10,8 @@ module osd_tap_pmd_tb #(
 
   localparam int GAP = 120;  // cycles between handovers
   localparam int LOAD_WAIT = 40;
-  localparam int NCASE = 16;
+  localparam int NCASE = 22;
+  localparam int FULL_LEAD = 8;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -56,7 +57,9 @@ module osd_tap_pmd_tb #(
   // Cases
   // ---------------------------------------------------------------------------
   // precomp: 0 identity at tap 4, 1 dispersion-like random taps, 2 taps near
-  // full scale so that A and D saturate
+  // full scale so that A and D saturate. path: 0 handover with its own job,
+  // 1 full seed 8 cycles ahead of the handover, 2 trial start (identity
+  // matrix, plus and minus loads)
   typedef struct {
     string label;
     int    confident;
@@ -66,25 +69,32 @@ module osd_tap_pmd_tb #(
     int    p2;
     int    p3;
     int    precomp;
+    int    path;
   } case_t;
 
   case_t cases[NCASE] = '{
-      '{"dgd0_identity", 1, 0, 0, 16384, 0, 0, 0},
-      '{"dgd0_precomp", 1, 0, 0, 0, 16384, 0, 1},
-      '{"half_plus_s2", 1, 128, 0, 0, 16384, 0, 1},
-      '{"half_minus_s2", 1, 128, 0, 0, -16384, 0, 1},
-      '{"half_plus_s3", 1, 128, 0, 0, 0, 16384, 1},
-      '{"half_minus_s3", 1, 128, 0, 0, 0, -16384, 1},
-      '{"half_plus_s1", 1, 128, 0, 16384, 0, 0, 1},
-      '{"half_minus_s1", 1, 128, 0, -16384, 0, 0, 1},
-      '{"quarter_oblique", 1, 64, 0, 9459, -9459, 9459, 1},
-      '{"entry1", 1, 1, 0, 0, 11585, 11585, 1},
-      '{"entry127", 1, 127, 0, 0, 11585, -11585, 1},
-      '{"tau_clamped", 1, 200, 0, 0, 16384, 0, 1},
-      '{"weak_half", 1, 128, 1, 0, 16384, 0, 1},
-      '{"low_conf_half", 0, 128, 0, 0, -16384, 0, 1},
-      '{"saturating", 1, 128, 0, 0, 16384, 0, 2},
-      '{"half_identity", 1, 128, 0, 0, 16384, 0, 0}
+      '{"dgd0_identity", 1, 0, 0, 16384, 0, 0, 0, 0},
+      '{"dgd0_precomp", 1, 0, 0, 0, 16384, 0, 1, 0},
+      '{"half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 0},
+      '{"half_minus_s2", 1, 128, 0, 0, -16384, 0, 1, 0},
+      '{"half_plus_s3", 1, 128, 0, 0, 0, 16384, 1, 0},
+      '{"half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 0},
+      '{"half_plus_s1", 1, 128, 0, 16384, 0, 0, 1, 0},
+      '{"half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 0},
+      '{"quarter_oblique", 1, 64, 0, 9459, -9459, 9459, 1, 0},
+      '{"entry1", 1, 1, 0, 0, 11585, 11585, 1, 0},
+      '{"entry127", 1, 127, 0, 0, 11585, -11585, 1, 0},
+      '{"tau_clamped", 1, 200, 0, 0, 16384, 0, 1, 0},
+      '{"weak_half", 1, 128, 1, 0, 16384, 0, 1, 0},
+      '{"low_conf_half", 0, 128, 0, 0, -16384, 0, 1, 0},
+      '{"saturating", 1, 128, 0, 0, 16384, 0, 2, 0},
+      '{"half_identity", 1, 128, 0, 0, 16384, 0, 0, 0},
+      '{"full_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 1},
+      '{"full_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 1},
+      '{"trial_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 2},
+      '{"trial_half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 2},
+      '{"trial_quarter_oblique", 1, 64, 0, 9459, 9459, -9459, 1, 2},
+      '{"trial_weak", 1, 128, 1, 0, 16384, 0, 1, 2}
   };
 
   int log_file;
@@ -155,6 +165,17 @@ module osd_tap_pmd_tb #(
     err.valid = 1'b0;
     reseed.valid = 1'b0;
     trial.seed_valid = 1'b0;
+    trial.start = 1'b0;
+    trial.pmd_tau = '0;
+    trial.pmd_p1 = '0;
+    trial.pmd_p2 = '0;
+    trial.pmd_p3 = '0;
+    trial.pmd_weak = 1'b0;
+    trial.a_re = '0;
+    trial.a_im = '0;
+    trial.b_re = '0;
+    trial.b_im = '0;
+    trial.confident = 1'b0;
     trial.gain = '0;
     trial.clk_phase = '0;
     repeat (8) @(negedge clk);
@@ -164,12 +185,30 @@ module osd_tap_pmd_tb #(
     foreach (cases[i]) begin
       int a_re, a_im, b_re, b_im;
       int waited;
-      waited = 0;
       program_precomp(cases[i].precomp);
       random_matrix(a_re, a_im, b_re, b_im);
       repeat (GAP) @(negedge clk);
 
-      hov.valid = 1'b1;
+      $fwrite(log_file, "CASE %s confident %0d a %0d %0d b %0d %0d tau %0d weak %0d p %0d %0d %0d",
+              cases[i].label, cases[i].confident, a_re, a_im, b_re, b_im, cases[i].tau,
+              cases[i].line_weak, cases[i].p1, cases[i].p2, cases[i].p3);
+      $fwrite(log_file, " precomp");
+      for (int k = 0; k < NTAPS; k++)
+        $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])),
+                int'($signed(cfg.cfg.precomp[k][1])));
+      $fwrite(log_file, " path %0d\n", cases[i].path);
+
+      // PMD fields on both ports, as the sequencer gives them
+      trial.pmd_tau = PMD_TAU_W'(cases[i].tau);
+      trial.pmd_p1 = JONES_W'(cases[i].p1);
+      trial.pmd_p2 = JONES_W'(cases[i].p2);
+      trial.pmd_p3 = JONES_W'(cases[i].p3);
+      trial.pmd_weak = cases[i].line_weak[0];
+      trial.a_re = JONES_W'(a_re);
+      trial.a_im = JONES_W'(a_im);
+      trial.b_re = JONES_W'(b_re);
+      trial.b_im = JONES_W'(b_im);
+      trial.confident = cases[i].confident[0];
       hov.sb = '0;
       hov.sb.active = 1'b1;
       hov.sb.first = 1'b1;
@@ -186,34 +225,38 @@ module osd_tap_pmd_tb #(
       hov.acq.pmd_p2 = JONES_W'(cases[i].p2);
       hov.acq.pmd_p3 = JONES_W'(cases[i].p3);
       hov.acq.pmd_weak = cases[i].line_weak[0];
-      $fwrite(log_file, "CASE %s confident %0d a %0d %0d b %0d %0d tau %0d weak %0d p %0d %0d %0d",
-              cases[i].label, cases[i].confident, a_re, a_im, b_re, b_im, cases[i].tau,
-              cases[i].line_weak, cases[i].p1, cases[i].p2, cases[i].p3);
-      $fwrite(log_file, " precomp");
-      for (int k = 0; k < NTAPS; k++)
-        $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])),
-                int'($signed(cfg.cfg.precomp[k][1])));
-      $fwrite(log_file, "\n");
+
+      // request
+      case (cases[i].path)
+        0: hov.valid = 1'b1;
+        1: trial.seed_valid = 1'b1;
+        default: trial.start = 1'b1;
+      endcase
       @(negedge clk);
+      trial.seed_valid = 1'b0;
+      trial.start = 1'b0;
+      if (cases[i].path == 1) begin
+        repeat (FULL_LEAD - 1) @(negedge clk);
+        hov.sb.epoch = EPOCH_W'(epoch_live);
+        hov.valid = 1'b1;
+        @(negedge clk);
+      end
       hov.valid = 1'b0;
 
-      // first load after the handover, sampled at the falling edge; the
-      // period after the handover's own cycle counts as one
-      while (waited < LOAD_WAIT && !taps.load) begin
+      // every load after the request, sampled at the falling edge; the
+      // period after the request's own cycle counts as one
+      for (waited = 0; waited < LOAD_WAIT; waited++) begin
+        if (taps.load) begin
+          $fwrite(log_file, "LOAD %s after %0d epoch %0d taps", cases[i].label, waited + 1,
+                  int'(taps.epoch));
+          for (int f = 0; f < NFILT; f++)
+            for (int k = 0; k < NTAPS; k++)
+              $fwrite(log_file, " %0d %0d", int'($signed(taps.re[f][k])),
+                      int'($signed(taps.im[f][k])));
+          $fwrite(log_file, "\n");
+          epoch_live = int'(taps.epoch);
+        end
         @(negedge clk);
-        waited++;
-      end
-      if (!taps.load) begin
-        $fwrite(log_file, "NOLOAD %s\n", cases[i].label);
-      end else begin
-        $fwrite(log_file, "LOAD %s after %0d epoch %0d taps", cases[i].label, waited + 1,
-                int'(taps.epoch));
-        for (int f = 0; f < NFILT; f++)
-          for (int k = 0; k < NTAPS; k++)
-            $fwrite(log_file, " %0d %0d", int'($signed(taps.re[f][k])),
-                    int'($signed(taps.im[f][k])));
-        $fwrite(log_file, "\n");
-        epoch_live = int'(taps.epoch);
       end
     end
     repeat (GAP) @(negedge clk);
