@@ -557,17 +557,20 @@ inside the derotation.
 5.1 Seed taps
 -------------
 
-The seed bench gives the tap update one handover every 120 cycles, with no
-trial and no full-seed request, so the handover builds its own seed and
-loads the plus buffer. Each case sets the seed matrix (a random unitary
-matrix, or the identity when ``confident`` is low), ``pmd_tau``, the
-principal state, ``pmd_weak`` and the pre-compensation. The cases cover
-table entries 0, 1, 64, 127 and 128, a ``pmd_tau`` of 200 (clamped to 128),
-both signs of p on each axis and one oblique p, a weak estimate, a low
-confidence seed, the identity pre-compensation and taps near full scale
-that saturate A and D. The check takes the 36 loaded taps bit-exactly from
-the model's seed engine, the load 17 cycles after ``hov.valid`` and one
-epoch step per load.
+The seed bench gives the tap update one request every 120 cycles on one of
+three paths: a handover without a full seed, which builds its own seed and
+loads the plus buffer 17 cycles after ``hov.valid``, a full-seed request on
+``trial`` followed 8 cycles later by the handover, which loads 13 cycles
+after ``hov.valid``, and a trial start, which loads the plus and the minus
+buffer of the identity matrix 16 and 18 cycles after ``trial.start``. Each
+case sets the seed matrix (a random unitary matrix, or the identity when
+``confident`` is low), ``pmd_tau``, the principal state, ``pmd_weak`` and
+the pre-compensation. The cases cover table entries 0, 1, 64, 127 and 128,
+a ``pmd_tau`` of 200 (clamped to 128), both signs of p on each axis and
+oblique p, a weak estimate, a low-confidence seed, the identity
+pre-compensation and taps near full scale that saturate A and D. The check
+takes the 36 taps of every load bit-exactly from the model's seed engine,
+with the load cycles above and one epoch step per load.
 
 5.2 Estimate
 ------------
@@ -595,6 +598,7 @@ Each target builds both sizes into ``build/unit_<unit>/p8`` and
 a unit's RTL can be run with the same bench. ``TAP_GRAD_LAT`` gives the tap
 update's cycles from an accepted source to its tap write (7 by default).
 
+``PMD_SRC`` gives the RTL folder of the estimate bench in the same way.
 The PMD targets report a failed check as known, and succeed, when
 ``dv/tests/known_failures.txt`` holds a line for ``unit:tap_pmd`` or
 ``unit:pmd``.

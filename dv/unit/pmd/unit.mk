@@ -5,11 +5,12 @@
 PMD_DIR     := dv/unit/pmd
 PMD_BUILD   := build/unit_pmd
 PMD_SEED    ?= 1
-PMD_COMMON  := rtl/common/osd_pkg.sv $(sort $(wildcard rtl/common/*_if.sv)) \
-               rtl/common/osd_ram_1p.sv rtl/common/osd_ram_1r1w.sv
+PMD_SRC     ?= rtl
+PMD_COMMON  := $(PMD_SRC)/common/osd_pkg.sv $(sort $(wildcard $(PMD_SRC)/common/*_if.sv)) \
+               $(PMD_SRC)/common/osd_ram_1p.sv $(PMD_SRC)/common/osd_ram_1r1w.sv
 # the timing unit takes its tree and Farrow coefficient modules from the front end
-PMD_RTL     := $(sort $(wildcard rtl/timing/*.sv)) rtl/frontend/osd_tree_sum.sv \
-               rtl/frontend/osd_lagrange_coef.sv
+PMD_RTL     := $(sort $(wildcard $(PMD_SRC)/timing/*.sv)) $(PMD_SRC)/frontend/osd_tree_sum.sv \
+               $(PMD_SRC)/frontend/osd_lagrange_coef.sv
 PMD_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --output-groups 8 \
                --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O1
