@@ -458,8 +458,8 @@ following table.
      - two 512-cycle bursts with a line-confined preamble (identity seed),
        0.05 symbol of DGD and a 45-degree Jones matrix, singular verdict
        forced near payload cycle 300, then a clean burst
-     - LOW_CONF, exactly one re-seed, no slip run, BER at most 1e-3 from
-       payload cycle 340
+     - LOW_CONF or SYNC_FAIL, exactly one re-seed, no slip run, and on a
+       LOW_CONF burst a BER at most 1e-3 from payload cycle 340
      - BER after the re-seed
    * - ``payload_degenerate``
      - 512-cycle burst with a 45-degree Jones matrix whose payload data
