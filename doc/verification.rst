@@ -1061,3 +1061,48 @@ took 209 s with ``TB_OPT=-O0`` and no function split and 279 s at the
 settings above, a difference within the spread of the shared machine, while
 ``penalty`` ran in 68 s instead of 9.5 s and ``min_spacing`` in 13.7 s
 instead of 3.1 s.
+
+7.5 PMD seed and trial tests
+----------------------------
+
+The PMD tests were run at seed 1 by ``dv/tb/run_tests.sh -j 2 -s 1`` on a
+P = 8 build of this tree, whose timing unit still gives the fall-back PMD
+estimate (``pmd_weak`` set, Omega = 0) on every burst while the tap update
+and the sequencer carry the revised trial. The model's predictions in these
+runs are those of the receiver without PMD in the seed. The results are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - P = 8
+   * - ``pmd_zero``, ``pmd_pdl``, ``pmd_offset``, ``pmd_reset``,
+       ``pmd_notrial``, ``pmd_decided``, ``pmd_collide``
+     - PASS, every burst OK and LOCKED with latency 224 and BER 0, report
+       ``dgd`` within 0.052 symbol of the model's DGD, no re-seed in any
+       burst that follows a forced or stale verdict
+   * - ``pmd_even``
+     - FAIL, one burst of six at half a symbol lost (clock phase on the
+       other half, BER 0.50), the others BER 0
+   * - ``pmd_weak``
+     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF
+   * - ``pmd_reseed``
+     - FAIL, BER 1.12e-3 and 1.79e-3 after the re-seed, report ``dgd``
+       0.705 and 0.649 symbol at a DGD of 0.5
+   * - ``pmd_solver``
+     - FAIL, two of four bursts lost (one also lost by the model receiver)
+   * - ``pmd_trunc``
+     - FAIL, the bursts after the truncated ones lost (clock phase on the
+       other half), no re-seed in any report
+   * - ``pmd_reset_early``
+     - FAIL, the burst 18 cycles after reset reported MISSED
+
+The unit benches gave the following at P = 8 (``make test-unit-tap-pmd-p8``
+and ``make test-unit-pmd-p8``, seed 1). The seed bench passed 7 of 22 cases:
+every trial load and every table-entry-0 seed agreed bit-exactly with the
+model, while the handover and full-seed jobs built every seed with entry 0.
+The estimate bench on this tree saw the fall-back on every burst. Run on the
+RTL of the timing branch with ``PMD_SRC``, every ``pmd_tau`` and p agreed
+with the model's estimator, and ``acq.pmd_valid`` came at t0 + 72 instead of
+t0 + 70.
