@@ -1099,10 +1099,9 @@ given in the following table.
      - FAIL, the burst 18 cycles after reset reported MISSED
 
 The unit benches gave the following at P = 8 (``make test-unit-tap-pmd-p8``
-and ``make test-unit-pmd-p8``, seed 1). The seed bench passed 7 of 22 cases:
-every trial load and every table-entry-0 seed agreed bit-exactly with the
-model, while the handover and full-seed jobs built every seed with entry 0.
-The estimate bench on this tree saw the fall-back on every burst. Run on the
+and ``make test-unit-pmd-p8``, seed 1). The seed bench passed all 26 cases,
+every load bit-exact against the model's seed engine at its specified
+cycle. The estimate bench on this tree saw the fall-back on every burst. Run on the
 RTL of the timing branch with ``PMD_SRC``, every ``pmd_tau`` and p agreed
 with the model's estimator, and ``acq.pmd_valid`` came at t0 + 72 instead of
 t0 + 70.

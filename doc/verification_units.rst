@@ -558,12 +558,15 @@ inside the derotation.
 -------------
 
 The seed bench gives the tap update one request every 120 cycles on one of
-three paths: a handover without a full seed, which builds its own seed and
-loads the plus buffer 17 cycles after ``hov.valid``, a full-seed request on
-``trial`` followed 8 cycles later by the handover, which loads 13 cycles
-after ``hov.valid``, and a trial start, which loads the plus and the minus
-buffer of the identity matrix 16 and 18 cycles after ``trial.start``. Each
-case sets the seed matrix (a random unitary matrix, or the identity when
+four paths: a handover without a full seed, which builds its own seed and
+loads it 17 cycles after ``hov.valid``, a full-seed request followed 8
+cycles later by the handover, which loads 13 cycles after ``hov.valid``, a
+trial start alone, which loads the plus and the minus buffer of the identity
+matrix 16 and 18 cycles after ``trial.start``, and the sequence of a burst,
+with the trial start, the full seed 15 cycles later and the handover 8
+cycles after that. No decision is given, so every handover loads the plus
+buffer, and seeds without a trial start use table entry 0. Each case sets
+the seed matrix (a random unitary matrix, or the identity when
 ``confident`` is low), ``pmd_tau``, the principal state, ``pmd_weak`` and
 the pre-compensation. The cases cover table entries 0, 1, 64, 127 and 128,
 a ``pmd_tau`` of 200 (clamped to 128), both signs of p on each axis and

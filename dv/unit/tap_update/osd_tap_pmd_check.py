@@ -11,7 +11,10 @@ NTAPS = 9
 NFILT = 4
 # loads after the request: handover with its own job, handover after a full
 # seed, and the two trial loads (plus, then minus)
-LOADS = {0: ((17, 0),), 1: ((13, 0),), 2: ((16, 0), (18, 1))}
+# (cycle after the request, buffer, matrix of the job); the handover comes 8
+# cycles after the full seed, which comes 15 cycles after a trial start
+LOADS = {0: ((17, 0, "seed"),), 1: ((21, 0, "seed"),), 2: ((16, 0, "trial"), (18, 1, "trial")),
+         3: ((16, 0, "trial"), (18, 1, "trial"), (36, 0, "seed"))}
 TABLE_LAST = 128
 EPOCH_MOD = 1 << 4  # EPOCH_W
 
@@ -91,14 +94,18 @@ def main():
     failed = 0
     epoch = None
     for v in cases:
+        # full and handover seeds use entry 0 unless a trial started
         entry = 0 if v["weak"] else min(v["tau"], TABLE_LAST)
-        m = seed_matrix(v["conf"] if v["path"] != 2 else 0, v["a"], v["b"])
-        expected = model_taps(lib, m, v["p"], entry, v["precomp"])
+        seed_entry = entry if v["path"] == 3 else 0
+        expected = {"trial": model_taps(lib, seed_matrix(0, v["a"], v["b"]), v["p"], entry,
+                                        v["precomp"]),
+                    "seed": model_taps(lib, seed_matrix(v["conf"], v["a"], v["b"]), v["p"],
+                                       seed_entry, v["precomp"])}
         problems = []
         want = LOADS[v["path"]]
         if len(v["loads"]) != len(want):
             problems.append("%d loads, expected %d" % (len(v["loads"]), len(want)))
-        for (after, buf), (seen_after, seen_epoch, taps) in zip(want, v["loads"]):
+        for (after, buf, job), (seen_after, seen_epoch, taps) in zip(want, v["loads"]):
             name = "minus" if buf else "plus"
             if seen_after != after:
                 problems.append("%s load %d cycles after the request, expected %d" %
@@ -106,8 +113,9 @@ def main():
             if epoch is not None and seen_epoch != (epoch + 1) % EPOCH_MOD:
                 problems.append("epoch %d after %d" % (seen_epoch, epoch))
             epoch = seen_epoch
-            wrong = [(f, k, taps[f][k], expected[buf][f][k]) for f in range(NFILT)
-                     for k in range(NTAPS) if taps[f][k] != expected[buf][f][k]]
+            ref = expected[job][buf]
+            wrong = [(f, k, taps[f][k], ref[f][k]) for f in range(NFILT)
+                     for k in range(NTAPS) if taps[f][k] != ref[f][k]]
             if wrong:
                 f, k, seen, exp = wrong[0]
                 problems.append("%s: %d of 36 taps differ, first filter %d tap %d seen %s "

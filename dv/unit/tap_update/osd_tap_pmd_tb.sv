@@ -10,7 +10,8 @@ module osd_tap_pmd_tb #(
 
   localparam int GAP = 120;  // cycles between handovers
   localparam int LOAD_WAIT = 40;
-  localparam int NCASE = 22;
+  localparam int NCASE = 26;
+  localparam int TRIAL_TO_FULL = 15;
   localparam int FULL_LEAD = 8;
 
   // ---------------------------------------------------------------------------
@@ -59,7 +60,8 @@ module osd_tap_pmd_tb #(
   // precomp: 0 identity at tap 4, 1 dispersion-like random taps, 2 taps near
   // full scale so that A and D saturate. path: 0 handover with its own job,
   // 1 full seed 8 cycles ahead of the handover, 2 trial start (identity
-  // matrix, plus and minus loads)
+  // matrix, plus and minus loads), 3 trial start, full seed 15 cycles later
+  // and the handover 8 cycles after that, as the sequencer gives them
   typedef struct {
     string label;
     int    confident;
@@ -94,7 +96,11 @@ module osd_tap_pmd_tb #(
       '{"trial_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 2},
       '{"trial_half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 2},
       '{"trial_quarter_oblique", 1, 64, 0, 9459, 9459, -9459, 1, 2},
-      '{"trial_weak", 1, 128, 1, 0, 16384, 0, 1, 2}
+      '{"trial_weak", 1, 128, 1, 0, 16384, 0, 1, 2},
+      '{"burst_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 3},
+      '{"burst_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 3},
+      '{"burst_entry64_low_conf", 0, 64, 0, 9459, -9459, 9459, 1, 3},
+      '{"burst_saturating", 1, 128, 0, 0, -16384, 0, 2, 3}
   };
 
   int log_file;
@@ -233,21 +239,19 @@ module osd_tap_pmd_tb #(
         default: trial.start = 1'b1;
       endcase
       @(negedge clk);
+      hov.valid = 1'b0;
       trial.seed_valid = 1'b0;
       trial.start = 1'b0;
-      if (cases[i].path == 1) begin
-        repeat (FULL_LEAD - 1) @(negedge clk);
-        hov.sb.epoch = EPOCH_W'(epoch_live);
-        hov.valid = 1'b1;
-        @(negedge clk);
-      end
-      hov.valid = 1'b0;
 
-      // every load after the request, sampled at the falling edge; the
-      // period after the request's own cycle counts as one
-      for (waited = 0; waited < LOAD_WAIT; waited++) begin
+      // later requests of the path and every load, counted in cycles after
+      // the request, at the falling edge
+      for (waited = 1; waited < LOAD_WAIT; waited++) begin
+        trial.seed_valid = cases[i].path == 3 && waited == TRIAL_TO_FULL;
+        hov.valid = (cases[i].path == 1 && waited == FULL_LEAD) ||
+            (cases[i].path == 3 && waited == TRIAL_TO_FULL + FULL_LEAD);
+        if (hov.valid) hov.sb.epoch = EPOCH_W'(epoch_live);
         if (taps.load) begin
-          $fwrite(log_file, "LOAD %s after %0d epoch %0d taps", cases[i].label, waited + 1,
+          $fwrite(log_file, "LOAD %s after %0d epoch %0d taps", cases[i].label, waited,
                   int'(taps.epoch));
           for (int f = 0; f < NFILT; f++)
             for (int k = 0; k < NTAPS; k++)
@@ -258,6 +262,8 @@ module osd_tap_pmd_tb #(
         end
         @(negedge clk);
       end
+      hov.valid = 1'b0;
+      trial.seed_valid = 1'b0;
     end
     repeat (GAP) @(negedge clk);
     $fwrite(log_file, "END\n");
