@@ -436,8 +436,8 @@ following table.
        ``trial_enable`` is cleared between the decision and the second
        burst's trial start. In the third the second burst follows after a
        16-cycle guard, so its trial is skipped
-     - every burst as ``pmd_even`` (the burst without a trial must take the
-       seed of +Omega at shift 0)
+     - every burst as ``pmd_even`` (the burst without a trial must run at
+       shift 0 on a seed without PMD)
      - as ``pmd_even``
    * - ``pmd_reset_early``
      - reset 200 cycles after the t0 of a 128-cycle half-symbol burst

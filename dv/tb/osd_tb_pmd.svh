@@ -514,8 +514,9 @@ endtask
 // A burst without a trial after one that decided
 // ---------------------------------------------------------------------------
 // Each half-symbol burst is followed by one at 0.3 symbol of DGD along the
-// same axis, which must take the plus seed at shift 0, since the minus seed
-// would leave twice its DGD. In the first two rounds trial_enable is cleared
+// same axis. Without a trial of its own it must run at shift 0 on a seed
+// without PMD, and the previous decision's minus seed would leave twice its
+// DGD. In the first two rounds trial_enable is cleared
 // between them. In the third the second burst follows after a 16-cycle
 // guard, so the first window is still in the delay line at its t0 + 135 and
 // its trial is skipped.
