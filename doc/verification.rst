@@ -1065,41 +1065,55 @@ instead of 3.1 s.
 7.5 PMD seed and trial tests
 ----------------------------
 
-The PMD tests were run at seed 1 by ``dv/tb/run_tests.sh -j 2 -s 1`` on a
-P = 8 build of this tree, whose timing unit still gives the fall-back PMD
+The PMD tests were run at seed 1 by ``dv/tb/run_tests.sh -s 1`` on builds
+of this tree at both sizes, whose timing unit still gives the fall-back PMD
 estimate (``pmd_weak`` set, Omega = 0) on every burst while the tap update
 and the sequencer carry the revised trial. The model's predictions in these
-runs are those of the receiver without PMD in the seed. The results are
-given in the following table.
+runs are those of the receiver without PMD in the seed. The P = 64 build
+held an earlier ``pmd_lowconf`` that did not yet allow SYNC_FAIL. The
+results are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - P = 64
      - P = 8
    * - ``pmd_zero``, ``pmd_pdl``, ``pmd_offset``, ``pmd_reset``,
        ``pmd_notrial``, ``pmd_decided``, ``pmd_collide``
      - PASS, every burst OK and LOCKED with latency 224 and BER 0, report
-       ``dgd`` within 0.052 symbol of the model's DGD, no re-seed in any
+       ``dgd`` within 0.057 symbol of the model's DGD, no re-seed in a
        burst that follows a forced or stale verdict
+     - PASS, as at P = 64 (``dgd`` within 0.052 symbol)
    * - ``pmd_even``
+     - PASS, ``dgd`` within 0.025 symbol
      - FAIL, one burst of six at half a symbol lost (clock phase on the
        other half, BER 0.50), the others BER 0
-   * - ``pmd_weak``
-     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF
-   * - ``pmd_reseed``
-     - FAIL, BER 1.12e-3 and 1.79e-3 after the re-seed, report ``dgd``
-       0.705 and 0.649 symbol at a DGD of 0.5
-   * - ``pmd_solver``
-     - FAIL, two of four bursts lost (one also lost by the model receiver)
    * - ``pmd_trunc``
+     - PASS, no re-seed in the reports of the bursts that follow
      - FAIL, the bursts after the truncated ones lost (clock phase on the
        other half), no re-seed in any report
+   * - ``pmd_solver``
+     - PASS, one re-seed in each forced burst
+     - FAIL, two of four bursts lost (one also lost by the model receiver)
+   * - ``pmd_weak``
+     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF
+     - FAIL, as at P = 64, and one later burst lost
+   * - ``pmd_reseed``
+     - FAIL, BER 1.83e-3 and 5.30e-2 after the re-seed
+     - FAIL, BER 1.12e-3 and 1.79e-3 after the re-seed, report ``dgd``
+       0.705 and 0.649 symbol at a DGD of 0.5
    * - ``pmd_reset_early``
      - FAIL, the burst 18 cycles after reset reported MISSED
+     - FAIL, as at P = 64
+   * - ``pmd_lowconf``
+     - FAIL (earlier test), both bursts SYNC_FAIL with one re-seed
+     - PASS, both bursts SYNC_FAIL with one re-seed, so the re-seed BER is
+       not judged
 
-The unit benches gave the following at P = 8 (``make test-unit-tap-pmd-p8``
-and ``make test-unit-pmd-p8``, seed 1). The seed bench passed all 26 cases,
+The unit benches gave the following (``make test-unit-tap-pmd-p8``,
+``make test-unit-tap-pmd-p64`` and ``make test-unit-pmd-p8``, seed 1). The
+seed bench passed all 26 cases at both sizes,
 every load bit-exact against the model's seed engine at its specified
 cycle. The estimate bench on this tree saw the fall-back on every burst. Run on the
 RTL of the timing branch with ``PMD_SRC``, every ``pmd_tau`` and p agreed
