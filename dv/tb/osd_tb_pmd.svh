@@ -29,11 +29,12 @@ endfunction
 // ---------------------------------------------------------------------------
 // Helpers
 // ---------------------------------------------------------------------------
-// Omega along a unit Stokes vector of the receiver's frame, DGD in symbols.
+// Omega along a unit Stokes vector in the frame of the transmitted
+// polarizations, DGD in symbols.
 // The clock phase lies in the lower or the upper half as in half_burst.
 function automatic osd_tb_burst pmd_burst(int onu, longint win_start, int win_width, int length,
-                                          longint first_sample, real dgd, real s1, real s2,
-                                          real s3, bit upper);
+                                          longint first_sample, real dgd, real s1, real s2, real s3,
+                                          bit upper);
   osd_tb_burst b = new_grant(onu, win_start, win_width, length);
   longint      start = (first_sample & ~longint'(1)) + longint'(upper);
   add_burst(b, start, HIGH_ESN0, 0.0, 1'b0, dgd, osd_tb_rand::uniform(0.2, 0.8));
@@ -91,12 +92,10 @@ function automatic void pmd_dgd_check();
   end
   figure(text);
   if (outside > counted / 20)
-    osd_tb_log::error($sformatf(
-                      "report dgd outside +/-%0.2f symbol on %0d of %0d bursts",
-                      pmd_dgd_bound(),
-                      outside,
-                      counted
-                      ));
+    osd_tb_log::error(
+        $sformatf(
+        "report dgd outside +/-%0.2f symbol on %0d of %0d bursts", pmd_dgd_bound(), outside, counted
+        ));
 endfunction
 
 function automatic void pmd_figures();
@@ -149,12 +148,9 @@ endfunction
 function automatic void pmd_reseed_count(osd_tb_burst b, int expected);
   if (!b.reported) return;
   if (int'(b.report.reseeds) != expected)
-    osd_tb_log::error($sformatf(
-                      "%s %0d re-seeds in its report, expected %0d",
-                      b.name(),
-                      b.report.reseeds,
-                      expected
-                      ));
+    osd_tb_log::error(
+        $sformatf(
+        "%s %0d re-seeds in its report, expected %0d", b.name(), b.report.reseeds, expected));
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -162,7 +158,7 @@ endfunction
 // ---------------------------------------------------------------------------
 task automatic test_pmd_even();
   /* verilator no_inline_task */
-  real         axis[6][3] = '{
+  real axis[6][3] = '{
       '{0.0, 1.0, 0.0},
       '{0.0, 1.0, 0.0},
       '{0.0, -1.0, 0.0},
@@ -171,12 +167,24 @@ task automatic test_pmd_even();
       '{0.0, 0.0, -1.0}
   };
   osd_tb_burst b;
-  longint      w;
+  longint w;
   setup_receiver();
   w = now() + 100;
   foreach (axis[i]) begin
-    b = pmd_burst(180 + i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD,
-                  axis[i][0], axis[i][1], axis[i][2], i[0]);
+    b = pmd_burst(
+        180 + i,
+        w,
+        8,
+        128,
+        (w + 2) * NS + osd_tb_rand::range(
+            0, 3 * NS
+        ),
+        HALF_DGD,
+        axis[i][0],
+        axis[i][1],
+        axis[i][2],
+        i[0]
+    );
     send(b);
     w = next_window(b, 60);
   end
@@ -192,16 +200,26 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_pmd_zero();
   /* verilator no_inline_task */
-  real         axis[4][3] = '{
-      '{0.0, 1.0, 0.0}, '{1.0, 0.0, 0.0}, '{0.0, 0.0, -1.0}, '{-0.6, 0.0, 0.8}
-  };
+  real axis[4][3] = '{'{0.0, 1.0, 0.0}, '{1.0, 0.0, 0.0}, '{0.0, 0.0, -1.0}, '{-0.6, 0.0, 0.8}};
   osd_tb_burst b;
-  longint      w;
+  longint w;
   setup_receiver();
   w = now() + 100;
   foreach (axis[i]) begin
-    b = pmd_burst(187 + i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), 0.0,
-                  axis[i][0], axis[i][1], axis[i][2], i[0]);
+    b = pmd_burst(
+        187 + i,
+        w,
+        8,
+        128,
+        (w + 2) * NS + osd_tb_rand::range(
+            0, 3 * NS
+        ),
+        0.0,
+        axis[i][0],
+        axis[i][1],
+        axis[i][2],
+        i[0]
+    );
     send(b);
     w = next_window(b, 60);
   end
@@ -224,8 +242,8 @@ task automatic test_pmd_pdl();
   w = now() + 100;
   foreach (dgd[i]) begin
     real s2 = i[1] ? -0.8 : 0.8;
-    b = pmd_burst(191 + i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), dgd[i], 0.0,
-                  s2, 0.6, i[0]);
+    b = pmd_burst(191 + i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), dgd[i], 0.0, s2,
+                  0.6, i[0]);
     b.max_ber = PMD_PDL_BER_MAX;
     send(b);
     w = next_window(b, 60);
@@ -249,14 +267,26 @@ localparam int PMD_CFG_AT = 60;  // cycles after the previous t0
 
 task automatic test_pmd_weak();
   /* verilator no_inline_task */
-  osd_tb_burst b[6];
+  osd_tb_burst b  [6];
   longint      w;
   real         dgd[6] = '{HALF_DGD, HALF_DGD, PMD_DGD_OFF, HALF_DGD, HALF_DGD, HALF_DGD};
   setup_receiver();
   w = now() + 100;
   foreach (b[i]) begin
-    b[i] = pmd_burst(195 + i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), dgd[i],
-                     0.0, i[0] ? -1.0 : 1.0, 0.0, i[1]);
+    b[i] = pmd_burst(
+        195 + i,
+        w,
+        8,
+        128,
+        (w + 2) * NS + osd_tb_rand::range(
+            0, 3 * NS
+        ),
+        dgd[i],
+        0.0,
+        i[0] ? -1.0 : 1.0,
+        0.0,
+        i[1]
+    );
     if (i >= 1 && i <= 3) expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
     send(b[i]);
     w = next_window(b[i], 60);
@@ -273,13 +303,13 @@ task automatic test_pmd_weak();
   pmd_fallback_check(b[4]);
   pmd_fallback_check(b[5]);
   for (int i = 2; i <= 3; i++) begin
-    if (b[i].reported && osd_tb_report_checker::has_data(b[i].report) &&
-        !b[i].report.flags[FLAG_CLK_FBK])
-      osd_tb_log::error($sformatf(
-                        "%s no CLK_FALLBACK with clk_line_min 0xFFFF (flags %08b)",
-                        b[i].name(),
-                        b[i].report.flags
-                        ));
+    if (b[i].reported && osd_tb_report_checker::has_data(
+            b[i].report
+        ) && !b[i].report.flags[FLAG_CLK_FBK])
+      osd_tb_log::error(
+          $sformatf(
+          "%s no CLK_FALLBACK with clk_line_min 0xFFFF (flags %08b)", b[i].name(), b[i].report.flags
+          ));
   end
   pmd_figures();
   summarize_llr();
@@ -298,8 +328,8 @@ task automatic test_pmd_offset();
   for (int i = 0; i < 4; i++) begin
     longint start = ((w + 2) * NS + osd_tb_rand::range(0, 3 * NS)) & ~longint'(1);
     b = new_grant(200 + i, w, 8, 128);
-    add_burst(b, start + longint'(i[0]), HIGH_ESN0, 0.0, 1'b0, HALF_DGD,
-              osd_tb_rand::uniform(0.2, 0.8), 1'b1, i[1] ? -f : f);
+    add_burst(b, start + longint'(i[0]), HIGH_ESN0, 0.0, 1'b0, HALF_DGD, osd_tb_rand::uniform(
+              0.2, 0.8), 1'b1, i[1] ? -f : f);
     osd_model_set_psp(b.h, 0.0, i[0] ? 1.0 : -1.0, 0.0);
     b.psp = PSP_EVEN;
     expect_clean(b);
@@ -322,14 +352,26 @@ localparam int PMD_RESEED_AT = 300;
 
 task automatic test_pmd_reseed();
   /* verilator no_inline_task */
-  osd_tb_burst b[2];
+  osd_tb_burst b     [2];
   osd_tb_burst after;
   longint      w;
   setup_receiver();
   w = now() + 100;
   foreach (b[i]) begin
-    b[i] = pmd_burst(204 + i, w, 8, 512, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD,
-                     0.0, i[0] ? -0.6 : 0.6, 0.8, i[0]);
+    b[i] = pmd_burst(
+        204 + i,
+        w,
+        8,
+        512,
+        (w + 2) * NS + osd_tb_rand::range(
+            0, 3 * NS
+        ),
+        HALF_DGD,
+        0.0,
+        i[0] ? -0.6 : 0.6,
+        0.8,
+        i[0]
+    );
     b[i].late_from = (PMD_RESEED_AT + 40) * P;
     b[i].max_ber = RESEED_BER_MAX;
     send(b[i]);
@@ -369,13 +411,13 @@ localparam int PMD_SOLVER_FORCE = 0;  // cycles after the first LLR beat
 
 task automatic test_pmd_solver();
   /* verilator no_inline_task */
-  osd_tb_burst b[4];
+  osd_tb_burst b     [4];
   longint      start;
   setup_receiver();
   start = (now() + 100) * NS;
   foreach (b[i]) begin
-    b[i] = pmd_burst(207 + i, start / NS - 1, 3, 128, start, HALF_DGD, 0.0, i[1] ? 1.0 : -1.0,
-                     0.0, i[0]);
+    b[i] = pmd_burst(207 + i, start / NS - 1, 3, 128, start, HALF_DGD, 0.0, i[1] ? 1.0 : -1.0, 0.0,
+                     i[0]);
     if (i < 2) b[i].max_ber = RESEED_BER_MAX;
     send(b[i]);
     start = b[i].start_sample + (128 + GUARD_MIN) * NS + 1;
@@ -405,22 +447,22 @@ endtask
 // certain. Loss is declared after two quiet sub-blocks.
 task automatic test_pmd_trunc();
   /* verilator no_inline_task */
-  osd_tb_burst first[2];
-  osd_tb_burst next [2];
+  osd_tb_burst first [2];
+  osd_tb_burst next  [2];
   longint      start;
   setup_receiver();
   reg_write(12'h024, 32'h0002_0202);
   start = (now() + 100) * NS;
   foreach (first[i]) begin
-    first[i] = pmd_burst(211 + 2 * i, start / NS - 1, 3, LEN_MIN, start, HALF_DGD, 0.0, 1.0, 0.0,
-                         i[0]);
+    first[i] =
+        pmd_burst(211 + 2 * i, start / NS - 1, 3, LEN_MIN, start, HALF_DGD, 0.0, 1.0, 0.0, i[0]);
     expect_status(first[i], ALLOW_TRUNC);
     first[i].trunc_symbol = (PRE_CYCLES + 4) * P;
     osd_model_truncate(first[i].h, first[i].trunc_symbol);
     send(first[i]);
     start = first[i].start_sample + (LEN_MIN + GUARD_MIN) * NS + 1;
-    next[i] = pmd_burst(212 + 2 * i, start / NS - 1, 3, LEN_MIN, start, HALF_DGD, 0.0, -1.0, 0.0,
-                        ~i[0]);
+    next[i] =
+        pmd_burst(212 + 2 * i, start / NS - 1, 3, LEN_MIN, start, HALF_DGD, 0.0, -1.0, 0.0, ~i[0]);
     send(next[i]);
     start = next[i].start_sample + (LEN_MIN + 400) * NS;
   end
@@ -443,7 +485,7 @@ endtask
 // seed in the buffers and after the decision.
 task automatic test_pmd_reset();
   /* verilator no_inline_task */
-  int          offsets[4] = '{138, 153, 166, 170};
+  int          offsets                       [4] = '{138, 153, 166, 170};
   osd_tb_burst b;
   osd_tb_burst post;
   int          grant_wait;
@@ -452,8 +494,20 @@ task automatic test_pmd_reset();
     longint w;
     setup_receiver();
     w = now() + 100;
-    b = pmd_burst(215, w, 8, 128, (w + 3) * NS + osd_tb_rand::range(0, NS - 1), HALF_DGD, 0.0,
-                  k[1] ? -1.0 : 1.0, 0.0, k[0]);
+    b = pmd_burst(
+        215,
+        w,
+        8,
+        128,
+        (w + 3) * NS + osd_tb_rand::range(
+            0, NS - 1
+        ),
+        HALF_DGD,
+        0.0,
+        k[1] ? -1.0 : 1.0,
+        0.0,
+        k[0]
+    );
     send(b);
     pmd_wait_until(pmd_t0(b) + offsets[k] - 1);
     if (b.reported || b.llr_started)
@@ -524,20 +578,43 @@ localparam int PMD_SHORT_GUARD = 16;
 
 task automatic test_pmd_decided();
   /* verilator no_inline_task */
-  osd_tb_burst a[3];
-  osd_tb_burst b[3];
+  osd_tb_burst a [3];
+  osd_tb_burst b [3];
   longint      w;
   setup_receiver();
   reg_write(12'h024, 32'h0002_0202);
   w = now() + 100;
   foreach (a[i]) begin
-    a[i] = pmd_burst(226 + 2 * i, w, (i < 2) ? 8 : 2, 128, (w + i / 2) * NS +
-                     osd_tb_rand::range(0, (i < 2) ? 3 * NS : NS - 1), HALF_DGD, 0.0, 1.0, 0.0,
-                     i[0]);
+    a[i] = pmd_burst(
+        226 + 2 * i,
+        w,
+        (i < 2) ? 8 : 2,
+        128,
+        (w + i / 2) * NS + osd_tb_rand::range(
+            0, (i < 2) ? 3 * NS : NS - 1
+        ),
+        HALF_DGD,
+        0.0,
+        1.0,
+        0.0,
+        i[0]
+    );
     send(a[i]);
     w = next_window(a[i], (i < 2) ? 60 : PMD_SHORT_GUARD);
-    b[i] = pmd_burst(227 + 2 * i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS),
-                     PMD_DGD_OFF, 0.0, 1.0, 0.0, ~i[0]);
+    b[i] = pmd_burst(
+        227 + 2 * i,
+        w,
+        8,
+        128,
+        (w + 2) * NS + osd_tb_rand::range(
+            0, 3 * NS
+        ),
+        PMD_DGD_OFF,
+        0.0,
+        1.0,
+        0.0,
+        ~i[0]
+    );
     send(b[i]);
     w = next_window(b[i], 200);
   end
@@ -607,8 +684,20 @@ task automatic test_pmd_collide();
   reg_write(12'h024, 32'h0002_0202);
   w = now() + 100;
   foreach (spacing[i]) begin
-    b = pmd_burst(234 + 3 * i, w, 8, 128, (w + 2) * NS + osd_tb_rand::range(0, 3 * NS), HALF_DGD,
-                  0.0, 1.0, 0.0, i[0]);
+    b = pmd_burst(
+        234 + 3 * i,
+        w,
+        8,
+        128,
+        (w + 2) * NS + osd_tb_rand::range(
+            0, 3 * NS
+        ),
+        HALF_DGD,
+        0.0,
+        1.0,
+        0.0,
+        i[0]
+    );
     send(b);
     w = next_window(b, 100);
     a = new_grant(235 + 3 * i, w, 2, LEN_MIN);
@@ -640,7 +729,7 @@ localparam int PMD_MODE_LINE = 1;
 
 task automatic test_pmd_lowconf();
   /* verilator no_inline_task */
-  osd_tb_burst b[2];
+  osd_tb_burst b     [2];
   osd_tb_burst after;
   longint      w;
   setup_receiver();
@@ -669,8 +758,8 @@ task automatic test_pmd_lowconf();
   foreach (b[i]) begin
     if (!b[i].reported) continue;
     if (!b[i].report.flags[FLAG_LOW_CONF])
-      osd_tb_log::error($sformatf("%s without LOW_CONF (flags %08b)", b[i].name(),
-                                  b[i].report.flags));
+      osd_tb_log::error($sformatf("%s without LOW_CONF (flags %08b)", b[i].name(), b[i].report.flags
+                        ));
     check_single_reseed(b[i]);
     // a failed frame sync delivers zero LLRs, so only a received burst is judged
     if (b[i].report.status == ST_LOW_CONF && b[i].late_ber() > RESEED_BER_MAX)

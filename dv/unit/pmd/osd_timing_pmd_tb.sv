@@ -108,12 +108,26 @@ module osd_timing_pmd_tb #(
   always @(posedge clk) begin
     if (!rst) begin
       if (acq.clk_valid)
-        $fwrite(log_file, "clk %0d %0d %0d %0d\n", cycle, int'(acq.clk_ctx), int'(acq.clk_phase),
-                int'(acq.clk_weak));
+        $fwrite(
+            log_file,
+            "clk %0d %0d %0d %0d\n",
+            cycle,
+            int'(acq.clk_ctx),
+            int'(acq.clk_phase),
+            int'(acq.clk_weak)
+        );
       if (acq.pmd_valid)
-        $fwrite(log_file, "pmd %0d %0d %0d %0d %0d %0d %0d\n", cycle, int'(acq.pmd_ctx),
-                int'(acq.pmd_tau), int'(acq.pmd_p1), int'(acq.pmd_p2), int'(acq.pmd_p3),
-                int'(acq.pmd_weak));
+        $fwrite(
+            log_file,
+            "pmd %0d %0d %0d %0d %0d %0d %0d\n",
+            cycle,
+            int'(acq.pmd_ctx),
+            int'(acq.pmd_tau),
+            int'(acq.pmd_p1),
+            int'(acq.pmd_p2),
+            int'(acq.pmd_p3),
+            int'(acq.pmd_weak)
+        );
     end
   end
 
@@ -135,7 +149,9 @@ module osd_timing_pmd_tb #(
     osd_model_set_floor(1.0);
     foreach (plan[b]) begin
       handle[b] = osd_model_add_burst(
-          longint'(burst_start(b)) * NS + longint'(b * 7 % NS),
+          longint'(burst_start(
+              b
+          )) * NS + longint'(b * 7 % NS),
           plan[b].frac,
           LENGTH,
           0,
@@ -154,9 +170,9 @@ module osd_timing_pmd_tb #(
     foreach (plan[b]) begin
       $fwrite(log_file, "burst %0d %s %0d %0d %0.4f %0.4f %0.4f %0.4f %0.4f %0.1f %0d %0d\n", b,
               plan[b].label, burst_start(b), b * 7 % NS, osd_model_true(handle[b], 7),
-              osd_model_true(handle[b], 9), osd_model_true(handle[b], 10),
-              osd_model_true(handle[b], 11), osd_model_true(handle[b], 2), plan[b].esn0,
-              plan[b].mode, int'(osd_model_estimate(handle[b], 7)));
+              osd_model_true(handle[b], 9), osd_model_true(handle[b], 10), osd_model_true(
+              handle[b], 11), osd_model_true(handle[b], 2), plan[b].esn0, plan[b].mode,
+              int'(osd_model_estimate(handle[b], 7)));
     end
     last_cycle = burst_start(NBURST - 1) + 2 * SPACING;
 

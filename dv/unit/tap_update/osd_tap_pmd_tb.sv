@@ -200,8 +200,16 @@ module osd_tap_pmd_tb #(
               cases[i].line_weak, cases[i].p1, cases[i].p2, cases[i].p3);
       $fwrite(log_file, " precomp");
       for (int k = 0; k < NTAPS; k++)
-        $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])),
-                int'($signed(cfg.cfg.precomp[k][1])));
+      $fwrite(
+          log_file,
+          " %0d %0d",
+          int'($signed(
+              cfg.cfg.precomp[k][0]
+          )),
+          int'($signed(
+              cfg.cfg.precomp[k][1]
+          ))
+      );
       $fwrite(log_file, " path %0d\n", cases[i].path);
 
       // PMD fields on both ports, as the sequencer gives them
@@ -254,9 +262,8 @@ module osd_tap_pmd_tb #(
           $fwrite(log_file, "LOAD %s after %0d epoch %0d taps", cases[i].label, waited,
                   int'(taps.epoch));
           for (int f = 0; f < NFILT; f++)
-            for (int k = 0; k < NTAPS; k++)
-              $fwrite(log_file, " %0d %0d", int'($signed(taps.re[f][k])),
-                      int'($signed(taps.im[f][k])));
+          for (int k = 0; k < NTAPS; k++)
+          $fwrite(log_file, " %0d %0d", int'($signed(taps.re[f][k])), int'($signed(taps.im[f][k])));
           $fwrite(log_file, "\n");
           epoch_live = int'(taps.epoch);
         end
