@@ -636,7 +636,8 @@ of those units is unchanged. The results are given in the following table.
    * - ``test-unit-pmd``
      - 0 of 14 bursts (fall-back estimate on this tree); on the timing
        branch's RTL every value within bounds, ``pmd_valid`` at t0 + 72
-     - not run
+     - on the timing branch's RTL every value within bounds and every
+       ``clk_weak`` as the model's, ``pmd_valid`` at t0 + 72
 
 The tap update was also run at P = 8 with ``TAP_SEED`` 1 to 12, on this
 RTL and on the RTL of the previous rule (update in 8 cycles, run with
