@@ -375,6 +375,102 @@ following table.
        solver together
      - as ``half_spacing``
      - as ``half_even``
+   * - ``pmd_even``
+     - six 128-cycle bursts with half a symbol of DGD split evenly, Omega
+       along +s2, -s2, +s3 and -s3, clock phase in either half, then a
+       clean burst
+     - as ``half_even``, and at least 95 % of the reports (rounded down)
+       give ``dgd`` within the bound of the interface specification (9.4)
+     - ``dgd`` error, clock phase, BER and re-seeds per burst
+   * - ``pmd_zero``
+     - four 128-cycle bursts without DGD, principal states on four axes,
+       both clock halves
+     - as ``pmd_even``
+     - as ``pmd_even``
+   * - ``pmd_pdl``
+     - four 128-cycle bursts at 3 dB PDL, three at half a symbol of DGD and
+       one at 0.3 symbol, Omega in the s2-s3 plane
+     - OK with LOCKED, BER at most 1e-3, latency exact
+     - as ``pmd_even``
+   * - ``pmd_weak``
+     - six 128-cycle bursts at half a symbol of DGD (one at 0.3 symbol), the
+       second with a preamble confined to a point, the third and fourth
+       with ``clk_line_min`` at 0xFFFF, so that every line is weak
+     - CLK_FALLBACK on the third and fourth, elsewhere exactly where the
+       model finds the line weak, the last two bursts as ``half_even``
+       (Omega = 0 must not outlast the weak bursts)
+     - as ``pmd_even``
+   * - ``pmd_offset``
+     - four half-symbol bursts with an even split at +2 GHz and -2 GHz,
+       both halves and both signs of Omega
+     - as ``half_even``
+     - as ``pmd_even``
+   * - ``pmd_reseed``
+     - two 512-cycle half-symbol bursts (Omega in the s2-s3 plane, both
+       halves), each with a singular verdict forced near payload cycle 300
+     - OK, exactly one re-seed, no slip run, BER at most 1e-3 from payload
+       cycle 340, no re-seed in the clean burst that follows
+     - BER after the re-seed
+   * - ``pmd_solver``
+     - four 128-cycle half-symbol bursts at 32-cycle guards (solver at its
+       latest), the first two with a singular verdict forced from their
+       first LLR beat
+     - no COLLISION flag, one re-seed in each forced burst and none in the
+       others, BER at most 1e-3 (forced) and 1e-4
+     - as ``pmd_even``
+   * - ``pmd_trunc``
+     - two pairs of 48-cycle half-symbol bursts at the tightest spacing, the
+       first of each truncated at cycle 36 and lost after two quiet
+       sub-blocks. In the second pair ``diverge_max`` is 0 from the
+       truncation until t0 + 170 of the next burst
+     - TRUNC on the first burst, the next burst OK with no re-seed in its
+       report, BER at most 1e-4
+     - re-seeds per burst
+   * - ``pmd_reset``
+     - four rounds: a half-symbol burst with an even split, reset 138, 153,
+       166 and 170 cycles after its t0 (trial start, trial loads, full
+       seeds, decision), then a grant and an ID read in the first cycle and
+       a half-symbol burst with the other sign of Omega
+     - as ``half_reset``
+     - cycles to acceptance
+   * - ``pmd_notrial``
+     - ``trial_enable`` clear, three pairs of 128-cycle bursts at 0.3
+       symbol of DGD and 32-cycle guards, ``diverge_max`` 0 for 28 cycles
+       up to t0 + 130, t0 + 145 and t0 + 158 of the second burst
+     - the second burst of each pair OK with LOCKED, no re-seed in its
+       report, BER at most 1e-4
+     - re-seeds per burst
+   * - ``pmd_decided``
+     - three rounds of a half-symbol burst with its trial and a burst at
+       0.3 symbol of DGD along the same axis. In the first two
+       ``trial_enable`` is cleared between the decision and the second
+       burst's trial start. In the third the second burst follows after a
+       16-cycle guard, so its trial is skipped
+     - every burst as ``pmd_even`` (the burst without a trial must run at
+       shift 0 on a seed without PMD)
+     - as ``pmd_even``
+   * - ``pmd_reset_early``
+     - reset 200 cycles after the t0 of a 128-cycle half-symbol burst
+       (window in the equalizer, LLRs leaving), grant in the first cycle
+       and a half-symbol burst whose window opens 18 cycles after reset,
+       the earliest that the grant rules allow
+     - the later burst as ``half_even``, no assertion fails
+     - cycles to acceptance, t0
+   * - ``pmd_collide``
+     - two rounds: a half-symbol burst along +s2, then a 48-cycle burst at
+       0.3 symbol along -s2 and a clean 48-cycle burst started 56 or 64
+       cycles after it, inside its PMD estimate, loss after two quiet
+       sub-blocks
+     - all OK with LOCKED, BER at most 1e-4 (stale PMD fields in the middle
+       burst would leave 0.8 symbol of DGD)
+     - as ``pmd_even``
+   * - ``pmd_lowconf``
+     - two 512-cycle bursts with a line-confined preamble (identity seed),
+       0.05 symbol of DGD and a 45-degree Jones matrix, singular verdict
+       forced near payload cycle 300, then a clean burst
+     - LOW_CONF or SYNC_FAIL, exactly one re-seed, no slip run, and on a
+       LOW_CONF burst a BER at most 1e-3 from payload cycle 340
+     - BER after the re-seed
    * - ``payload_degenerate``
      - 512-cycle burst with a 45-degree Jones matrix whose payload data
        symbols are line-shaped from payload cycle 40 to 400 (pilots kept),
@@ -1334,3 +1430,61 @@ took 209 s with ``TB_OPT=-O0`` and no function split and 279 s at the
 settings above, a difference within the spread of the shared machine, while
 ``penalty`` ran in 68 s instead of 9.5 s and ``min_spacing`` in 13.7 s
 instead of 3.1 s.
+
+7.5 PMD seed and trial tests
+----------------------------
+
+The PMD tests were run at seed 1 by ``dv/tb/run_tests.sh -s 1`` on builds
+of this tree at both sizes, whose timing unit still gives the fall-back PMD
+estimate (``pmd_weak`` set, Omega = 0) on every burst while the tap update
+and the sequencer carry the revised trial. The model's predictions in these
+runs are those of the receiver without PMD in the seed. The P = 64 build
+held an earlier ``pmd_lowconf`` that did not yet allow SYNC_FAIL. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - P = 64
+     - P = 8
+   * - ``pmd_zero``, ``pmd_pdl``, ``pmd_offset``, ``pmd_reset``,
+       ``pmd_notrial``, ``pmd_decided``, ``pmd_collide``
+     - PASS, every burst OK and LOCKED with latency 224 and BER 0, report
+       ``dgd`` within 0.057 symbol of the model's DGD, no re-seed in a
+       burst that follows a forced or stale verdict
+     - PASS, as at P = 64 (``dgd`` within 0.052 symbol)
+   * - ``pmd_even``
+     - PASS, ``dgd`` within 0.025 symbol
+     - FAIL, one burst of six at half a symbol lost (clock phase on the
+       other half, BER 0.50), the others BER 0
+   * - ``pmd_trunc``
+     - PASS, no re-seed in the reports of the bursts that follow
+     - FAIL, the bursts after the truncated ones lost (clock phase on the
+       other half), no re-seed in any report
+   * - ``pmd_solver``
+     - PASS, one re-seed in each forced burst
+     - FAIL, two of four bursts lost (one also lost by the model receiver)
+   * - ``pmd_weak``
+     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF
+     - FAIL, as at P = 64, and one later burst lost
+   * - ``pmd_reseed``
+     - FAIL, BER 1.83e-3 and 5.30e-2 after the re-seed
+     - FAIL, BER 1.12e-3 and 1.79e-3 after the re-seed, report ``dgd``
+       0.705 and 0.649 symbol at a DGD of 0.5
+   * - ``pmd_reset_early``
+     - FAIL, the burst 18 cycles after reset reported MISSED
+     - FAIL, as at P = 64
+   * - ``pmd_lowconf``
+     - FAIL (earlier test), both bursts SYNC_FAIL with one re-seed
+     - PASS, both bursts SYNC_FAIL with one re-seed, so the re-seed BER is
+       not judged
+
+The unit benches gave the following (``make test-unit-tap-pmd-p8``,
+``make test-unit-tap-pmd-p64`` and ``make test-unit-pmd-p8``, seed 1). The
+seed bench passed all 26 cases at both sizes,
+every load bit-exact against the model's seed engine at its specified
+cycle. The estimate bench on this tree saw the fall-back on every burst. Run on the
+RTL of the timing branch with ``PMD_SRC``, every ``pmd_tau`` and p agreed
+with the model's estimator, and ``acq.pmd_valid`` came at t0 + 72 instead of
+t0 + 70.
