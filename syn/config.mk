@@ -2,31 +2,33 @@
 # config.mk : OpenROAD flow settings for the layout build
 # =============================================================================
 
-OSD_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-OSD_PNR_UNIT    ?=
-OSD_PNR_NETLIST ?=
+OSD_ROOT     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+OSD_PNR_UNIT ?= osd_regfile
 
 export PLATFORM = asap7
 
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-# With OSD_PNR_UNIT empty the flow synthesizes osd_top itself. With a unit
-# module name it starts from the P = 8 netlist of syn/osd_synth.tcl, in which
-# every unit keeps its own module, and places that unit alone.
-export VERILOG_FILES      = $(addprefix $(OSD_ROOT)/,$(filter %.sv %.v,$(shell cat $(OSD_ROOT)/rtl/osd.f)))
+# The flow synthesizes one unit as its own top. A unit with interface ports
+# is laid out through its flat-port wrapper in this folder (osd_pnr_<name>).
+OSD_PNR_WRAPPER = $(OSD_ROOT)/syn/osd_pnr_$(patsubst osd_%,%,$(OSD_PNR_UNIT)).sv
+
+ifneq ($(wildcard $(OSD_PNR_WRAPPER)),)
+export DESIGN_NAME = $(basename $(notdir $(OSD_PNR_WRAPPER)))
+else
+export DESIGN_NAME = $(OSD_PNR_UNIT)
+endif
+
+export DESIGN_NICKNAME    = $(DESIGN_NAME)
+export VERILOG_FILES      = $(addprefix $(OSD_ROOT)/,$(filter %.sv %.v,$(shell cat $(OSD_ROOT)/rtl/osd.f))) \
+                            $(wildcard $(OSD_PNR_WRAPPER))
 export VERILOG_DEFINES    = -D OSD_RAM_MACROS
 export VERILOG_TOP_PARAMS = P 8
 export SDC_FILE           = $(OSD_ROOT)/syn/constraint.sdc
 
-ifeq ($(OSD_PNR_UNIT),)
-export DESIGN_NAME     = osd_top
-export DESIGN_NICKNAME = osd_top
-else
-export DESIGN_NAME         = $(OSD_PNR_UNIT)
-export DESIGN_NICKNAME     = $(OSD_PNR_UNIT)
-export SYNTH_NETLIST_FILES = $(OSD_PNR_NETLIST)
-endif
+# slack per corner and unrouted nets, read by scripts/osd_pnr_report.py
+export POST_FINAL_REPORT_TCL = $(OSD_ROOT)/syn/osd_pnr_signoff.tcl
 
 # -----------------------------------------------------------------------------
 # Synthesis

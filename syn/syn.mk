@@ -17,9 +17,7 @@ SYN_STD     := AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_21
                INVBUF_RVT_SS_nldm_220122
 SYN_SEQ     := SEQ_RVT_SS_nldm_220123
 
-PNR_UNITS   ?= $(SYN_UNITS)
-
-.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr syn-libs
+.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr pnr-report syn-libs
 
 # -----------------------------------------------------------------------------
 # Slow-corner libraries, unpacked once
@@ -108,16 +106,32 @@ syn-hier: $(SYN_LIB_DIR)/.done
 	$(call syn_units_run,$(SYN_DIR)/hier_p$(SYN_P),1)
 
 # -----------------------------------------------------------------------------
-# Layout, unit by unit from the P = 8 netlist
+# Layout, one unit at a time
 # -----------------------------------------------------------------------------
-pnr: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
+# The flow synthesizes each unit itself from syn/config.mk, one run after the
+# other under a memory cap and a time limit. A unit that fails is reported and
+# the loop goes on. Results go to build/syn/pnr.
+PNR_UNITS   ?= osd_regfile osd_demapper osd_burst_seq osd_monitor
+PNR_MEM_KB  ?= 14000000
+PNR_TIMEOUT ?= 10800
+PNR_CORES   ?= 4
+PNR_STAGE   ?= finish
+PNR_DIR     := $(SYN_DIR)/pnr
+PNR_FLOW     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+               WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@mkdir -p $(PNR_DIR)
 	@for u in $(PNR_UNITS); do \
-	  echo "pnr $$u"; \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	    WORK_HOME=$(abspath $(SYN_DIR)/pnr) OSD_PNR_UNIT=$$u \
-	    OSD_PNR_NETLIST=$(abspath $<) finish > $(SYN_DIR)/pnr_$$u.log 2>&1 \
-	    || { tail -20 $(SYN_DIR)/pnr_$$u.log; exit 1; }; \
+	  start=$$(date +%s); echo "pnr $$u"; \
+	  ( ulimit -v $(PNR_MEM_KB); OSD_PNR_UNIT=$$u timeout $(PNR_TIMEOUT) \
+	    nice -n 10 $(PNR_FLOW) $(PNR_STAGE) > $(PNR_DIR)/$$u.log 2>&1 ); rc=$$?; \
+	  echo "pnr $$u exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	done
+	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-report:
+	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
 # One module with flat ports as its own top, for example a unit's estimator
 # (SYN_MODULE=osd_timing_clock). Results go to build/syn/module_p8/<module>.
