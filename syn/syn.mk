@@ -133,6 +133,39 @@ pnr:
 pnr-report:
 	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
+# -----------------------------------------------------------------------------
+# Netlist test of the register file at P = 8
+# -----------------------------------------------------------------------------
+# The flow's synthesized netlist (NETLIST_STAGE=1_2_yosys) or routed netlist
+# (NETLIST_STAGE=6_final) is simulated from X with the cell models of the
+# platform and the RAM models of syn/models.
+NETLIST_UNIT  := osd_regfile
+NETLIST_TOP   := osd_pnr_regfile
+NETLIST_STAGE ?= 1_2_yosys
+NETLIST_FILE   = $(PNR_DIR)/results/asap7/$(NETLIST_TOP)/base/$(NETLIST_STAGE).v
+NETLIST_DIR   := $(BUILD)/netlist
+NETLIST_CELLS  = $(addprefix $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_, \
+                 AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+                 SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
+
+.PHONY: netlist-test
+
+$(PNR_DIR)/results/asap7/$(NETLIST_TOP)/base/1_2_yosys.v:
+	@mkdir -p $(PNR_DIR)
+	( ulimit -v $(PNR_MEM_KB); OSD_PNR_UNIT=$(NETLIST_UNIT) nice -n 10 $(PNR_FLOW) synth \
+	  > $(PNR_DIR)/$(NETLIST_UNIT)_synth.log 2>&1 ) || { tail -20 $(PNR_DIR)/$(NETLIST_UNIT)_synth.log; exit 1; }
+
+netlist-test: $(NETLIST_FILE)
+	@mkdir -p $(NETLIST_DIR)
+	@echo "iverilog $(NETLIST_TOP) $(NETLIST_STAGE)"
+	@iverilog -g2012 -o $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).vvp -y syn/models \
+	  rtl/common/osd_pkg.sv $(NETLIST_CELLS) $(NETLIST_FILE) dv/netlist/$(NETLIST_UNIT)_netlist_tb.sv \
+	  > $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE)_build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE)_build.log | tail -20; exit 1; }
+	@vvp -n $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).vvp > $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).log 2>&1; \
+	  grep -E "^(ERROR|PASS|FAIL)" $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).log | tail -20; \
+	  grep -q "^PASS" $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).log
+
 # One module with flat ports as its own top, for example a unit's estimator
 # (SYN_MODULE=osd_timing_clock). Results go to build/syn/module_p8/<module>.
 SYN_MODULE ?= osd_timing_clock
