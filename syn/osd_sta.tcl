@@ -11,7 +11,9 @@ set netlist $::env(OSD_NETLIST)
 foreach lib $libs {
   read_liberty $lib
 }
-read_verilog $netlist
+foreach file $netlist {
+  read_verilog $file
+}
 link_design $top
 
 source $::env(OSD_SDC)

@@ -128,10 +128,17 @@ proc map_hier {top} {
 # -----------------------------------------------------------------------------
 # The lane loops of the carrier frame sync pass slang's default unroll limit
 # of 4,000 at P = 64, so the limit is raised.
-set no_prune [expr {[info exists ::env(OSD_PROC_NOPRUNE)] && $::env(OSD_PROC_NOPRUNE) ne ""}]
+# A unit written by osd_split.tcl (OSD_RTLIL) is read with its processes
+# still to be lowered.
+set rtlil [expr {[info exists ::env(OSD_RTLIL)] ? $::env(OSD_RTLIL) : ""}]
+set no_prune [expr {$rtlil ne "" || ([info exists ::env(OSD_PROC_NOPRUNE)] && $::env(OSD_PROC_NOPRUNE) ne "")}]
 set proc_args [expr {$no_prune ? "--no-proc" : ""}]
-read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
-  --unroll-limit 1000000 {*}$proc_args -f $flist {*}$bb_args --top $read_top -G P=$p
+if {$rtlil ne ""} {
+  read_rtlil $rtlil
+} else {
+  read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
+    --unroll-limit 1000000 {*}$proc_args -f $flist {*}$bb_args --top $read_top -G P=$p
+}
 setattr -unset init
 if {$unit ne ""} {
   set inst "u_[string range $unit 4 end]"

@@ -52,10 +52,75 @@ define syn_run
 endef
 
 # -----------------------------------------------------------------------------
-# Full-size synthesis and timing
+# Full-size synthesis, unit by unit, and timing of the whole
 # -----------------------------------------------------------------------------
-synth: $(SYN_LIB_DIR)/.done
-	$(call syn_run,$(PRODUCT_P),$(SYN_DIR)/p$(PRODUCT_P),1)
+# osd_top is elaborated once without process lowering and each unit is
+# written out with its submodules. Each unit is then mapped module by module
+# in its own run, under a memory cap and a time limit, and timed on its own.
+# The glue of osd_top is mapped around the units, and the hierarchical
+# netlist is timed whole when every unit has a netlist. Each run writes
+# status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
+SYNTH_P       ?= $(PRODUCT_P)
+SYNTH_UNITS   ?= $(SYN_UNITS)
+SYNTH_MEM_KB  ?= 9000000
+SYNTH_TIMEOUT ?= 7200
+SYNTH_DIR      = $(SYN_DIR)/top_p$(SYNTH_P)
+SYNTH_SPLIT    = $(SYNTH_DIR)/split
+
+$(SYNTH_SPLIT)/osd_top.il:
+	@mkdir -p $(SYNTH_SPLIT)
+	@echo "split osd_top P=$(SYNTH_P)"
+	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_P=$(SYNTH_P) OSD_OUT=$(SYNTH_SPLIT) \
+	   OSD_UNITS="$(SYN_UNITS)" timeout $(SYNTH_TIMEOUT) nice -n 10 \
+	   yosys -q -l $(SYNTH_SPLIT)/yosys.log -c syn/osd_split.tcl > /dev/null 2>&1 ); rc=$$?; \
+	  echo "exit $$rc" > $(SYNTH_SPLIT)/status.txt; \
+	  [ $$rc -eq 0 ] || { echo "split exit $$rc: $$(tail -1 $(SYNTH_SPLIT)/yosys.log)"; rm -f $@; exit 1; }
+
+# With SYNTH_WRAP=1 each unit is elaborated on its own through its flat-port
+# wrapper (syn/osd_pnr_<name>.sv) instead of being cut from osd_top. That
+# needs far less memory, but the whole design is then not timed, because the
+# wrapper ports do not match the units' ports in osd_top.
+SYNTH_WRAP    ?=
+SYNTH_DEPS     = $(if $(SYNTH_WRAP),$(SYNTH_DIR)/wrap.f,$(SYNTH_SPLIT)/osd_top.il)
+
+$(SYNTH_DIR)/wrap.f: $(RTL_F)
+	@mkdir -p $(SYNTH_DIR)
+	@cp $(RTL_F) $@
+	@ls syn/osd_pnr_*.sv >> $@
+
+synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
+	@for u in $(SYNTH_UNITS); do \
+	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v; start=$$(date +%s); \
+	  if [ -n "$(SYNTH_WRAP)" ]; then \
+	    top=osd_pnr_$${u#osd_}; src="OSD_FLIST=$(SYNTH_DIR)/wrap.f OSD_PROC_NOPRUNE=1"; \
+	  else \
+	    top=$$u; src="OSD_UNIT=$$u OSD_RTLIL=$(SYNTH_SPLIT)/$$u.il"; \
+	  fi; \
+	  ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) env $$src OSD_TOP=$$top OSD_P=$(SYNTH_P) OSD_OUT=$$out \
+	    OSD_HIER=1 OSD_ABC_FAST=$(SYN_FAST) OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
+	    timeout $(SYNTH_TIMEOUT) nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ); \
+	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s" > $$out/status.txt; \
+	  if [ $$rc -eq 0 ] && $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
+	       nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
+	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
+	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
+	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
+	  else \
+	    rm -f $$out/netlist.v; \
+	    echo "$$u no result, exit $$rc after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
+	  fi; \
+	done
+	@[ -z "$(SYNTH_WRAP)" ] || { echo "whole design not timed with SYNTH_WRAP"; exit 1; }
+	@missing=""; for u in $(SYN_UNITS); do [ -f $(SYNTH_DIR)/$$u/netlist.v ] || missing="$$missing $$u"; done; \
+	if [ -n "$$missing" ]; then echo "whole design not timed, no netlist of:$$missing"; exit 1; fi
+	@$(SYN_ENV) OSD_OUT=$(SYNTH_DIR) OSD_RTLIL=$(SYNTH_SPLIT)/osd_top.il OSD_UNITS="$(SYN_UNITS)" \
+	  yosys -q -l $(SYNTH_DIR)/join.log -c syn/osd_join.tcl > /dev/null 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/join.log; exit 1; }
+	@$(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
+	  OSD_NETLIST="$(abspath $(SYNTH_DIR)/osd_top.v $(foreach u,$(SYN_UNITS),$(SYNTH_DIR)/$(u)/netlist.v))" \
+	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
+	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Layout-size synthesis and per-unit timing
