@@ -3,6 +3,7 @@
 # =============================================================================
 
 yosys -import
+source [file join [file dirname [info script]] osd_proc.tcl]
 
 set out_dir $::env(OSD_OUT)
 set libs    $::env(OSD_LIBS)
@@ -32,16 +33,7 @@ foreach unit $units {
 }
 hierarchy -top osd_top
 
-proc_clean
-proc_rmdead
-proc_init
-proc_arst
-proc_rom
-proc_mux
-proc_dlatch
-proc_dff
-proc_memwr
-proc_clean
+osd_proc_noprune
 opt -purge osd_top
 techmap osd_top
 opt -fast osd_top

@@ -3,6 +3,7 @@
 # =============================================================================
 
 yosys -import
+source [file join [file dirname [info script]] osd_proc.tcl]
 
 set top      $::env(OSD_TOP)
 set p        $::env(OSD_P)
@@ -166,21 +167,10 @@ foreach mod $unit_mods {
 # -----------------------------------------------------------------------------
 # Generic synthesis, then cells
 # -----------------------------------------------------------------------------
-# proc_prune is left out on request (OSD_PROC_NOPRUNE), because it ran for
-# most of an hour on osd_top at P = 64. The opt passes of synth remove the
-# assignments it would have pruned.
+# proc_prune is left out on request (OSD_PROC_NOPRUNE) and for a unit read as
+# RTLIL.
 if {$no_prune} {
-  proc_clean
-  proc_rmdead
-  proc_init
-  proc_arst
-  proc_rom
-  proc_mux
-  proc_dlatch
-  proc_dff
-  proc_memwr
-  proc_clean
-  opt_expr -keepdc
+  osd_proc_noprune
 }
 
 set constr [open $out_dir/abc.constr w]

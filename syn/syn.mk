@@ -120,6 +120,7 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	  OSD_NETLIST="$(abspath $(SYNTH_DIR)/osd_top.v $(foreach u,$(SYN_UNITS),$(SYNTH_DIR)/$(u)/netlist.v))" \
 	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
+	@! grep "Creating black box" $(SYNTH_DIR)/sta.log
 	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
