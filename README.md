@@ -173,7 +173,9 @@ for that model only.
 | Default top-level list | every test passes | 42 of 46 at P = 64 and at P = 8 (`.ci/run`); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
 | Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
-| Synthesis at P = 64 | cell count, area and slack | not obtained: killed by the host's out-of-memory killer at 9.75 GB, 15 to 20 minutes after its start, while read_slang's process lowering was at process 6,063 of 6,912 (`proc_mux`); it never reached `synth` | `make synth` |
+| Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` stopped with a segmentation fault at 8.37 GB under its 9 GB cap before any unit was cut out; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; demapper stopped by hand after 67 min in ABC; the other units not run | `make synth SYNTH_WRAP=1` |
+| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: regfile reached detailed routing (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers); demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
+| Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait) | `make netlist-test` |
 
 ## Known issues
 
@@ -279,9 +281,16 @@ found by a probe or by reasoning, with its reason.
   script, whose error on the sequencer was over 300 ps. Their slacks are
   estimates. osd_stokes was timed on an earlier tree, and no layout was
   routed.
-- `make synth` at P = 64 does not finish: the host ran out of memory while
-  read_slang lowered the processes of `osd_top` (see the results table).
-  No P = 64 cell count, area or slack exists.
+- `make synth` at P = 64 does not finish: the elaboration of `osd_top`
+  needs more than its 9 GB cap, so no unit is cut out and the whole design
+  is not timed. Only the register file has a P = 64 result, through its
+  wrapper (see the results table).
+- No unit has been signed off after layout. The register file run was
+  still in detailed routing when these results were written, and the
+  demapper, sequencer and monitor have not been started.
+- The netlist test runs the register file netlist with a directed test of
+  that unit. The requirement asks for one top-level test on the synthesized
+  netlist, which no synthesized top-level netlist allows yet.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
 - Not built: formal proofs and coverage targets.
