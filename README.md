@@ -62,7 +62,7 @@ issue below.
 | `make test-pdl-long` | five runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at P = 64 (not in CI) |
 | `make test-monitor` | monitor estimates of 200 bursts against their bounds at both sizes (not in CI) |
 | `make model-stats`, `model-dgd`, `model-stats16`, `model-ber16`, `model-penalty16` | reference-model statistics of both formats (not in CI) |
-| `make syn-units`, `syn-hier`, `syn-module`, `synth-p8`, `pnr`, `synth` | synthesis, per-unit timing and layout (not in CI, see `syn/README.rst`) |
+| `make syn-units`, `syn-hier`, `syn-module`, `synth-p8`, `pnr`, `pnr-report`, `synth`, `netlist-test` | synthesis, per-unit timing, layout and the netlist test (not in CI, see `syn/README.rst`) |
 | `make mutant-proofs` | equivalence proofs of surviving mutants with eqy (not in CI, see `dv/mutants/README.rst`) |
 
 ### CI run time
