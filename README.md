@@ -174,7 +174,7 @@ for that model only.
 | Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` stopped with a segmentation fault at 8.37 GB under its 9 GB cap before any unit was cut out; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the other units not run | `make synth SYNTH_WRAP=1` |
-| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: regfile reached detailed routing (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers); demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
+| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: regfile reached detailed routing and was stopped there after 2 h 30 min on a loaded host (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers); demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
 | Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait) | `make netlist-test` |
 
 ## Known issues
@@ -286,7 +286,7 @@ found by a probe or by reasoning, with its reason.
   is not timed. Only the register file has a P = 64 result, through its
   wrapper (see the results table).
 - No unit has been signed off after layout. The register file run was
-  still in detailed routing when these results were written, and the
+  stopped in the pin access of detailed routing after 2 h 30 min, and the
   demapper, sequencer and monitor have not been started.
 - The netlist test runs the register file netlist with a directed test of
   that unit. The requirement asks for one top-level test on the synthesized
