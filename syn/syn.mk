@@ -17,9 +17,7 @@ SYN_STD     := AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_21
                INVBUF_RVT_SS_nldm_220122
 SYN_SEQ     := SEQ_RVT_SS_nldm_220123
 
-PNR_UNITS   ?= $(SYN_UNITS)
-
-.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr syn-libs
+.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr pnr-report syn-libs
 
 # -----------------------------------------------------------------------------
 # Slow-corner libraries, unpacked once
@@ -54,10 +52,76 @@ define syn_run
 endef
 
 # -----------------------------------------------------------------------------
-# Full-size synthesis and timing
+# Full-size synthesis, unit by unit, and timing of the whole
 # -----------------------------------------------------------------------------
-synth: $(SYN_LIB_DIR)/.done
-	$(call syn_run,$(PRODUCT_P),$(SYN_DIR)/p$(PRODUCT_P),1)
+# osd_top is elaborated once without process lowering and each unit is
+# written out with its submodules. Each unit is then mapped module by module
+# in its own run, under a memory cap and a time limit, and timed on its own.
+# The glue of osd_top is mapped around the units, and the hierarchical
+# netlist is timed whole when every unit has a netlist. Each run writes
+# status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
+SYNTH_P       ?= $(PRODUCT_P)
+SYNTH_UNITS   ?= $(SYN_UNITS)
+SYNTH_MEM_KB  ?= 9000000
+SYNTH_TIMEOUT ?= 7200
+SYNTH_DIR      = $(SYN_DIR)/top_p$(SYNTH_P)
+SYNTH_SPLIT    = $(SYNTH_DIR)/split
+
+$(SYNTH_SPLIT)/osd_top.il:
+	@mkdir -p $(SYNTH_SPLIT)
+	@echo "split osd_top P=$(SYNTH_P)"
+	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_P=$(SYNTH_P) OSD_OUT=$(SYNTH_SPLIT) \
+	   OSD_UNITS="$(SYN_UNITS)" timeout $(SYNTH_TIMEOUT) nice -n 10 \
+	   yosys -q -l $(SYNTH_SPLIT)/yosys.log -c syn/osd_split.tcl > /dev/null 2>&1 ); rc=$$?; \
+	  echo "exit $$rc" > $(SYNTH_SPLIT)/status.txt; \
+	  [ $$rc -eq 0 ] || { echo "split exit $$rc: $$(tail -1 $(SYNTH_SPLIT)/yosys.log)"; rm -f $@; exit 1; }
+
+# With SYNTH_WRAP=1 each unit is elaborated on its own through its flat-port
+# wrapper (syn/osd_pnr_<name>.sv) instead of being cut from osd_top. That
+# needs far less memory, but the whole design is then not timed, because the
+# wrapper ports do not match the units' ports in osd_top.
+SYNTH_WRAP    ?=
+SYNTH_DEPS     = $(if $(SYNTH_WRAP),$(SYNTH_DIR)/wrap.f,$(SYNTH_SPLIT)/osd_top.il)
+
+$(SYNTH_DIR)/wrap.f: $(RTL_F)
+	@mkdir -p $(SYNTH_DIR)
+	@cp $(RTL_F) $@
+	@ls syn/osd_pnr_*.sv >> $@
+
+synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
+	@for u in $(SYNTH_UNITS); do \
+	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v; start=$$(date +%s); \
+	  if [ -n "$(SYNTH_WRAP)" ]; then \
+	    top=osd_pnr_$${u#osd_}; src="OSD_FLIST=$(SYNTH_DIR)/wrap.f OSD_PROC_NOPRUNE=1"; \
+	  else \
+	    top=$$u; src="OSD_UNIT=$$u OSD_RTLIL=$(SYNTH_SPLIT)/$$u.il"; \
+	  fi; \
+	  ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) env $$src OSD_TOP=$$top OSD_P=$(SYNTH_P) OSD_OUT=$$out \
+	    OSD_HIER=1 OSD_ABC_FAST=$(SYN_FAST) OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
+	    timeout $(SYNTH_TIMEOUT) nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ); \
+	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s" > $$out/status.txt; \
+	  if [ $$rc -eq 0 ] && $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
+	       nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
+	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
+	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
+	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
+	  else \
+	    rm -f $$out/netlist.v; \
+	    echo "$$u no result, exit $$rc after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
+	  fi; \
+	done
+	@[ -z "$(SYNTH_WRAP)" ] || { echo "whole design not timed with SYNTH_WRAP"; exit 1; }
+	@missing=""; for u in $(SYN_UNITS); do [ -f $(SYNTH_DIR)/$$u/netlist.v ] || missing="$$missing $$u"; done; \
+	if [ -n "$$missing" ]; then echo "whole design not timed, no netlist of:$$missing"; exit 1; fi
+	@$(SYN_ENV) OSD_OUT=$(SYNTH_DIR) OSD_RTLIL=$(SYNTH_SPLIT)/osd_top.il OSD_UNITS="$(SYN_UNITS)" \
+	  yosys -q -l $(SYNTH_DIR)/join.log -c syn/osd_join.tcl > /dev/null 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/join.log; exit 1; }
+	@$(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
+	  OSD_NETLIST="$(abspath $(SYNTH_DIR)/osd_top.v $(foreach u,$(SYN_UNITS),$(SYNTH_DIR)/$(u)/netlist.v))" \
+	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
+	@! grep "Creating black box" $(SYNTH_DIR)/sta.log
+	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Layout-size synthesis and per-unit timing
@@ -108,16 +172,65 @@ syn-hier: $(SYN_LIB_DIR)/.done
 	$(call syn_units_run,$(SYN_DIR)/hier_p$(SYN_P),1)
 
 # -----------------------------------------------------------------------------
-# Layout, unit by unit from the P = 8 netlist
+# Layout, one unit at a time
 # -----------------------------------------------------------------------------
-pnr: $(SYN_DIR)/p$(LAYOUT_P)/netlist.v
+# The flow synthesizes each unit itself from syn/config.mk, one run after the
+# other under a memory cap and a time limit. A unit that fails is reported and
+# the loop goes on. Results go to build/syn/pnr.
+PNR_UNITS   ?= osd_regfile osd_demapper osd_burst_seq osd_monitor
+PNR_MEM_KB  ?= 14000000
+PNR_TIMEOUT ?= 10800
+PNR_CORES   ?= 4
+PNR_STAGE   ?= finish
+PNR_DIR     := $(SYN_DIR)/pnr
+PNR_FLOW     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+               WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@mkdir -p $(PNR_DIR)
 	@for u in $(PNR_UNITS); do \
-	  echo "pnr $$u"; \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	    WORK_HOME=$(abspath $(SYN_DIR)/pnr) OSD_PNR_UNIT=$$u \
-	    OSD_PNR_NETLIST=$(abspath $<) finish > $(SYN_DIR)/pnr_$$u.log 2>&1 \
-	    || { tail -20 $(SYN_DIR)/pnr_$$u.log; exit 1; }; \
+	  start=$$(date +%s); echo "pnr $$u"; \
+	  ( ulimit -v $(PNR_MEM_KB); OSD_PNR_UNIT=$$u timeout $(PNR_TIMEOUT) \
+	    nice -n 10 $(PNR_FLOW) $(PNR_STAGE) > $(PNR_DIR)/$$u.log 2>&1 ); rc=$$?; \
+	  echo "pnr $$u exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	done
+	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-report:
+	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+# -----------------------------------------------------------------------------
+# Netlist test of the register file at P = 8
+# -----------------------------------------------------------------------------
+# The flow's synthesized netlist (NETLIST_STAGE=1_2_yosys) or routed netlist
+# (NETLIST_STAGE=6_final) is simulated from X with the cell models of the
+# platform and the RAM models of syn/models.
+NETLIST_UNIT  := osd_regfile
+NETLIST_TOP   := osd_pnr_regfile
+NETLIST_STAGE ?= 1_2_yosys
+NETLIST_FILE   = $(PNR_DIR)/results/asap7/$(NETLIST_TOP)/base/$(NETLIST_STAGE).v
+NETLIST_DIR   := $(BUILD)/netlist
+NETLIST_CELLS  = $(addprefix $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_, \
+                 AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+                 SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
+
+.PHONY: netlist-test
+
+$(PNR_DIR)/results/asap7/$(NETLIST_TOP)/base/1_2_yosys.v:
+	@mkdir -p $(PNR_DIR)
+	( ulimit -v $(PNR_MEM_KB); OSD_PNR_UNIT=$(NETLIST_UNIT) nice -n 10 $(PNR_FLOW) synth \
+	  > $(PNR_DIR)/$(NETLIST_UNIT)_synth.log 2>&1 ) || { tail -20 $(PNR_DIR)/$(NETLIST_UNIT)_synth.log; exit 1; }
+
+netlist-test: $(NETLIST_FILE)
+	@mkdir -p $(NETLIST_DIR)
+	@echo "iverilog $(NETLIST_TOP) $(NETLIST_STAGE)"
+	@iverilog -g2012 -o $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).vvp -y syn/models \
+	  rtl/common/osd_pkg.sv $(NETLIST_CELLS) $(NETLIST_FILE) dv/netlist/$(NETLIST_UNIT)_netlist_tb.sv \
+	  > $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE)_build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE)_build.log | tail -20; exit 1; }
+	@vvp -n $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).vvp > $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).log 2>&1; \
+	  grep -E "^(ERROR|PASS|FAIL)" $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).log | tail -20; \
+	  grep -q "^PASS" $(NETLIST_DIR)/$(NETLIST_UNIT)_$(NETLIST_STAGE).log
 
 # One module with flat ports as its own top, for example a unit's estimator
 # (SYN_MODULE=osd_timing_clock). Results go to build/syn/module_p8/<module>.
