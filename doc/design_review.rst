@@ -14,7 +14,10 @@ search, CMA schedule) was reviewed again before its RTL, which added DR-12
 to DR-15 from the architecture's own review and the cases R-4 to R-10. The
 DP-16QAM payload path (blind phase search, radius-directed LMS, 16QAM
 LLRs and EVM) was reviewed from its specification sections while its RTL
-was being written, which added R-11 to R-17. Each row below gives the failing case, its severity, the fix taken
+was being written, which added R-11 to R-17. The PMD seed revision (first-order PMD in
+the seed, the trial without the Stokes matrix, verdict epochs) added DR-16 to
+DR-18 from the architecture's own review, and its specification sections
+were reviewed before their RTL, which added R-18 to R-25. Each row below gives the failing case, its severity, the fix taken
 (or the reason for none) and the test or run that covers it. Test names are
 those of the test plan in the verification document. A covering test that
 has not passed yet is listed among the known issues of the README.
@@ -345,3 +348,109 @@ The findings are listed in the following table.
      - None in the RTL. The register field states the minimum of 1 for a
        searched phase on the last symbols.
      - none, the setting lies outside the stated range
+   * - DR-16
+     - The trial as first revised waits for J^-1 at t0 + 150, then builds
+       J^-1 (p . sigma), the PMD seed taps and the load before its replay, so
+       the decision lands about twelve cycles after window cycle 0 enters
+       the equalizer and the winning seed cannot be reloaded in time.
+     - high
+     - The trial taps hold no Stokes matrix. They are the PMD filter of
+       Omega (shift 0) and of -Omega (shift h) convolved with the
+       pre-compensation, built from ``trial.start`` at t0 + 136, and the
+       score is the dispersion of the output power summed over both
+       polarizations. Both full seeds are built from ``trial.seed_valid`` at
+       t0 + 151, and the handover loads the one the decision chose
+       (microarchitecture 4.1, tap update 7.7.2).
+     - tap-update assertions that the decision precedes window cycle 0 and
+       that the handover half agrees with the applied shift; top-level tests
+       ``pmd_even``, ``pmd_solver``, ``half_spacing``, ``half_solver``;
+       reference model trial scores at both sizes (reference model 7.12)
+   * - DR-17
+     - At half a symbol of DGD with an even split and +/-2 GHz, the seed
+       leaves a rotation of 2 pi df tau and the pre-compensation moves the
+       symbol centres by the group delay at the offset.
+     - medium
+     - Measured in the model first (reference model 7.13). At DGD 0.5 with
+       an even split, DP-QPSK falls from 95.4% at 0 GHz to 88.8% and 89.6%
+       at -2 and +2 GHz, and a seed corrected from the stored offset
+       restores 95.0% and 96.0%. A correction when the frequency estimate
+       lands gains nothing. The correction in the seed is not built, and
+       the miss is listed among the known issues.
+     - reference model runs of 7.13 (tuning seed 113); top-level test
+       ``pmd_offset`` (+/-2 GHz with half a symbol of DGD)
+   * - DR-18
+     - A truncated 48-cycle burst followed at the tightest spacing raises
+       the error power on its noise tail, and a divergence verdict on its
+       last outputs re-seeds the next burst after its handover.
+     - medium
+     - Every verdict carries the seed epoch of the taps it judged, and only
+       a verdict of the current epoch starts a re-seed. Detection stops at
+       the burst's first truncated cycle, and a re-seed is not loaded when
+       the epoch has changed since its verdict (tap update 7.7.6).
+     - top-level tests ``stale_verdict`` and ``pmd_trunc``; tap-update
+       assertions ``a_verdict_current`` and ``a_no_reseed_after_stale``;
+       tap-update unit cases for truncation
+   * - R-18
+     - With ``trial_enable`` clear, a re-seed of one burst started in its
+       tail is loaded in the next burst's window, because no trial start
+       aborts it.
+     - high
+     - The next burst's ``trial.start``, ``trial.seed_valid`` or
+       ``hov.valid`` aborts a re-seed in progress, and a re-seed whose epoch
+       has passed is not loaded.
+     - top-level test ``pmd_notrial``; assertion
+       ``a_no_reseed_after_stale``
+   * - R-19
+     - A full-seed request at t0 + 151 would end the trial job whose loads
+       at t0 + 152 and t0 + 154 are still pending, so no decision forms.
+     - medium
+     - A job ends at its last buffer write, and a completed job keeps its
+       loads.
+     - every top-level trial test (a cancelled trial load leaves no
+       decision), for example ``pmd_even`` and ``half_even``; no unit case
+       of the exact spacing
+   * - R-20
+     - A burst without a trial after one that decided h takes the minus
+       buffer while the equalizer runs it at shift 0.
+     - medium
+     - The handover takes its buffer by the equalizer's rule for a pending
+       decision, and the decision is cleared at every trial start and
+       handover selection.
+     - top-level test ``pmd_decided``; assertion ``a_handover_half``
+   * - R-21
+     - A low-confidence burst with table entry 0 has empty cross paths,
+       whose energy centre defaults to +2, so a later re-seed moves them.
+     - low
+     - A path without energy is not moved.
+     - top-level test ``pmd_lowconf`` (exercised; the burst ends in
+       SYNC_FAIL, so the effect on its BER is not checked)
+   * - R-22
+     - A burst that got no decision takes the plus seed, which doubles the
+       DGD when its clock phase is half a symbol off.
+     - low
+     - A burst without a trial start gets no PMD filter. A burst whose trial
+       ran keeps the plus buffer when no decision came, stated as a limit.
+     - top-level test ``pmd_notrial``; tap-update PMD seed cases
+   * - R-23
+     - Trial loads can come before the first handover after reset, which
+       the reset text did not allow.
+     - low
+     - The reset text states the trial loads of the first burst.
+     - top-level test ``pmd_reset_early`` (listed: the earliest burst after
+       reset is reported MISSED)
+   * - R-24
+     - A Stokes result after t0 + 150 makes the handover build its own seed,
+       so window cycles 0 and 1 pass on the previous burst's taps.
+     - low
+     - None. The case lies past the solver's deadline and is stated as a
+       limit of the tap update.
+     - none, not reachable from the ports at legal spacing
+   * - R-25
+     - A second start 50 cycles after the first drops the first burst's PMD
+       estimate after its clock phase was judged, and ``T_PMD_DONE`` had two
+       values.
+     - low
+     - An estimate starts from each clock result, a context without its own
+       result hands over Omega = 0, and ``T_PMD_DONE`` is 70.
+     - top-level test ``pmd_collide``; timing assertion that every start
+       gets its result at ``T_PMD_DONE``
