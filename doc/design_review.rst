@@ -280,17 +280,16 @@ The findings are listed in the following table.
        (0.033), so a long DP-16QAM burst diverges and re-seeds. The QPSK
        reset ``dd_shift`` 9 has the same fault.
      - high
-     - The loop delay is now 44 cycles (equalizer tap path 7, carrier
-       recovery and NCO 30, update 7) and the limit 0.0353. The tracking
-       target needs the smaller lag, so ``dd16_shift`` resets to 9 again
-       (``QAM_CFG`` 0x000F0899, lag 0.046 rad). The tap-update section states
-       the margins (1.13 without PDL, 0.85 at 3 dB) and names divergence
-       detection and re-seed as the backstop. Both resets fall below a
-       margin of 1 from about 1.1 dB of PDL, which is listed among the known
-       issues.
-     - ``test-tracking16``; ``make test-pdl-long`` (bursts of 4,095 cycles
-       at 3 dB PDL, ``pdl_long_high`` shows the divergence of DP-QPSK at
-       20 dB)
+     - The decision-directed error is taken at the raw carrier phase, ahead
+       of frame alignment, pilot correction and the LLR stages, so the loop
+       delay is 38 cycles (equalizer tap path 7, NCO 5, carrier recovery
+       21, update 5) and the limit 0.0408. Every step is scaled by the
+       burst's PDL estimate, so the mode gains do not rise with PDL up to
+       4 dB. At the reset values the decision-directed margin of both
+       formats is 1.31 at 3 dB PDL (tap update 7.7.4).
+     - ``make test-pdl-long`` (``pdl_long_high``: 10 of 10 DP-QPSK bursts
+       at 20 dB and 3 dB PDL hold with no re-seed, ``pdl_long16_high_rot``
+       at 22 dB under rotation); ``test-tracking16``
    * - R-12
      - The radius-directed mode gain is 2 c4 times the input's eigenvalue
        ratio (1.75, and 2.33 at 3 dB PDL), not 2 c4. At ``rde_shift`` 8 the
@@ -301,8 +300,10 @@ The findings are listed in the following table.
        margins with the coloured input and the PDL factor. With the radius
        loop delay now 14 cycles, ``rde_shift`` 8 also keeps a margin above 1
        at 3 dB PDL.
-     - tap-update unit cases ``qam_rde_only`` (steps only); no long-burst
-       run with ``dd_enable`` low exists, listed among the known issues
+     - tap-update unit cases ``qam_rde_only`` (steps only); top-level
+       tests ``pdl_long16_cma`` and ``pdl_long_cma`` (``make
+       test-pdl-long``, bursts of 4,095 cycles at 20 dB and 3 dB PDL with
+       ``dd_enable`` low)
    * - R-13
      - At P = 8 the search window is capped at two sub-blocks on each side
        by the one cycle of look-ahead, whatever ``bps_half`` holds, and the
