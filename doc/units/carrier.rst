@@ -497,7 +497,7 @@ as follows:
 * The validity rule below uses the position of the earlier output.
 
 For each gradient lane, with z the symbol on ``in`` and theta the raw phase
-of its sub-block (``theta_b * 4`` in units of 2^-16 turn, 0 to 16383), the
+of its sub-block (``theta_b`` in units of 2^-16 turn, 0 to 16383), the
 error is formed in three steps:
 
 1. ``u = z exp(-j 2 pi theta)``, with cosine and sine from the table of

@@ -454,8 +454,8 @@ Step scale
 ^^^^^^^^^^
 
 Every error is scaled by the burst's PDL estimate, so that PDL does not raise
-the largest mode gain of a loop (7.7.4). At the handover seed load the unit
-takes the index
+the largest mode gain of a loop (7.7.4). The estimate is taken with
+``hov.valid``, and from the handover seed load on the unit uses the index
 
 ``k = min(max(floor((hov.acq.pdl + 16) / 32), 0), 32)``,
 
@@ -580,8 +580,9 @@ Pipeline
 
 An equalizer source takes 7 cycles and an error source 5, the shortest that
 the stage rule of the design allows, as the following table shows. An error
-arrives ready, so its RAM word is read in the cycle of the port and its
-products are formed one cycle later. The two kinds share the products, the
+arrives ready, so its RAM word is read in the cycle of the port, it is
+scaled in the next cycle and its products are formed in cycle 2. The two
+kinds share the products, the
 lane tree and the accumulator.
 
 .. list-table::
