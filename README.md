@@ -125,24 +125,29 @@ coverage is given in the following table.
   acquisition contexts with a handover register.
 - Clock phase from the clock line of all four Stokes parameters, with context
   fallback, slow tracking held within half a sample, and a 2P-lane cubic
-  Farrow interpolator.
+  Farrow interpolator. First-order PMD (DGD and principal state) from the
+  same clock lines, on the clock estimate's CORDIC, ready at t0 + 70.
 - Half-symbol trial: a two-cycle snapshot of each preamble is interpolated at
-  a fixed cycle, replayed through the seeded equalizer at both half-symbol
-  positions before the burst arrives, and the constant-modulus dispersion
-  over every clean lane picks the equalizer's one-sample input shift for the
-  whole burst.
+  a fixed cycle and replayed through the equalizer before the burst arrives,
+  at shift 0 with the PMD filter of Omega and at the other half-symbol
+  position with that of -Omega, and the dispersion of the output power
+  summed over both polarizations picks the equalizer's one-sample input
+  shift and the seed for the whole burst.
 - Stokes estimator on every live sample, cyclic Jacobi in three sweeps with
   mixed-precision CORDICs, inverse Jones seed, eigenvalue-shape confidence
   that rejects line and point clouds (limits per build), PDL, two jobs in
   flight, and payload windows that yield to preamble jobs.
 - 2x2 butterfly equalizer with nine half-symbol taps and an input shift,
-  seeded with the inverse Jones matrix convolved with programmable
-  pre-compensation (matched filter and dispersion), delayed block CMA (loop
-  delay 14 cycles, decision-directed 44) with a fast first phase,
-  radius-directed LMS on DP-16QAM payloads, then decision-directed LMS, seed
-  epochs, singularity and divergence re-seeding matched to the last healthy
-  response and centred on each path's tap energy. Each complex product takes
-  three real multipliers.
+  seeded with the inverse Jones matrix and the first-order PMD filter
+  (a five-tap table indexed by the DGD) convolved with programmable
+  pre-compensation (matched filter and dispersion), built by one shared seed
+  engine for both halves. Delayed block CMA (loop delay 14 cycles) with a
+  fast first phase, radius-directed LMS on DP-16QAM payloads, then
+  decision-directed LMS on errors taken at the raw carrier phase (loop
+  delay 38 cycles), every step scaled by the burst's PDL estimate. Seed
+  epochs on every update and verdict, singularity and divergence re-seeding
+  matched to the last healthy response, keeping the burst's shift and PMD
+  filter. Each complex product takes three real multipliers.
 - Fourth-power frequency estimate as the peak of the lag-windowed periodogram
   over eight lags (1, 4, 7, 10, 12, 14, 15, 16), on a coarse and a fine grid,
   and an NCO derotating 2P symbols per cycle from window cycle 28, with slow
