@@ -18,6 +18,7 @@ typedef double complex osd_cplx;
 #define OSD_PILOT_PERIOD   64
 #define OSD_QAM_CFG_RESET  0x000F0899u
 #define OSD_ERR_TRAIL      26       // cycles from an equalizer output to its error at the tap update
+#define OSD_CMA_SCALE_FROM 14       // first preamble window cycle of the 3/4 CMA step, cma_pre_scale 1
 #define OSD_NTAPS          9
 #define OSD_ROLLOFF        0.5
 #define OSD_NOMINAL_RMS    16.0     // ADC LSB per lane at power 0 dB, signal only
@@ -246,6 +247,7 @@ typedef struct {
   int    rde_keep;        // radius-directed error beside the decision-directed one, 1 every cycle, 2 alternating
   int    rde_delay;       // loop delay of the radius-directed error, cma_delay when 0
   int    pdl_scale_off;   // steps without the PDL scale of the tap update
+  int    cma_pre_scale;   // 1: preamble CMA at 3/4 from OSD_CMA_SCALE_FROM, as on the payload
 
   // study switches, off in normal runs
   int    interp_sinc;     // 32-tap windowed sinc in place of the cubic Farrow

@@ -44,6 +44,7 @@ void osd_rx_default_cfg(osd_rx_cfg_t *cfg, int p) {
   cfg->cma_shift = 7;
   cfg->cma_fast_shift = 6;
   cfg->cma_fast_cycles = 8;
+  cfg->cma_pre_scale = 0;
   cfg->dd_shift = 9;
   cfg->quad_cycles = 4;
   cfg->ng = p < 16 ? p : 16;
@@ -201,9 +202,11 @@ static int step_scale_code(double pdl_db) {
   return (int)lround(128.0 * (1.0 + pow(10.0, -k / 80.0)));
 }
 
-// scale of a CMA step, three quarters of s on the payload
-static double cma_scale(int s_code, int c) {
-  return (c < OSD_PRE_CYCLES ? s_code : s_code - s_code / 4) / 256.0;
+// scale of a CMA step, three quarters of s on the payload and, with
+// cma_pre_scale, on the closed part of the preamble loop
+static double cma_scale(const osd_rx_cfg_t *cfg, int s_code, int c) {
+  int first = cfg->cma_pre_scale ? OSD_CMA_SCALE_FROM : OSD_PRE_CYCLES;
+  return (c < first ? s_code : s_code - s_code / 4) / 256.0;
 }
 
 // CMA runs over the preamble, and over a DP-QPSK payload with dd_enable low
@@ -548,7 +551,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     // delayed block CMA, fast step first
     if (cma_cycle(cfg, c, qam) && c + cfg->cma_delay < pending_len && !cfg->adapt_off) {
       int step_shift = c < cfg->cma_fast_cycles ? cfg->cma_fast_shift : cfg->cma_shift;
-      double mu = ldexp(1.0, 2 - step_shift) * cma_scale(s_code, c) / cfg->ng;
+      double mu = ldexp(1.0, 2 - step_shift) * cma_scale(cfg, s_code, c) / cfg->ng;
       for (int g = 0; g < cfg->ng; g++) {
         int n = c * p + g * stride;
         for (int r = 0; r < 2; r++) {

@@ -72,6 +72,7 @@ typedef struct {
   int      dd_delay;
   int      rde_delay;
   int      pdl_scale_off;
+  int      cma_pre_scale;
   int      verbose;
   int      pmd_mode;
   int      trial_score;
@@ -187,6 +188,7 @@ static void run_one(int index, record_t *rec) {
   if (cfg.dd_delay > 0) rx.dd_delay = cfg.dd_delay;
   rx.rde_delay = cfg.rde_delay;
   rx.pdl_scale_off = cfg.pdl_scale_off;
+  if (cfg.cma_pre_scale >= 0) rx.cma_pre_scale = cfg.cma_pre_scale;
   rx.ctx_tau = osd_burst_true(&b, OSD_TRUE_TAU);
   osd_rx_run_analog(&rx, cfg.length, lanes, first, len, &b, &rec->rx);
   rec->dgd = b.dgd_sym;
@@ -455,6 +457,7 @@ static void usage(void) {
           "  payload studies: [--rotation rad_per_s] [--no-dd] radius-directed error to the end,\n"
           "          [--rde-fast shift,cycles] [--cma-keep cycles] [--rde-keep 1|2] [--rde-delay cycles]\n"
           "          [--dd-delay cycles] [--no-pdl-scale] steps without the PDL scale\n"
+          "          [--cma-pre-scale 0|1] preamble CMA at the full step, or at 3/4 from window cycle 14\n"
           "  floor study: [--no-round] [--no-clip] ADC without rounding or clipping,\n"
           "          [--sinc] 32-tap windowed-sinc interpolator, [--no-adapt] taps stay at the seed,\n"
           "          [--ls-bound] least-squares 9-tap bound (no offset or phase noise)\n"
@@ -487,6 +490,7 @@ int main(int argc, char **argv) {
   cfg.qam_cfg = OSD_QAM_CFG_RESET;
   cfg.rde_shift = cfg.dd16_shift = cfg.rde_cycles = cfg.bps_half = -1;
   cfg.pmd_mode = cfg.trial_score = cfg.pmd_table = -1;
+  cfg.cma_pre_scale = -1;
   osd_freq_default(&cfg.frq);
 
   int esn0_set = 0;
@@ -555,6 +559,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "--dd-delay")) cfg.dd_delay = atoi(v), i++;
     else if (!strcmp(a, "--rde-delay")) cfg.rde_delay = atoi(v), i++;
     else if (!strcmp(a, "--no-pdl-scale")) cfg.pdl_scale_off = 1;
+    else if (!strcmp(a, "--cma-pre-scale")) cfg.cma_pre_scale = atoi(v), bad = cfg.cma_pre_scale < 0 || cfg.cma_pre_scale > 1, i++;
     else if (!strcmp(a, "--dump")) cfg.dump = v, i++;
     else if (!strcmp(a, "--replay")) cfg.replay = v, i++;
     else if (!strcmp(a, "--lags")) {
