@@ -2105,6 +2105,89 @@ five times the payload of the 50 bursts of the top-level test. Runs of
 only when it is also acquired, so the figures include the acquisition
 losses at 1 dB above the acquisition points.
 
+7.16 Preamble CMA step for the loop margin
+------------------------------------------
+
+The CMA loop over the preamble is closed from window cycle 14 to 31 and has
+a margin of 0.99 by the loop model of the tap update section (7.7.4). The
+factor 3/4 of the payload CMA, applied from window cycle 14 with the same
+rounding (s - floor(s / 4)), would raise it to 1.32. The switch
+``--cma-pre-scale 1`` of ``osd_stats`` (``cma_pre_scale`` of the receiver
+settings) applies that factor, and 0 keeps the full step. Both settings were
+run on the same bursts of tuning seeds with the default receiver of 6.1,
+which holds the PMD estimate in the seed, the decision-directed delay of 38
+cycles and the PDL step scale. Every run was made as ``osd_stats OPTIONS -j 2
+-v --cma-pre-scale 0`` and again with 1, the two side by side, and nothing
+was run on the sign-off seeds 1 and 2.
+
+The results are given in the following table. The standard error is that of
+the difference of two independent binomial counts,
+n sqrt(p0 (1 - p0) / n + p1 (1 - p1) / n). The last column counts the
+bursts acquired at one setting only (b and c), which give the standard error
+of the paired difference as sqrt(b + c - (b - c)^2 / n).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Options
+     - Full step
+     - 3/4 from window cycle 14
+     - Difference, standard error
+     - Acquired only at full, only at 3/4
+   * - DP-QPSK, 7 dB, seed 101
+     - ``-n 4000 -s 101``
+     - 3,959 (98.98%)
+     - 3,958 (98.95%)
+     - -1, 9.1
+     - 3, 2
+   * - DP-QPSK, 7 dB, seed 103
+     - ``-n 4000 -s 103``
+     - 3,981 (99.52%)
+     - 3,980 (99.50%)
+     - -1, 6.2
+     - 3, 2
+   * - DP-QPSK, DGD 0.5 with an even split, seed 102
+     - ``-n 1000 -s 102 -d 0.5 -D -E``
+     - 930 (93.0%)
+     - 932 (93.2%)
+     - +2, 11.3
+     - 1, 3
+   * - DP-16QAM, 14 dB, seed 101
+     - ``-q -e 14 -n 2000 -s 101``
+     - 1,999 (99.95%)
+     - 1,999 (99.95%)
+     - 0, 1.4
+     - 1, 1
+   * - DP-QPSK, 7 dB, 3 dB PDL, seed 104
+     - ``-g 3 -n 2000 -s 104``
+     - 1,877 (93.85%)
+     - 1,861 (93.05%)
+     - -16, 15.6
+     - 22, 6
+   * - the same, seed 114, run after the others as a repeat
+     - ``-g 3 -n 2000 -s 114``
+     - 1,879 (93.95%)
+     - 1,867 (93.35%)
+     - -12, 15.4
+     - 19, 7
+
+Without PDL the two settings differ by at most two bursts. At 3 dB PDL the
+3/4 step loses 16 bursts, beyond one standard error, and the paired counts
+(22 bursts lost only with it against 6 lost only with the full step) put the
+difference at three standard errors of a paired test. The repeat on seed
+114 loses 12 bursts, within one standard error but in the same direction
+(19 against 7, 2.4 paired standard errors, taken as
+sqrt(b + c - (b - c)^2 / n) for b and c bursts acquired at one setting
+only). By the rules of 6.5 the extra
+losses of seed 104 go to the normal (79 against 70) and to slips (60
+against 53), and those of seed 114 likewise (68 against 60, 59 against
+55). At 3 dB the PDL step scale already holds the preamble step near 3/4
+(s = 192), and the further factor leaves less correction over the 18 closed
+cycles for the bursts whose seed normal is poor. The model therefore keeps
+the full preamble step by default, the switch stays for further studies,
+and the preamble CMA loop keeps its margin of 0.99.
+
 8. Limitations
 ==============
 
