@@ -806,13 +806,15 @@ estimate at the lower edge of its bound the decision-directed margin at
 (``make test-pdl-long``, test ``pdl_long_high``, seed 1), where 5 of 10
 diverged at the earlier delay of 44 cycles without the scale.
 
-The CMA over the preamble keeps the full step and a margin of 0.99. It is
-closed only from window cycle 14 to 31, and over those 18 cycles its radius
-mode can grow by about 1% by the loop model, so it cannot diverge. The
-payload steps that follow it all have margins above 1.25. A step of 3/4
-from window cycle 14 would give 1.32, but every smaller preamble step
-loses acquisitions in the reference model (Reference Model Specification,
-section 7.9), so the margin of this loop is left below 1.25 (7.7.9).
+The CMA over the preamble keeps the full step and a margin of 0.99 for an
+exact PDL estimate, and 0.90 at P = 64 and 0.86 at P = 8 with an estimate at
+the lower edge of its bound. It is closed only from window cycle 14 to 31,
+and over those 18 cycles its radius mode can grow by at most 9% at P = 64
+and 14% at P = 8 by the loop model, so it does not diverge. The payload
+steps that follow it all have margins above 1.25. A step of 3/4 from window
+cycle 14 would give 1.32, but it loses acquisitions at 3 dB PDL in the
+reference model (Reference Model Specification, sections 7.9 and 7.16), so
+the margin of this loop is left below 1.25 (7.7.9).
 
 On a 16QAM payload the decision-directed loop carries the burst, and its
 step is chosen for the tracking target. At ``dd16_shift`` = 9 the time
@@ -1062,8 +1064,11 @@ and lag figures of 7.7.4 are derived from the loop model, not measured by
 the project's tests.
 
 The CMA loop over the preamble, closed from window cycle 14 to 31, has a
-margin of 0.99 by the loop model at every PDL, below the 1.25 that the
-payload loops keep. Its step is set for convergence within the preamble.
+margin of 0.99 by the loop model (0.86 to 0.90 with a low PDL estimate),
+below the 1.25 that the payload loops keep. Its step is set for
+convergence within the preamble. The fast open-loop phase leaves the radius
+error of the first payload cycles up to about twice its seed value, which
+the payload loops then remove.
 
 The step scale rests on the PDL estimate of the burst's preamble. A reading
 below the true PDL raises the loop gains by the ratio of the two values of
