@@ -17,7 +17,10 @@ LLRs and EVM) was reviewed from its specification sections while its RTL
 was being written, which added R-11 to R-17. The PMD seed revision (first-order PMD in
 the seed, the trial without the Stokes matrix, verdict epochs) added DR-16 to
 DR-18 from the architecture's own review, and its specification sections
-were reviewed before their RTL, which added R-18 to R-25. Each row below gives the failing case, its severity, the fix taken
+were reviewed before their RTL, which added R-18 to R-25. The loop-stability
+sections (decision-directed error at the raw carrier phase, PDL step scale,
+verdict epochs) were reviewed while their RTL was tested, which added R-26
+to R-31. Each row below gives the failing case, its severity, the fix taken
 (or the reason for none) and the test or run that covers it. Test names are
 those of the test plan in the verification document. A covering test that
 has not passed yet is listed among the known issues of the README.
@@ -455,3 +458,54 @@ The findings are listed in the following table.
        result hands over Omega = 0, and ``T_PMD_DONE`` is 70.
      - top-level test ``pmd_collide``; timing assertion that every start
        gets its result at ``T_PMD_DONE``
+   * - R-26
+     - The new assertion that a re-seed load follows its verdict used the
+       latency of 21 cycles, while the seed engine of the PMD seed loads a
+       re-seed 34 cycles after its verdict.
+     - medium
+     - The assertion uses 34 cycles, the latency of tap update 7.7.6.
+     - every top-level test with a re-seed, with the checker bound
+       (``reseed``, ``pmd_reseed``, ``half_reseed``); tap-update unit
+       divergence cases
+   * - R-27
+     - One step scale for both principal states halves the gain of the
+       weak state at 3 dB PDL, so a DP-16QAM burst at 15 dB under 1 Mrad/s
+       rotation lags 0.091 rad on that state, which the loop model puts
+       close to the point where 16QAM decisions fail.
+     - medium
+     - None in this revision. A scale per principal state, from the
+       inverse of the PDL matrix built from the Stokes mean, was suggested
+       and is not built. Listed among the known issues.
+     - ``make test-pdl-long`` (``pdl_long16_rot``, listed)
+   * - R-28
+     - The carrier section gave the raw phase of the decision-directed error
+       as four times its value, which would derotate by a wrong angle.
+     - medium
+     - Text corrected. The raw phase is taken in units of 2^-16 turn as the
+       design does.
+     - carrier unit testbench, decision-directed errors bit exact against
+       its reference (``make test-unit-carrier``)
+   * - R-29
+     - The preamble CMA margin and growth were stated for an exact PDL
+       estimate only (0.99, about 1%). With an estimate at the lower edge of
+       its bound they are 0.86 to 0.90 and 9% to 14% over the 18 closed
+       cycles.
+     - low
+     - Text corrected. A 3/4 step from window cycle 14 (margin 1.32) was
+       measured in the model and loses acquisitions at 3 dB PDL, so the full
+       step is kept and the margin below 1.25 is listed among the known
+       issues.
+     - reference model study 7.16 (tuning seeds 101 to 104 and 114)
+   * - R-30
+     - The PDL estimate was said to be read at the handover seed load, when
+       ``hov.valid`` is already low.
+     - low
+     - Text corrected. The estimate is taken with ``hov.valid`` and used
+       from the handover seed load.
+     - tap-update unit cases of the PDL scale
+   * - R-31
+     - The sentence on the error-source pipeline put its products one cycle
+       after the port, against the table's cycle 2.
+     - low
+     - Text corrected to the table.
+     - tap-update unit bench (error steps 5 cycles after the port)
