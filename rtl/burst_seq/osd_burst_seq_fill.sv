@@ -5,7 +5,9 @@
 module osd_burst_seq_fill
   import osd_pkg::*;
   import osd_burst_seq_pkg::*;
-(
+#(
+    parameter int DEPTH = RPT_SLOTS
+) (
     input  logic                          clk,
     input  logic                          rst,
     input  logic                          push_a,
@@ -21,7 +23,6 @@ module osd_burst_seq_fill
 
   // Every entry holds a reserved report slot, so the queue never holds more
   // than the slots.
-  localparam int DEPTH = RPT_SLOTS;
   localparam int PTR_W = $clog2(DEPTH);
 
   osd_bs_fill_t             mem    [DEPTH];

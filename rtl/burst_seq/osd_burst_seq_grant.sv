@@ -6,8 +6,9 @@ module osd_burst_seq_grant
   import osd_pkg::*;
   import osd_burst_seq_pkg::*;
 #(
-    parameter  int P   = 64,
-    localparam int NSB = P / SUBBLOCK_SYMS
+    parameter  int P           = 64,
+    parameter  int QUEUE_DEPTH = GRANT_DEPTH,
+    localparam int NSB         = P / SUBBLOCK_SYMS
 ) (
     input logic              clk,
     input logic              rst,
@@ -57,7 +58,7 @@ module osd_burst_seq_grant
   localparam int NF = 2 * NSB;
   localparam int TOL_SUB = PLACE_TOL / SUBBLOCK_SYMS;
   localparam int OVL_CYC = (2 * PLACE_TOL + P - 1) / P;
-  localparam int PTR_W = $clog2(GRANT_DEPTH);
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
   function automatic int ceil_div(int num, int den);
     return (num >= 0) ? (num + den - 1) / den : -((-num) / den);
@@ -113,7 +114,7 @@ module osd_burst_seq_grant
   // ---------------------------------------------------------------------------
   // Grant queue
   // ---------------------------------------------------------------------------
-  osd_bs_grant_t             mem        [GRANT_DEPTH];
+  osd_bs_grant_t             mem        [QUEUE_DEPTH];
   logic          [PTR_W-1:0] wr_ptr;
   logic          [PTR_W-1:0] rd_ptr;
   logic          [      4:0] count;
@@ -131,7 +132,7 @@ module osd_burst_seq_grant
   assign push_entry.fmt       = grant_data.fmt;
   assign push_entry.slot      = rsv_slot;
 
-  assign grant_ready          = !rst && count != 5'(GRANT_DEPTH) && rsv_ready;
+  assign grant_ready          = !rst && count != 5'(QUEUE_DEPTH) && rsv_ready;
   assign level                = count;
 
   always_ff @(posedge clk) begin

@@ -4,7 +4,9 @@
 
 module osd_burst_seq_table
   import osd_pkg::*;
-(
+#(
+    parameter int ENTRIES = NONU
+) (
     input logic clk,
     input logic rst,
 
@@ -43,28 +45,28 @@ module osd_burst_seq_table
     TBL_MODIFY
   } osd_tbl_state_e;
 
-  osd_tbl_state_e             reg_state;
-  logic           [ NONU-1:0] written;
-  logic                       ram_en;
-  logic                       ram_we;
-  logic           [ONU_W-1:0] ram_addr;
-  osd_ctx_t                   ram_wdata;
-  osd_ctx_t                   ram_rdata;
-  osd_ctx_t                   old_entry;
-  osd_ctx_t                   merged;
-  logic                       read_written;
+  osd_tbl_state_e               reg_state;
+  logic           [ENTRIES-1:0] written;
+  logic                         ram_en;
+  logic                         ram_we;
+  logic           [  ONU_W-1:0] ram_addr;
+  osd_ctx_t                     ram_wdata;
+  osd_ctx_t                     ram_rdata;
+  osd_ctx_t                     old_entry;
+  osd_ctx_t                     merged;
+  logic                         read_written;
 
   // ---------------------------------------------------------------------------
   // Requests in priority order
   // ---------------------------------------------------------------------------
-  logic                       reg_write;
-  logic                       wb_buf_valid;
-  logic           [ONU_W-1:0] wb_buf_onu;
-  osd_ctx_t                   wb_buf_entry;
-  logic                       take_buf;
-  logic                       take_wb;
-  logic                       take_arm;
-  logic                       take_reg;
+  logic                         reg_write;
+  logic                         wb_buf_valid;
+  logic           [  ONU_W-1:0] wb_buf_onu;
+  osd_ctx_t                     wb_buf_entry;
+  logic                         take_buf;
+  logic                         take_wb;
+  logic                         take_arm;
+  logic                         take_reg;
 
   assign reg_write = reg_state == TBL_MODIFY;
   assign take_buf = !reg_write && wb_buf_valid;
@@ -141,7 +143,7 @@ module osd_burst_seq_table
 
   osd_ram_1p #(
       .WIDTH(CTX_W),
-      .DEPTH(NONU)
+      .DEPTH(ENTRIES)
   ) u_ram (
       .clk  (clk),
       .en   (ram_en && !rst),
