@@ -70,6 +70,7 @@ TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 TEST_TARGETS += model-selftest
 

@@ -1,0 +1,10 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs of the burst sequencer
+# =============================================================================
+
+FORMAL_PROOFS := fill grant_order grant_progress table_forward table_apb_meet
+
+.PHONY: formal
+
+formal:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)

@@ -1,0 +1,94 @@
+// =============================================================================
+// osd_formal_fill.sv : proof wrapper, queue of reports without data
+// =============================================================================
+
+module osd_formal_fill
+  import osd_pkg::*;
+  import osd_burst_seq_pkg::*;
+#(
+    parameter int DEPTH = 4
+) (
+    input logic         clk,
+    input logic         rst,
+    input logic         push_a,
+    input osd_bs_fill_t fill_a,
+    input logic         push_b,
+    input osd_bs_fill_t fill_b,
+    input logic         seq_ready
+);
+
+  logic                          seq_valid;
+  logic         [RPT_SLOT_W-1:0] seq_slot;
+  osd_report_t                   seq_report;
+  logic                          overflow;
+
+  osd_burst_seq_fill #(
+      .DEPTH(DEPTH)
+  ) u_fill (
+      .clk       (clk),
+      .rst       (rst),
+      .push_a    (push_a),
+      .fill_a    (fill_a),
+      .push_b    (push_b),
+      .fill_b    (fill_b),
+      .seq_valid (seq_valid),
+      .seq_ready (seq_ready),
+      .seq_slot  (seq_slot),
+      .seq_report(seq_report),
+      .overflow  (overflow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // Every fill is stamped with its push number in the slot and tag fields, and
+  // a report leaves with the stamp of the next pop. Fills never outnumber the
+  // reserved slots, which are DEPTH here.
+  logic [RPT_SLOT_W-1:0] pushed;
+  logic [RPT_SLOT_W-1:0] popped;
+  logic [RPT_SLOT_W-1:0] held;
+  logic [RPT_SLOT_W-1:0] stamp_b;
+  logic                  pop;
+  logic                  init;
+
+  assign pop  = seq_valid && seq_ready;
+  assign held    = pushed - popped;
+  assign stamp_b = pushed + RPT_SLOT_W'(push_a);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pushed <= '0;
+      popped <= '0;
+    end else begin
+      pushed <= pushed + RPT_SLOT_W'(push_a) + RPT_SLOT_W'(push_b);
+      popped <= popped + RPT_SLOT_W'(pop);
+    end
+  end
+
+  initial init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+
+  always_comb begin
+    if (init) assume (rst);
+    if (rst) assume (!push_a && !push_b);
+    assume (!push_a || fill_a.slot == pushed);
+    assume (!push_a || fill_a.tag == TAG_W'(pushed));
+    assume (!push_b || fill_b.slot == stamp_b);
+    assume (!push_b || fill_b.tag == TAG_W'(stamp_b));
+    assume (held + RPT_SLOT_W'(push_a) + RPT_SLOT_W'(push_b) <= RPT_SLOT_W'(DEPTH));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order, nothing lost or duplicated
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (!init && !rst) begin
+      assert (!overflow);
+      assert (seq_valid == (held != '0));
+      assert (!seq_valid || seq_slot == popped);
+      assert (!seq_valid || seq_report.tag == TAG_W'(popped));
+      assert (held <= RPT_SLOT_W'(DEPTH));
+    end
+  end
+
+endmodule
