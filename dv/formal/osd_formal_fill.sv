@@ -14,7 +14,8 @@ module osd_formal_fill
     input osd_bs_fill_t fill_a,
     input logic         push_b,
     input osd_bs_fill_t fill_b,
-    input logic         seq_ready
+    input logic         seq_ready,
+    input logic         pick
 );
 
   logic                          seq_valid;
@@ -88,6 +89,38 @@ module osd_formal_fill
       assert (!seq_valid || seq_slot == popped);
       assert (!seq_valid || seq_report.tag == TAG_W'(popped));
       assert (held <= RPT_SLOT_W'(DEPTH));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  // One fill, picked freely, is watched from its push. While the sink is
+  // ready it is offered within DEPTH cycles, because at most DEPTH - 1 fills
+  // are ahead of it.
+  logic                  watching;
+  logic [RPT_SLOT_W-1:0] watch_stamp;
+  logic [RPT_SLOT_W-1:0] watch_age;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      watching  <= 1'b0;
+      watch_age <= '0;
+    end else if (!watching && pick && push_a) begin
+      watching    <= 1'b1;
+      watch_stamp <= pushed;
+      watch_age   <= '0;
+    end else if (watching && pop && seq_slot == watch_stamp) begin
+      watching <= 1'b0;
+    end else if (watching && watch_age != '1) begin
+      watch_age <= watch_age + RPT_SLOT_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (watching) assume (seq_ready);
+    if (!init && !rst && watching) begin
+      assert (watch_age < RPT_SLOT_W'(DEPTH));
     end
   end
 

@@ -50,9 +50,9 @@ for proof in "$@"; do
   else
     failed=$((failed + 1))
     if [ -f "$known_file" ] && grep -Eq "^formal:$proof([[:space:]]|$)" "$known_file"; then
-      echo "KNOWN formal $proof: $result"
+      echo "KNOWN formal $proof (${seconds} s): $result"
     else
-      echo "FAIL  formal $proof: $result"
+      echo "FAIL  formal $proof (${seconds} s): $result"
       unexpected=$((unexpected + 1))
     fi
   fi
