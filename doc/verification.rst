@@ -965,3 +965,129 @@ took 209 s with ``TB_OPT=-O0`` and no function split and 279 s at the
 settings above, a difference within the spread of the shared machine, while
 ``penalty`` ran in 68 s instead of 9.5 s and ``min_spacing`` in 13.7 s
 instead of 3.1 s.
+
+8. Formal proofs
+================
+
+The ordering, forwarding and progress rules of the burst sequencer are
+proved with SymbiYosys on its submodules at reduced sizes. The grant queue
+depth (``QUEUE_DEPTH``), the depth of the queue of reports without data
+(``DEPTH``) and the number of table entries (``ENTRIES``) are module
+parameters whose defaults are the package values, so the product build is
+unchanged. The proofs use P = 8, a grant queue of 2 entries, a fill queue of
+4 entries and a table of 2 entries, the smallest sizes at which grants,
+fills and table requests still meet. The wrappers are in ``dv/formal`` and
+``make formal`` runs them (``dv/formal/README.rst``).
+
+The time base, the grant descriptors, the detector decisions (match, match
+without a context, start before the window), the write-backs and the APB
+requests are free inputs, so a proof holds for any sequence of them. The
+assumptions are a reset in the first cycle, report slots numbered by
+acceptance, a match only with a head grant, an APB request held with its
+fields until ``ack``, and ONU numbers below the table size.
+
+The proofs are listed in the following table. The run times are those of one
+``make formal`` on the shared 8-core machine with other builds running
+(155 s in all), and no seed applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Engine
+     - Depth
+     - Time
+   * - ``fill``
+     - Fills leave the queue in push order, each once, the queue never
+       overflows while fills do not outnumber the slots, and with the sink
+       ready a fill is offered within ``DEPTH`` cycles of its push
+     - abc pdr
+     - unbounded
+     - 10 s
+   * - ``grant_order``
+     - Every accepted grant gets exactly one outcome. An invalid grant is
+       filled in the next cycle with its slot, and a valid one enters the
+       queue and leaves it in acceptance order, as a fill one cycle after its
+       pop or as a matched burst in the cycle of its pop. The queue level
+       equals the grants accepted and not yet left.
+     - abc pdr
+     - unbounded
+     - 5 s
+   * - ``grant_progress``
+     - A head grant whose window has closed (arrival offset against the
+       window end at least ``CLOSE_AT``) leaves in that cycle, a waiting
+       entry becomes the head in the next cycle, and with a free report slot
+       the port refuses a grant only while the queue is full
+     - smtbmc yices
+     - 12 cycles
+     - 80 s
+   * - ``table_forward``
+     - An armed head grant holds its ONU's entry as the interface rules give
+       it, for arming after or in the cycle of a write-back, a write
+       answered by the read of that cycle, and an APB write or read around
+       either, except a write-back in the write half of an APB write
+     - abc pdr
+     - unbounded
+     - 52 s
+   * - ``table_apb_meet``
+     - As ``table_forward``, with a write-back in the write half of an APB
+       write to the same entry
+     - smtbmc yices
+     - 8 cycles
+     - 8 s, fails
+
+Each passing proof was run once by hand on a copy of the RTL with one planted
+fault, and each failed there: the fill queue writing its second fill over
+the first, the grant queue not popping a matched head, the head closing one
+cycle late, and the arming read dropping a write of its response cycle. The
+fill bound also fails when it is lowered by one cycle. These runs are not
+part of ``make formal``.
+
+The ``table_apb_meet`` proof fails, and it is listed as a known failure. The
+table holds such a write-back for one cycle and then writes it whole, so it
+wins for every field, as section 7.2.7 of the design description states. The
+interface specification, section 11, gives the APB word its own fields and
+the write-back the other word. The counterexample has 6 cycles.
+
+Together the proofs cover the sequencer's part of the report path. They
+start at the accepted grant and end at its outcome: an invalid fill, a fill
+of a closed or context-less grant, or a matched burst handed to the contexts
+and the event queue. A report of a closed window is offered on the fill port
+at the earliest two cycles after the close, and at the latest ``DEPTH`` + 1
+cycles after it with the sink ready. At the product size of 16 slots the
+same argument gives 17 cycles, which was not proved at that size. The
+matched burst's way through the event queue, the delay line, the handover
+and the monitor's fill of its slot is covered in simulation only, by the
+slot checks of ``osd_burst_seq_sva`` (a slot is reserved when free, filled
+when open and filled once) and the monitor's own checkers.
+
+Each proof property is also a concurrent assertion of ``osd_burst_seq_sva``,
+bound in every simulation, as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Concurrent assertions
+   * - ``fill``
+     - ``a_fill_queue_order``, ``a_fill_queue_count``,
+       ``a_fill_queue_room``, ``a_fill_offered_in_time``
+   * - ``grant_order``
+     - ``a_invalid_fill_at_once``, ``a_head_fill_in_order``,
+       ``a_match_in_order``
+   * - ``grant_progress``
+     - ``a_head_closes``, ``a_head_loads``, ``a_grant_port_free``
+   * - ``table_forward``, ``table_apb_meet``
+     - ``a_armed_entry_current``, ``a_wb_not_lost``
+
+The following were not proved. The two acquisition contexts are never both
+busy at legal spacing only by the simulation check
+``a_context_free_at_legal_spacing``, because the context logic frees a
+context through the Stokes result and the handover register at the
+delay-line output, about 160 cycles after the start, and no proof of it was
+run. Forwarding of table writes into the contexts and the handover register
+was not proved, and neither was an APB read meeting a write-back in its
+acknowledge cycle. A grant that never closes because the time base does not
+reach its window end is outside the progress proof, which bounds the close
+and not the window.
