@@ -1024,9 +1024,10 @@ The proofs are listed in the following table. The run times are those of one
      - 80 s
    * - ``table_forward``
      - An armed head grant holds its ONU's entry as the interface rules give
-       it, for arming after or in the cycle of a write-back, a write
-       answered by the read of that cycle, and an APB write or read around
-       either, except a write-back in the write half of an APB write
+       it, for arming after or in the cycle of a write-back, a write in the
+       cycle the read answers, and an APB write or read around either. A
+       write-back in the write half of an APB write to another entry waits
+       in the table, so the cycle after each write-back is not checked.
      - abc pdr
      - unbounded
      - 52 s

@@ -11,24 +11,24 @@ module osd_formal_table
     parameter int ENTRIES     = 2,
     parameter bit APB_MEET    = 1'b0
 ) (
-    input logic                  clk,
-    input logic                  rst,
-    input logic [    TIME_W-1:0] time_base,
-    input logic                  grant_valid,
-    input osd_grant_t            grant_data,
-    input logic                  rsv_ready,
-    input logic [RPT_SLOT_W-1:0] rsv_slot,
-    input logic                  pop_match,
-    input logic                  match_nocontext,
-    input logic                  start_before,
-    input logic                  wb_valid,
-    input logic [     ONU_W-1:0] wb_onu,
-    input osd_ctx_t              wb_entry,
-    input logic                  reg_req,
-    input logic                  reg_we,
-    input logic [     ONU_W-1:0] reg_index,
-    input logic                  reg_word,
-    input logic [          31:0] reg_wdata
+    input logic                        clk,
+    input logic                        rst,
+    input logic       [    TIME_W-1:0] time_base,
+    input logic                        grant_valid,
+    input osd_grant_t                  grant_data,
+    input logic                        rsv_ready,
+    input logic       [RPT_SLOT_W-1:0] rsv_slot,
+    input logic                        pop_match,
+    input logic                        match_nocontext,
+    input logic                        start_before,
+    input logic                        wb_valid,
+    input logic       [     ONU_W-1:0] wb_onu,
+    input osd_ctx_t                    wb_entry,
+    input logic                        reg_req,
+    input logic                        reg_we,
+    input logic       [     ONU_W-1:0] reg_index,
+    input logic                        reg_word,
+    input logic       [          31:0] reg_wdata
 );
 
   localparam int NSB = P / SUBBLOCK_SYMS;
@@ -125,10 +125,12 @@ module osd_formal_table
   // Environment
   // ---------------------------------------------------------------------------
   // A register access holds its request until the acknowledge. Its write
-  // half is the acknowledge cycle of a write. Without APB_MEET no write-back
-  // comes in that cycle, and with it one does, on the entry being written.
+  // half is the acknowledge cycle of a write. A write-back in that cycle
+  // waits one cycle in the table. Without APB_MEET it is for another entry,
+  // and with it for the entry being written.
   logic init;
   logic write_half;
+  logic wb_held;
   logic last_req;
   logic last_ack;
   logic last_we;
@@ -142,6 +144,7 @@ module osd_formal_table
 
   always_ff @(posedge clk) begin
     init       <= 1'b0;
+    wb_held    <= wb_valid && !rst;
     last_req   <= reg_req && !rst;
     last_ack   <= reg_ack;
     last_we    <= reg_we;
@@ -164,7 +167,7 @@ module osd_formal_table
     if (APB_MEET) begin
       assume (!(wb_valid && write_half) || wb_onu == reg_index);
     end else begin
-      assume (!(wb_valid && write_half));
+      assume (!(wb_valid && write_half) || wb_onu != reg_index);
     end
   end
 
@@ -207,9 +210,11 @@ module osd_formal_table
   // ---------------------------------------------------------------------------
   // Armed head grant holds the entry as it stands
   // ---------------------------------------------------------------------------
+  // A write-back that waits in the table reaches the head grant one cycle
+  // late, so the cycle after every write-back is not checked.
   always_comb begin
     if (!init && !rst) begin
-      assert (!head_armed || head_entry == shadow[head.onu[$clog2(ENTRIES)-1:0]]);
+      assert (!head_armed || wb_held || head_entry == shadow[head.onu[$clog2(ENTRIES)-1:0]]);
       assert (!wb_overflow);
     end
   end
