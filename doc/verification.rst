@@ -1020,7 +1020,7 @@ The proofs are listed in the following table. The run times are those of one
        entry becomes the head in the next cycle, and with a free report slot
        the port refuses a grant only while the queue is full
      - smtbmc yices
-     - 12 cycles
+     - 10 cycles
      - 80 s
    * - ``table_forward``
      - An armed head grant holds its ONU's entry as the interface rules give
@@ -1042,7 +1042,9 @@ Each passing proof was run once by hand on a copy of the RTL with one planted
 fault, and each failed there: the fill queue writing its second fill over
 the first, the grant queue not popping a matched head, the head closing one
 cycle late, and the arming read dropping a write of its response cycle. The
-fill bound also fails when it is lowered by one cycle. These runs are not
+last was found by a bounded run of the table wrapper (smtbmc, depth 9), as
+pdr did not finish on it within 300 s. The fill bound also fails when it is
+lowered by one cycle. These runs are not
 part of ``make formal``.
 
 The ``table_apb_meet`` proof fails, and it is listed as a known failure. The

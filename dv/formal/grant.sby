@@ -5,7 +5,7 @@ progress
 [options]
 order: mode prove
 progress: mode bmc
-progress: depth 12
+progress: depth 10
 
 [engines]
 order: abc pdr

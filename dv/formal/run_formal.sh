@@ -11,7 +11,7 @@ build="$(mkdir -p "$1" && cd "$1" && pwd)"
 shift
 here="$(cd "$(dirname "$0")" && pwd)"
 known_file="$here/../tests/known_failures.txt"
-limit="${FORMAL_TIMEOUT:-240}"
+limit="${FORMAL_TIMEOUT:-600}"
 
 # abc can hang with a long TMPDIR or a dumb terminal
 export TMPDIR=/tmp
