@@ -4,7 +4,9 @@
 
 // Every checker is bound at the top, where each interface is seen whole.
 
-bind osd_top osd_burst_seq_sva u_burst_seq_sva (
+bind osd_top osd_burst_seq_sva #(
+    .P(P)
+) u_burst_seq_sva (
     .clk             (clk),
     .rst             (rst),
     .rsv_valid       (rpt.rsv_valid && rpt.rsv_ready),
@@ -35,7 +37,33 @@ bind osd_top osd_burst_seq_sva u_burst_seq_sva (
     .fill_overflow   (u_burst_seq.fill_overflow),
     .wb_overflow     (u_burst_seq.wb_overflow),
     .ctx_req         (ctx.req),
-    .ctx_ack         (ctx.ack)
+    .ctx_ack         (ctx.ack),
+    .ctx_we          (ctx.we),
+    .ctx_index       (ctx.index),
+    .ctx_word        (ctx.word),
+    .ctx_wdata       (ctx.wdata),
+    .wb_valid        (wb.valid),
+    .wb_onu          (wb.onu),
+    .wb_entry        (wb.ctx),
+    .time_base       (u_burst_seq.time_base),
+    .rsv_ready       (rpt.rsv_ready),
+    .grant_ready     (grant.tready),
+    .head_valid      (u_burst_seq.head_valid),
+    .head_slot       (u_burst_seq.head.slot),
+    .head_onu        (u_burst_seq.head.onu),
+    .head_win_end    (u_burst_seq.head.win_end),
+    .head_armed      (u_burst_seq.head_armed),
+    .head_entry      (u_burst_seq.head_entry),
+    .grant_level     (u_burst_seq.stat.grant_level),
+    .pop_match       (u_burst_seq.pop_match),
+    .fill_head_valid (u_burst_seq.fill_head_valid),
+    .fill_head_slot  (u_burst_seq.fill_head.slot),
+    .fill_grant_valid(u_burst_seq.fill_grant_valid),
+    .fill_grant_slot (u_burst_seq.fill_grant.slot),
+    .fill_push_a     (u_burst_seq.fill_head_valid),
+    .fill_slot_a     (u_burst_seq.fill_head.slot),
+    .fill_push_b     (u_burst_seq.fill_grant_valid),
+    .fill_slot_b     (u_burst_seq.fill_grant.slot)
 );
 
 bind osd_top osd_regfile_sva u_regfile_sva (

@@ -4,38 +4,66 @@
 
 module osd_burst_seq_sva
   import osd_pkg::*;
-(
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  rsv_valid,
-    input logic [RPT_SLOT_W-1:0] rsv_slot,
-    input logic                  seq_valid,
-    input logic                  seq_ready,
-    input logic [RPT_SLOT_W-1:0] seq_slot,
-    input logic                  mon_valid,
-    input logic                  mon_ready,
-    input logic [RPT_SLOT_W-1:0] mon_slot,
-    input logic                  acq_start,
-    input logic                  acq_ctx,
-    input logic                  stk_valid,
-    input logic                  stk_ctx,
-    input logic                  match_nocontext,
-    input logic                  hov_valid,
-    input logic                  dly_active,
-    input logic                  dly_first,
-    input logic                  dly_last,
-    input logic [     CYC_W-1:0] dly_cycle,
-    input logic                  dly_trial,
-    input logic                  trial_start,
-    input logic                  seed_valid,
-    input logic                  trial_enable,
-    input logic                  ram_read,
-    input logic                  ram_write,
-    input logic                  ram_read_written,
-    input logic                  fill_overflow,
-    input logic                  wb_overflow,
-    input logic                  ctx_req,
-    input logic                  ctx_ack
+#(
+    parameter int P = 64
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      rsv_valid,
+    input logic     [RPT_SLOT_W-1:0] rsv_slot,
+    input logic                      seq_valid,
+    input logic                      seq_ready,
+    input logic     [RPT_SLOT_W-1:0] seq_slot,
+    input logic                      mon_valid,
+    input logic                      mon_ready,
+    input logic     [RPT_SLOT_W-1:0] mon_slot,
+    input logic                      acq_start,
+    input logic                      acq_ctx,
+    input logic                      stk_valid,
+    input logic                      stk_ctx,
+    input logic                      match_nocontext,
+    input logic                      hov_valid,
+    input logic                      dly_active,
+    input logic                      dly_first,
+    input logic                      dly_last,
+    input logic     [     CYC_W-1:0] dly_cycle,
+    input logic                      dly_trial,
+    input logic                      trial_start,
+    input logic                      seed_valid,
+    input logic                      trial_enable,
+    input logic                      ram_read,
+    input logic                      ram_write,
+    input logic                      ram_read_written,
+    input logic                      fill_overflow,
+    input logic                      wb_overflow,
+    input logic                      ctx_req,
+    input logic                      ctx_ack,
+    input logic                      ctx_we,
+    input logic     [     ONU_W-1:0] ctx_index,
+    input logic                      ctx_word,
+    input logic     [          31:0] ctx_wdata,
+    input logic                      wb_valid,
+    input logic     [     ONU_W-1:0] wb_onu,
+    input osd_ctx_t                  wb_entry,
+    input logic     [    TIME_W-1:0] time_base,
+    input logic                      rsv_ready,
+    input logic                      grant_ready,
+    input logic                      head_valid,
+    input logic     [RPT_SLOT_W-1:0] head_slot,
+    input logic     [     ONU_W-1:0] head_onu,
+    input logic     [    TIME_W-1:0] head_win_end,
+    input logic                      head_armed,
+    input osd_ctx_t                  head_entry,
+    input logic     [           4:0] grant_level,
+    input logic                      pop_match,
+    input logic                      fill_head_valid,
+    input logic     [RPT_SLOT_W-1:0] fill_head_slot,
+    input logic                      fill_grant_valid,
+    input logic     [RPT_SLOT_W-1:0] fill_grant_slot,
+    input logic                      fill_push_a,
+    input logic     [RPT_SLOT_W-1:0] fill_slot_a,
+    input logic                      fill_push_b,
+    input logic     [RPT_SLOT_W-1:0] fill_slot_b
 );
 
   // closest starts at legal spacing: 48-cycle burst, 32-cycle guard, and
@@ -203,6 +231,172 @@ module osd_burst_seq_sva
   a_seed_window_follows :
   assert property (@(posedge clk) disable iff (rst)
     seed_valid |-> ##[SEED_TO_HOV:SEED_TO_HOV_MAX] hov_valid);
+
+  // ---------------------------------------------------------------------------
+  // Grant order through the queue
+  // ---------------------------------------------------------------------------
+  // Every slot keeps the acceptance number of its grant. Queued grants leave
+  // as a fill one cycle after their pop or as a matched burst in it, in
+  // acceptance order, and a fill and a match in one cycle leave fill first.
+  logic [          31:0] accepted;
+  logic [          31:0] slot_order  [RPT_SLOTS];
+  logic [          31:0] last_left;
+  logic                  left_any;
+  logic                  matched;
+  logic                  last_accept;
+  logic [RPT_SLOT_W-1:0] last_slot;
+
+  assign matched = pop_match && !match_nocontext;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accepted    <= '0;
+      left_any    <= 1'b0;
+      last_accept <= 1'b0;
+    end else begin
+      accepted    <= accepted + 32'(rsv_valid);
+      last_accept <= rsv_valid;
+      if (matched) begin
+        last_left <= slot_order[head_slot];
+        left_any  <= 1'b1;
+      end else if (fill_head_valid) begin
+        last_left <= slot_order[fill_head_slot];
+        left_any  <= 1'b1;
+      end
+    end
+    last_slot <= rsv_slot;
+    if (rsv_valid) begin
+      slot_order[rsv_slot] <= accepted;
+    end
+  end
+
+  a_invalid_fill_at_once :
+  assert property (@(posedge clk) disable iff (rst)
+    fill_grant_valid |-> last_accept && fill_grant_slot == last_slot);
+  a_head_fill_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+    fill_head_valid && left_any |-> slot_order[fill_head_slot] > last_left);
+  a_match_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+    matched && (left_any || fill_head_valid) |->
+      slot_order[head_slot] > (fill_head_valid ? slot_order[fill_head_slot] : last_left));
+
+  // ---------------------------------------------------------------------------
+  // Fill queue order
+  // ---------------------------------------------------------------------------
+  logic [31:0] fills_in;
+  logic [31:0] fills_out;
+  logic [31:0] fill_number[RPT_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fills_in  <= '0;
+      fills_out <= '0;
+    end else begin
+      fills_in  <= fills_in + 32'(fill_push_a) + 32'(fill_push_b);
+      fills_out <= fills_out + 32'(seq_fill);
+    end
+    if (fill_push_a) begin
+      fill_number[fill_slot_a] <= fills_in;
+    end
+    if (fill_push_b) begin
+      fill_number[fill_slot_b] <= fills_in + 32'(fill_push_a);
+    end
+  end
+
+  // Each ready cycle takes one fill, so a fill waits fewer ready cycles than
+  // there are slots.
+  logic [7:0] fill_wait[RPT_SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < RPT_SLOTS; n++) begin
+      if ((fill_push_a && fill_slot_a == RPT_SLOT_W'(n))
+          || (fill_push_b && fill_slot_b == RPT_SLOT_W'(n))) begin
+        fill_wait[n] <= '0;
+      end else if (seq_ready && fill_wait[n] != '1) begin
+        fill_wait[n] <= fill_wait[n] + 8'd1;
+      end
+    end
+  end
+
+  a_fill_offered_in_time :
+  assert property (@(posedge clk) disable iff (rst) seq_fill |-> fill_wait[seq_slot] < 8'(RPT_SLOTS));
+
+  a_fill_queue_order :
+  assert property (@(posedge clk) disable iff (rst) seq_valid |-> fill_number[seq_slot] == fills_out);
+  a_fill_queue_count :
+  assert property (@(posedge clk) disable iff (rst) seq_valid == (fills_in != fills_out));
+
+  // ---------------------------------------------------------------------------
+  // Grant queue progress
+  // ---------------------------------------------------------------------------
+  // The head leaves in the cycle its arrival offset against the window end
+  // reaches CLOSE_AT, unless it is matched there.
+  localparam int NSB = P / SUBBLOCK_SYMS;
+  localparam int CLOSE_AT = (PLACE_TOL / SUBBLOCK_SYMS + NSB - 1) / NSB;
+
+  logic signed [TIME_W-1:0] past_end;
+
+  assign past_end = time_base - TIME_W'(LAT_FE) - head_win_end;
+
+  a_head_closes :
+  assert property (@(posedge clk) disable iff (rst)
+    head_valid && past_end >= CLOSE_AT && !matched |=> fill_head_valid);
+  a_head_loads :
+  assert property (@(posedge clk) disable iff (rst)
+    !head_valid && grant_level != '0 |=> head_valid);
+  a_grant_port_free :
+  assert property (@(posedge clk) disable iff (rst)
+    rsv_ready && grant_level < 5'(GRANT_DEPTH) |-> grant_ready);
+
+  // ---------------------------------------------------------------------------
+  // Context table contents
+  // ---------------------------------------------------------------------------
+  // Table entries by the interface rules, a write-back first and an APB word
+  // written last in one cycle. The armed head grant holds its entry as it
+  // stands, except in the cycle after a write-back, which may wait one cycle
+  // in the table.
+  osd_ctx_t table_entry[NONU];
+  osd_ctx_t apb_entry;
+  logic     write_half;
+
+  assign write_half = ctx_ack && ctx_we;
+
+  always_comb begin
+    apb_entry = table_entry[ctx_index];
+    if (wb_valid && wb_onu == ctx_index) begin
+      apb_entry       = wb_entry;
+      apb_entry.valid = 1'b1;
+    end
+    if (ctx_word) begin
+      apb_entry.freq  = ctx_wdata[FREQ_W-1:0];
+      apb_entry.valid = ctx_wdata[31];
+    end else begin
+      apb_entry.gain      = ctx_wdata[GAIN_W-1:0];
+      apb_entry.clk_phase = ctx_wdata[31:16];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int n = 0; n < NONU; n++) begin
+        table_entry[n] <= '0;
+      end
+    end else begin
+      if (wb_valid) begin
+        table_entry[wb_onu]       <= wb_entry;
+        table_entry[wb_onu].valid <= 1'b1;
+      end
+      if (write_half) begin
+        table_entry[ctx_index] <= apb_entry;
+      end
+    end
+  end
+
+  a_armed_entry_current :
+  assert property (@(posedge clk) disable iff (rst) head_armed && !$past(
+      wb_valid
+  ) |-> head_entry == table_entry[head_onu]);
 
   // ---------------------------------------------------------------------------
   // Context table
