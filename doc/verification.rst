@@ -987,8 +987,10 @@ acceptance, a match only with a head grant, an APB request held with its
 fields until ``ack``, and ONU numbers below the table size.
 
 The proofs are listed in the following table. The run times are those of one
-``make formal`` on the shared 8-core machine with other builds running
-(155 s in all), and no seed applies.
+``make formal`` on commit 8030bae, on the shared 8-core machine at a load
+of about 20, and took 137 s in all. An earlier run at a load near 35, with
+the progress proof at depth 12, took 389 s, above the five minutes aimed
+at for the stage. No seed applies.
 
 .. list-table::
    :header-rows: 1
@@ -1021,7 +1023,7 @@ The proofs are listed in the following table. The run times are those of one
        the port refuses a grant only while the queue is full
      - smtbmc yices
      - 10 cycles
-     - 80 s
+     - 30 s
    * - ``table_forward``
      - An armed head grant holds its ONU's entry as the interface rules give
        it, for arming after or in the cycle of a write-back, a write in the
@@ -1030,13 +1032,13 @@ The proofs are listed in the following table. The run times are those of one
        in the table, so the cycle after each write-back is not checked.
      - abc pdr
      - unbounded
-     - 52 s
+     - 88 s
    * - ``table_apb_meet``
      - As ``table_forward``, with a write-back in the write half of an APB
        write to the same entry
      - smtbmc yices
      - 8 cycles
-     - 8 s, fails
+     - 4 s, fails
 
 Each passing proof was run once by hand on a copy of the RTL with one planted
 fault, and each failed there: the fill queue writing its second fill over
