@@ -61,15 +61,6 @@ elab:
 	done
 
 # -----------------------------------------------------------------------------
-# Formal proofs
-# -----------------------------------------------------------------------------
-# Placeholder until the proofs land. It stands ahead of the included files,
-# so a formal rule in any of them replaces it.
-formal:
-	@echo "formal: not built"
-	@exit 1
-
-# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 TEST_TARGETS :=
@@ -80,6 +71,7 @@ TEST_TARGETS :=
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
 
 TEST_TARGETS += model-selftest
 
