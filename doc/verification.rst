@@ -1561,7 +1561,7 @@ at for the stage. No seed applies.
        write to the same entry
      - smtbmc yices
      - 8 cycles
-     - 4 s, fails
+     - 325 s at a load near 25
 
 Each passing proof was run once by hand on a copy of the RTL with one planted
 fault, and each failed there: the fill queue writing its second fill over
@@ -1572,11 +1572,11 @@ pdr did not finish on it within 300 s. The fill bound also fails when it is
 lowered by one cycle. These runs are not
 part of ``make formal``.
 
-The ``table_apb_meet`` proof fails, and it is listed as a known failure. The
-table holds such a write-back for one cycle and then writes it whole, so it
-wins for every field, as section 7.2.7 of the design description states. The
-interface specification, section 11, gives the APB word its own fields and
-the write-back the other word. The counterexample has 6 cycles.
+The ``table_apb_meet`` proof first failed with a counterexample of 6
+cycles: the table held such a write-back for one cycle and then wrote it
+whole, so it won for every field, against section 11 of the interface
+specification. The held write-back now takes the APB word's fields when
+both name the same entry, and the proof passes.
 
 Together the proofs cover the sequencer's part of the report path. They
 start at the accepted grant and end at its outcome: an invalid fill, a fill

@@ -297,8 +297,11 @@ resolves them as stated.
 * A window that would run into the next one ends one cycle before it, with
   ``last`` set. This can only happen below the legal guard.
 * A write-back that meets the write half of an APB write is written one cycle
-  later and wins for every field. The write-back mask is not used, because
-  the table is always written with a full entry.
+  later. When both name the same entry, the held write-back takes the APB
+  word's fields first, so the APB word wins for its fields and the other
+  word keeps the written-back value, as the interface specification states.
+  The write-back mask is not used, because the table is always written with
+  a full entry.
 * An APB word write to an entry that was never written creates the entry with
   the other word zero.
 * A grant entering an empty queue becomes the head one cycle later. A start

@@ -88,10 +88,28 @@ module osd_burst_seq_table
     end
   end
 
+  // A write-back held behind the write half of an APB write to its own entry
+  // takes the APB word, because the APB write counts as the later one.
+  osd_ctx_t wb_held;
+
+  always_comb begin
+    wb_held       = wb_entry;
+    wb_held.valid = 1'b1;
+    if (reg_write && reg_index == wb_onu) begin
+      if (reg_word) begin
+        wb_held.freq  = reg_wdata[FREQ_W-1:0];
+        wb_held.valid = reg_wdata[31];
+      end else begin
+        wb_held.gain      = reg_wdata[GAIN_W-1:0];
+        wb_held.clk_phase = reg_wdata[31:16];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (wb_valid && !take_wb) begin
       wb_buf_onu   <= wb_onu;
-      wb_buf_entry <= wb_entry;
+      wb_buf_entry <= wb_held;
     end
   end
 
@@ -122,11 +140,10 @@ module osd_burst_seq_table
       ram_en = 1'b1;
       ram_we = 1'b1;
     end else if (take_buf) begin
-      ram_en          = 1'b1;
-      ram_we          = 1'b1;
-      ram_addr        = wb_buf_onu;
-      ram_wdata       = wb_buf_entry;
-      ram_wdata.valid = 1'b1;
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = wb_buf_onu;
+      ram_wdata = wb_buf_entry;
     end else if (take_wb) begin
       ram_en          = 1'b1;
       ram_we          = 1'b1;
