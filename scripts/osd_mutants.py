@@ -67,6 +67,54 @@ def added_lines(path, since):
     return numbers
 
 
+def line_map(path, since):
+    """Maps each unchanged line of path at since to its line number now."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", path],
+                         capture_output=True, text=True, check=True).stdout
+    hunks = []
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", out, re.M):
+        old_first, new_first = int(match.group(1)), int(match.group(3))
+        old_count = 1 if match.group(2) is None else int(match.group(2))
+        new_count = 1 if match.group(4) is None else int(match.group(4))
+        # a pure insertion names the line before it
+        if old_count == 0:
+            old_first += 1
+        hunks.append((old_first, old_count, new_count))
+
+    def follow(number):
+        shift = 0
+        for old_first, old_count, new_count in hunks:
+            if old_first <= number < old_first + old_count:
+                return None
+            if number >= old_first + old_count:
+                shift += new_count - old_count
+        return number + shift
+    return follow
+
+
+def repoint(args):
+    """Follows each row's line through the edits since a revision."""
+    with open(TABLE, newline="") as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    kept = []
+    for row in rows:
+        number = line_map(row["file"], args.since)(int(row["line"])) \
+            if os.path.exists(row["file"]) else None
+        lines = open(row["file"]).read().split("\n") if number else []
+        if number is None or lines[number - 1].strip() != row["old"]:
+            print("%s: line %s of %s is gone, the row leaves the table"
+                  % (row["id"], row["line"], row["file"]))
+            continue
+        if number != int(row["line"]):
+            print("%s: %s line %s -> %d" % (row["id"], row["file"], row["line"], number))
+            row["line"] = str(number)
+        kept.append(row)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(kept)
+
+
 def candidates(unit, since=None):
     rows = []
     folder = os.path.join("rtl", unit)
@@ -338,6 +386,9 @@ def main():
                    help="UNIT=TEST, or default=TEST")
     d.add_argument("--append", action="store_true")
     d.add_argument("--since", help="draw only lines added since this git revision")
+    m = sub.add_parser("repoint")
+    m.add_argument("--since", required=True,
+                   help="revision at which the table last matched the tree")
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--units", nargs="*", default=[])
@@ -347,6 +398,9 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "repoint":
+        repoint(args)
         return 0
     return run(args)
 
