@@ -241,7 +241,9 @@ def run_test(work, row, env):
     if built.returncode != 0:
         return built
     names = test[len("top:"):].split(",")
-    ran = subprocess.run(["dv/tb/run_tests.sh", "-j", str(len(names)), "build/tb_p8"] + names,
+    # at most four tests side by side, so two rows fit the host's cores
+    jobs = min(len(names), 4)
+    ran = subprocess.run(["dv/tb/run_tests.sh", "-j", str(jobs), "build/tb_p8"] + names,
                          cwd=work, capture_output=True, text=True, env=env)
     ran.stdout = built.stdout + ran.stdout
     ran.stderr = built.stderr + ran.stderr
@@ -273,6 +275,16 @@ def run_one(row, build, env):
     with open(path, "w") as handle:
         handle.writelines(lines)
     start = time.time()
+
+    # Verilator builds the testbenches with -Wno-fatal, which lets an
+    # elaboration $error pass, so the mutated design is elaborated by slang
+    # first, as the product build does.
+    elaborated = subprocess.run(["slang", "--quiet", "--top", "osd_top", "-G", "P=8",
+                                 "-f", "rtl/osd.f"], cwd=work, capture_output=True, text=True)
+    if elaborated.returncode != 0:
+        with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
+            handle.write(elaborated.stdout + elaborated.stderr)
+        return "NO-BUILD", time.time() - start
     result = run_test(work, row, env)
     seconds = time.time() - start
     log = result.stdout + result.stderr
