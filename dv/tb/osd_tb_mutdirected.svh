@@ -66,3 +66,77 @@ task automatic test_gain_strong();
   figure($sformatf("window_subblocks=%0d reached=%0d", seen, reached));
   summarize_llr();
 endtask
+
+// ---------------------------------------------------------------------------
+// First-order PMD estimate of the timing unit
+// ---------------------------------------------------------------------------
+// No other test reads the estimate, whose errors the equalizer can hide. The
+// DGD is judged against the channel's within 0.1 symbol, five times the rms
+// error of the model's accuracy study at 14 dB. The principal state is judged
+// against the model's estimate of the same burst as a line, because either
+// clock half may be chosen, within 30 degrees, above the study's 99% state
+// error at 14 dB.
+task automatic test_pmd_estimate();
+  /* verilator no_inline_task */
+  localparam real DgdTol = 0.1;  // symbols
+  localparam real StateTol = 30.0;  // degrees
+  localparam real Unit = real'(1 << osd_pkg::JONES_FRAC);
+  real dgd[6] = '{0.15, 0.25, 0.35, 0.45, 0.3, 0.4};
+  osd_tb_burst b[6];
+  logic [osd_pkg::PMD_TAU_W-1:0] tau[$];
+  real state[$][3];
+  bit marked[$];
+  longint w;
+  bit stop = 1'b0;
+  string text = "dgd,rtl,state_deg=";
+  setup_receiver();
+
+  // estimates in the order of the bursts
+  fork
+    while (!stop) begin
+      @(posedge clk);
+      if (u_dut.acq.pmd_valid) begin
+        tau.push_back(u_dut.acq.pmd_tau);
+        state.push_back('{real'(u_dut.acq.pmd_p1) / Unit, real'(u_dut.acq.pmd_p2) / Unit,
+                        real'(u_dut.acq.pmd_p3) / Unit});
+        marked.push_back(u_dut.acq.pmd_weak);
+      end
+    end
+  join_none
+
+  w = now() + 100;
+  foreach (dgd[i]) begin
+    b[i] = new_grant(150 + i, w, 8, 128);
+    add_burst(b[i], w * NS + osd_tb_rand::range(NS, 6 * NS), HIGH_ESN0, 0.0, 1'b0, dgd[i]);
+    expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+    send(b[i]);
+    w = next_window(b[i], 60);
+  end
+  wait_done(w - now() + 2000);
+  stop = 1'b1;
+
+  if (tau.size() != $size(dgd)) begin
+    osd_tb_log::error($sformatf("%0d PMD estimates for %0d bursts", tau.size(), $size(dgd)));
+    return;
+  end
+
+  foreach (b[i]) begin
+    real rtl_dgd = real'(tau[i]) / 256.0;
+    real model_state[3];
+    real dot = 0.0;
+    real angle;
+    for (int k = 0; k < 3; k++) model_state[k] = osd_model_estimate(b[i].h, 14 + k) / Unit;
+    for (int k = 0; k < 3; k++) dot += state[i][k] * model_state[k];
+    dot   = dot < 0.0 ? -dot : dot;
+    angle = $acos(dot > 1.0 ? 1.0 : dot) * 180.0 / 3.14159265358979;
+    text  = {text, $sformatf("%0.2f/%0.3f/%0.1f,", dgd[i], rtl_dgd, angle)};
+    if (marked[i]) osd_tb_log::error($sformatf("%s PMD estimate marked weak", b[i].name()));
+    if (rtl_dgd > dgd[i] + DgdTol || rtl_dgd < dgd[i] - DgdTol)
+      osd_tb_log::error($sformatf("%s DGD %0.3f, channel %0.2f", b[i].name(), rtl_dgd, dgd[i]));
+    if (angle > StateTol)
+      osd_tb_log::error($sformatf(
+                        "%s principal state %0.1f degrees from the model's", b[i].name(), angle));
+  end
+  figure(text);
+  summarize_llr();
+endtask

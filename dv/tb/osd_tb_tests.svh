@@ -1194,6 +1194,7 @@ task automatic run_test(string name);
     "qam_llr":             test_qam_llr();
     "gain_high":           test_gain_high();
     "gain_strong":         test_gain_strong();
+    "pmd_estimate":        test_pmd_estimate();
     default:               osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
