@@ -57,7 +57,7 @@ issue below.
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the product build (P = 64) and the layout build (P = 8), waivers with reasons in `rtl/lint/osd_waivers.vlt` |
 | `make elab` | Yosys on the layout build: no latch, no initial value, no loop, no undriven or multiply driven net |
 | `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update, carrier recovery), top-level default list at P = 64 and P = 8 |
-| `make mutants` | the 40 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
+| `make mutants` | the 50 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
 | `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
 | `make test-pdl-long` | five runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at P = 64 (not in CI) |
 | `make test-monitor` | monitor estimates of 200 bursts against their bounds at both sizes (not in CI) |
@@ -171,7 +171,7 @@ for that model only.
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 42 of 46 at P = 64 and at P = 8 (`.ci/run`); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
-| Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
+| Mutants | every mutant killed | 35 of 50 rows killed (M19 and M43 left the table, see `dv/mutants/README.rst`); 18 rows run on this tree at P = 8 (seed 1), the 11 new rows and the 7 re-pointed ones, and the other 32 verdicts are from the previous tree; M37, M45, M47 and M51 survive every default test that passes on the design and are listed as known issues; M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants`, `scripts/osd_mutants.py run --ids` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | not obtained: killed by the host's out-of-memory killer at 9.75 GB, 15 to 20 minutes after its start, while read_slang's process lowering was at process 6,063 of 6,912 (`proc_mux`); it never reached `synth` | `make synth` |
 
@@ -266,12 +266,15 @@ found by a probe or by reasoning, with its reason.
   report field or flag.
 - The half-symbol trial at P = 8 scores about seven lanes per polarization
   and snapshot cycle, so it is much noisier than at P = 64.
-- Mutant survivors are all proved or waived. M36, M39 and M40 are proved
-  equivalent at both sizes and M38 by a cut proof of the squared error
-  (`make mutant-proofs`). M14, M23, M24, M25 and M27 are proved at P = 8
-  only, and rest on an argument at P = 64. M04 and M18 are waived
-  (`dv/mutants/waivers.txt`). No lint tool flags the out-of-range loop
-  passes of M25, M39 and M40, so they are covered by proofs only.
+- Mutants M37, M45, M47 and M51 of the tap update survive the whole
+  default list at P = 8 and have neither a catching test nor a proof. The
+  tap-update unit testbench, which killed M37 before, does not build on
+  this tree. The other survivors are proved or waived. M36, M39
+  and M40 are proved equivalent at both sizes and M38 by a cut proof of the
+  squared error (`make mutant-proofs`). M14, M23, M24, M25 and M27 are
+  proved at P = 8 only, and rest on an argument at P = 64. M04 and M18 are
+  waived (`dv/mutants/waivers.txt`). No lint tool flags the out-of-range
+  loop passes of M25, M39 and M40, so they are covered by proofs only.
 - Timing at P = 8. The tap update, the equalizer and the carrier recovery
   were timed with `make syn-hier`, which maps each submodule on its own and
   reads about 75 to 110 ps more pessimistic than a flattened run on the
