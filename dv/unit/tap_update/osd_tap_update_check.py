@@ -9,18 +9,23 @@ from collections import defaultdict
 
 import numpy as np
 
-SEED_LAT = 4
+HOV_SEED_LAT = 13
+HOV_JOB_LAT = 17
+FULL_SEED_LEAD = 9
 GRAD_LAT = 7
 ERR_AHEAD = 2
 SCALE_ONE = 256
 LAT_MIMO = 9
-TRIAL_SEED_LAT = 3
-TRIAL_DECIDE = 22
+TRIAL_LOAD_LAT = 16
+TRIAL_LOAD_GAP = 2
+REPLAY_LEAD = 14
+TRIAL_DECIDE = 33
 TRIAL_CYCLES = 4
 TRIAL_DECIDE_LAT = 7
+IDENTITY = ((16384, 0), (0, 0), 1)
 RESEED_HOLDOFF = 64
 HEALTH_LAT = 9
-RESEED_LAT = 21
+RESEED_LAT = 34
 PULSE_MARGIN = 8
 SINGULAR_MIN = 0x1000
 DIVERGE_MAX = 0xC000
@@ -119,6 +124,13 @@ def parse(path):
             log["decided"].append((int(f[1]), int(f[2])))
         elif f[0] == "replay":
             log["replay"].append([int(x) for x in f[1:]])
+        elif f[0] == "trialstart":
+            v = [int(x) for x in f[1:8]]
+            pc = [int(x) for x in f[9:]]
+            log["trialstart"].append(dict(cycle=v[0], tau=v[1], p=tuple(v[2:5]), weak=v[5],
+                                          h=v[6], label=f[8],
+                                          precomp=[(pc[2 * k], pc[2 * k + 1])
+                                                   for k in range(NTAPS)]))
         elif f[0] == "trialseed":
             v = [int(x) for x in f[1:8]]
             pc = [int(x) for x in f[9:]]
@@ -136,7 +148,31 @@ def parse(path):
             log["estimate"].append([int(x) for x in f[1:]])
         elif f[0] == "end":
             end = int(f[1])
+    annotate(log)
     return log, end
+
+
+def annotate(log):
+    """Handover load cycle and seed source of each burst. A handover that
+    follows a full seed loads its buffer at hov.valid + 13 with the full
+    seed's matrix and the pre-compensation of its job, otherwise it requests
+    its own job and loads at + 17."""
+    for k, h in enumerate(log["hov"]):
+        full = [ts for ts in log["trialseed"]
+                if h["cycle"] - FULL_SEED_LEAD <= ts["cycle"] < h["cycle"]]
+        if full:
+            ts = full[-1]
+            h["load"] = h["cycle"] + HOV_SEED_LAT
+            h["seed"] = (ts["a"], ts["b"], ts["conf"], ts["precomp"])
+        else:
+            h["load"] = h["cycle"] + HOV_JOB_LAT
+            h["seed"] = (h["a"], h["b"], h["conf"], log["cfg"][k]["precomp"])
+
+
+def trial_load_cycles(log):
+    """Both trial loads of every trial start, plus buffer then minus buffer."""
+    return {ts["cycle"] + TRIAL_LOAD_LAT + gap: ts for ts in log["trialstart"]
+            for gap in (0, TRIAL_LOAD_GAP)}
 
 
 def jones_at(j, t):
@@ -178,52 +214,63 @@ def decision_lanes(p, snap):
 
 def check_trials(tally, p, log, loads):
     load_at = {ld["cycle"]: ld for ld in loads}
-    hov_cycles = sorted(h["cycle"] for h in log["hov"])
-    for ts in log["trialseed"]:
-        group = ts["label"]
-        stim = "%s trial seed at %d, h = %+d" % (group, ts["cycle"], ts["h"])
-        t_load = ts["cycle"] + TRIAL_SEED_LAT
-        before = [ld for ld in loads if ld["cycle"] < t_load]
-        ld = load_at.get(t_load)
-        want_epoch = (before[-1]["epoch"] + 1) % 16 if before else 1
-        tally(group, ld is not None and ld["epoch"] == want_epoch,
-              "trial taps loaded 3 cycles after seed_valid with a new epoch", stim,
-              "load at %d, epoch %d" % (t_load, want_epoch),
-              "none" if ld is None else "epoch %d" % ld["epoch"])
-        if ld is not None:
-            re, im = seed_taps(ts["a"], ts["b"], ts["conf"], ts["precomp"])
+    hovs = log["hov"]
+    for st in log["trialstart"]:
+        group = st["label"]
+        stim = "%s trial start at %d, h = %+d, pmd_tau %d weak %d" % (
+            group, st["cycle"], st["h"], st["tau"], st["weak"])
+        trial_lds = []
+        for gap, half in ((0, "plus"), (TRIAL_LOAD_GAP, "minus")):
+            t_load = st["cycle"] + TRIAL_LOAD_LAT + gap
+            before = [ld for ld in loads if ld["cycle"] < t_load]
+            ld = load_at.get(t_load)
+            want_epoch = (before[-1]["epoch"] + 1) % 16 if before else 1
+            tally(group, ld is not None and ld["epoch"] == want_epoch,
+                  "trial %s taps loaded %d cycles after trial.start with a new epoch" %
+                  (half, TRIAL_LOAD_LAT + gap), stim,
+                  "load at %d, epoch %d" % (t_load, want_epoch),
+                  "none" if ld is None else "epoch %d" % ld["epoch"])
+            trial_lds.append(ld)
+            if ld is None:
+                continue
+
+            # identity matrix and table entry 0: both trial sets are the pre-compensation
+            re, im = seed_taps(*IDENTITY, st["precomp"])
             diff = int(max(np.max(np.abs(re - ld["re"])), np.max(np.abs(im - ld["im"]))))
-            tally(group, diff == 0, "trial seed taps as a handover seed, no same-cycle step "
-                  "mixed in", stim, "exact", "largest difference %d" % diff)
+            tally(group, diff == 0, "trial %s taps are the pre-compensation (identity, "
+                  "entry 0), no same-cycle step mixed in" % half, stim, "exact",
+                  "largest difference %d" % diff)
 
-        # no write between the trial load and the handover load
-        nxt = [h for h in hov_cycles if h > ts["cycle"]]
-        seed_load = nxt[0] + SEED_LAT if nxt else t_load
-        between = [x["cycle"] for x in loads if t_load < x["cycle"] < seed_load]
-        tally(group, not between, "older-epoch steps dropped after the trial load", stim,
-              "no write in %d..%d" % (t_load + 1, seed_load - 1), between[:4])
+        # the full seed makes no load of its own, and no write comes before the handover load
+        nxt = [h for h in hovs if h["cycle"] > st["cycle"]]
+        t_first = st["cycle"] + TRIAL_LOAD_LAT
+        seed_load = nxt[0]["load"] if nxt else t_first
+        between = [x["cycle"] for x in loads if t_first < x["cycle"] < seed_load and
+                   x["cycle"] != t_first + TRIAL_LOAD_GAP]
+        tally(group, not between, "older-epoch steps dropped after the trial loads, no load "
+              "for the full seed", stim,
+              "no write in %d..%d" % (t_first + 1, seed_load - 1), between[:4])
 
-        # decision over the replay outputs of the trial epoch
-        first = ts["cycle"] + TRIAL_SEED_LAT + LAT_MIMO
+        # decision over the replay outputs of the trial epochs
+        first = st["cycle"] + REPLAY_LEAD + LAT_MIMO
         replay = [r for r in log["replay"] if first <= r[0] < first + TRIAL_CYCLES]
         d = {0: 0, 1: 0}
         for r in replay:
             t, snap, shift, epoch = r[:4]
+            ld = trial_lds[int(shift != 0)]
             if ld is None or epoch != ld["epoch"]:
                 continue
             data = np.array(r[4:]).reshape(2, 2, p)
-            for pol in range(2):
-                for l in decision_lanes(p, snap):
-                    mag = int(data[pol, 0, l]) ** 2 + int(data[pol, 1, l]) ** 2
-                    d[int(shift != 0)] += abs(mag - 2 ** 18)
-        expect = ts["h"] if d[1] < d[0] else 0
-        # seven cycles after the fourth replay output, which is seed + 22
+            for l in decision_lanes(p, snap):
+                power = sum(int(data[pol, part, l]) ** 2 for pol in range(2) for part in range(2))
+                d[int(shift != 0)] += abs(power - 2 ** 19)
+        expect = st["h"] if d[1] < d[0] else 0
         when = first + TRIAL_CYCLES - 1 + TRIAL_DECIDE_LAT
         anywhere = [(t, v) for t, v in log["decided"]
-                    if ts["cycle"] < t <= ts["cycle"] + TRIAL_DECIDE + 10]
-        tally(group, anywhere == [(when, expect)] and when <= ts["cycle"] + TRIAL_DECIDE,
-              "trial.decided once, 7 cycles after the last replay output, with the shift "
-              "of the smaller sum", stim, "cycle %d, shift %+d (D_0 %d, D_h %d)" %
+                    if st["cycle"] < t <= st["cycle"] + TRIAL_DECIDE + 10]
+        tally(group, anywhere == [(when, expect)] and when == st["cycle"] + TRIAL_DECIDE,
+              "trial.decided once, 7 cycles after the last replay output (trial.start + 33), "
+              "with the shift of the smaller sum", stim, "cycle %d, shift %+d (D_0 %d, D_h %d)" %
               (when, expect, d[0], d[1]), "%s" % anywhere)
 
 
@@ -467,7 +514,7 @@ def source_model(log, loads, grad_lat=GRAD_LAT):
     """Kind, epoch and step of the source accepted in each cycle. An equalizer
     source two cycles ahead of an accepted error source is dropped."""
     regs = log["reg"]
-    hov_loads = {h["cycle"] + SEED_LAT: h["pdl"] for h in log["hov"]}
+    hov_loads = {h["load"]: h["pdl"] for h in log["hov"]}
     load_at = {ld["cycle"]: ld for ld in loads}
     eq = {v[0]: v for v in log["eq"]}
     err = {v[0]: v for v in log["err"]}
@@ -537,8 +584,8 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
     err_data = {v[0]: v for v in log["err_data"]}
     hovs = log["hov"]
     cfgs = log["cfg"]
-    trial_loads = {ts["cycle"] + TRIAL_SEED_LAT: ts for ts in log["trialseed"]}
-    hov_loads = {h["cycle"] + SEED_LAT: (h, cfgs[k]) for k, h in enumerate(hovs)}
+    trial_loads = trial_load_cycles(log)
+    hov_loads = {h["load"]: h for h in hovs}
     resets = sorted(log["reset"])
     load_at = {ld["cycle"]: ld for ld in loads}
 
@@ -636,14 +683,12 @@ def check_gradients(tally, p, log, loads, grad_lat, accepted):
             # seed, trial seed or re-seed
             epoch = ld["epoch"]
             if t in hov_loads:
-                h, c = hov_loads[t]
-                acc = seed_accumulators(h["a"], h["b"], h["conf"], c["precomp"])
+                acc = seed_accumulators(*hov_loads[t]["seed"])
                 high = acc.copy()
                 exact = True
                 handed = True
             elif t in trial_loads:
-                ts = trial_loads[t]
-                acc = seed_accumulators(ts["a"], ts["b"], ts["conf"], ts["precomp"])
+                acc = seed_accumulators(*IDENTITY, trial_loads[t]["precomp"])
                 high = acc.copy()
                 exact = True
             else:
@@ -951,10 +996,13 @@ def check_qam_reseed(tally, group, stim, b, ld, log, accepted, in_burst, grad_la
 # -----------------------------------------------------------------------------
 # Switch points of the schedule cases
 # -----------------------------------------------------------------------------
-def preamble_runs(kind, fast_cycles, fast_shift, shift):
-    runs = [(kind, fast_shift, 0)] if fast_cycles > 0 else []
+def preamble_runs(kind, fast_cycles, fast_shift, shift, start):
+    """A handover that requests its own job loads 4 cycles late, so its epoch
+    starts at window cycle 2 (start) instead of 0."""
+    start = max(start, 0)
+    runs = [(kind, fast_shift, start)] if fast_cycles > start else []
     if fast_cycles < T_PAYLOAD and (not runs or fast_shift != shift):
-        runs.append((kind, shift, fast_cycles))
+        runs.append((kind, shift, max(fast_cycles, start)))
     return runs
 
 
@@ -963,7 +1011,7 @@ def want_qpsk(reg):
         runs = []
         if k == 0:
             runs = preamble_runs("cma", reg["cma_fast_cycles"], reg["cma_fast_shift"],
-                                 reg["cma_shift"])
+                                 reg["cma_shift"], first)
             first = T_PAYLOAD
         return runs + [("dd", reg["dd_shift"], first)] if reg["dd_enable"] else runs
     return want
@@ -974,7 +1022,7 @@ def want_qam(reg):
         runs = []
         if k == 0:
             runs = preamble_runs("cma", reg["cma_fast_cycles"], reg["cma_fast_shift"],
-                                 reg["cma_shift"])
+                                 reg["cma_shift"], first)
             first = T_PAYLOAD
         runs.append(("rde", reg["rde_shift"], first))
         if reg["dd_enable"]:
@@ -1013,8 +1061,9 @@ def main():
     bursts = []
     for k, h in enumerate(hovs):
         nxt = hovs[k + 1]["cycle"] if k + 1 < len(hovs) else end
+        nxt_load = hovs[k + 1]["load"] if k + 1 < len(hovs) else end
         bursts.append(dict(h, cfg=cfgs[k], reg=log["reg"][k][1], jones=log["jones"][k],
-                           until=nxt))
+                           until=nxt, until_load=nxt_load))
 
     def cfg_at(t):
         cur = None
@@ -1033,8 +1082,7 @@ def main():
 
     # ---- epoch and seed loads ------------------------------------------------
     epoch = 0
-    seed_cycles = {h["cycle"] + SEED_LAT for h in hovs} | \
-        {ts["cycle"] + TRIAL_SEED_LAT for ts in log["trialseed"]}
+    seed_cycles = {h["load"] for h in hovs} | set(trial_load_cycles(log))
     prev = None
     seed_loads = []
     grad_bad = []
@@ -1045,8 +1093,8 @@ def main():
             r = resets.pop(0)
             epoch = 0
             prev = None
-            after = [h["cycle"] for h in hovs if h["cycle"] > r]
-            first = after[0] + SEED_LAT if after else None
+            after = [h["load"] for h in hovs if h["cycle"] > r]
+            first = after[0] if after else None
             tally("reset", t == first and ld["epoch"] == 1,
                   "first load after reset is the next seed with epoch 1",
                   "reset at %d, errors of epoch 0 after it" % r,
@@ -1056,7 +1104,7 @@ def main():
             tally("epoch", ld["epoch"] == (epoch + 1) % 16, "epoch advances by one at a seed",
                   "load at %d" % t, (epoch + 1) % 16, ld["epoch"])
             tally("epoch", t in seed_cycles or ld["reseed"] == 1,
-                  "new epoch only at handover + 4 or a re-seed", "load at %d" % t,
+                  "new epoch only at a trial or handover load or a re-seed", "load at %d" % t,
                   "seed or re-seed", "neither")
             epoch = ld["epoch"]
             seed_loads.append(ld)
@@ -1074,14 +1122,15 @@ def main():
     for b in bursts:
         group = b["label"]
         stim = "%s handover at %d" % (b["label"], b["cycle"])
-        ld = load_at.get(b["cycle"] + SEED_LAT)
+        ld = load_at.get(b["load"])
         if ld is None:
-            tally(group, False, "seed load at handover + 4", stim, "load", "none")
+            tally(group, False, "seed load at handover + %d" % (b["load"] - b["cycle"]), stim,
+                  "load at %d" % b["load"], "none")
             continue
-        re, im = seed_taps(b["a"], b["b"], b["conf"], b["cfg"]["precomp"])
+        re, im = seed_taps(*b["seed"])
         diff = int(max(np.max(np.abs(re - ld["re"])), np.max(np.abs(im - ld["im"]))))
-        tally(group, diff == 0, "seed taps floor(M precomp / 2^14)", stim, "exact",
-              "largest difference %d" % diff)
+        tally(group, diff == 0, "seed taps floor(M precomp / 2^14) at handover + %d" %
+              (b["load"] - b["cycle"]), stim, "exact", "largest difference %d" % diff)
         prior = [x for x in loads if x["cycle"] < ld["cycle"]]
         if prior:
             was_reset = any(prior[-1]["cycle"] <= r < ld["cycle"] for r in log["reset"])
@@ -1090,7 +1139,7 @@ def main():
 
         # the seed holds until a source of the new epoch can reach the taps
         mine = sorted(t for t, (kind, e) in accepted.items()
-                      if ld["cycle"] <= t < b["until"] + SEED_LAT and e == ld["epoch"])
+                      if ld["cycle"] <= t < b["until_load"] and e == ld["epoch"])
         first_src = mine[0] if mine else None
         first_write = write_cycle(accepted, first_src) if first_src is not None else 10 ** 9
         early = [x["cycle"] for x in loads if ld["cycle"] < x["cycle"] < first_write]

@@ -23,6 +23,8 @@ module osd_tap_update_tb #(
   localparam int PULSE_CYCLES = 12;
   // cycles by which the equalizer's tap set leads the input cycle it filters
   localparam int TAP_LEAD = 2;
+  localparam int REPLAY_LEAD = TRIAL_LOAD_LAT - TAP_LEAD;
+  localparam int START_LEAD = T_TRIAL_SEED - T_TRIAL_START;
   localparam real PI = 3.14159265358979323846;
 
   // ---------------------------------------------------------------------------
@@ -82,8 +84,9 @@ module osd_tap_update_tb #(
   // window cycle, or -1.
   // trial: 0 none, 1 shift h clearly better, 2 both halves equal, 3 as 1
   // with large symbols on the lanes that the decision must leave out, 4
-  // shift 0 clearly better. trial_lead: seed to handover, 7 to 9 cycles as
-  // the sequencer gives them.
+  // shift 0 clearly better. trial_lead: full seed to handover, 7 to 9
+  // cycles as the sequencer gives them. trial_weak: PMD of the trial marked
+  // weak with a DGD that entry 0 must ignore.
   typedef struct {
     string label;
     int    hov_cycle;
@@ -102,7 +105,7 @@ module osd_tap_update_tb #(
     int    reset_before;
     int    trial;
     int    trial_h;
-    int    trial_confident;
+    int    trial_weak;
     int    trial_lead;
     int    fast_shift;
     int    fast_cycles;
@@ -201,7 +204,7 @@ module osd_tap_update_tb #(
     b.reset_before    = 0;
     b.trial           = 0;
     b.trial_h         = 1;
-    b.trial_confident = 1;
+    b.trial_weak      = 0;
     b.trial_lead      = 8;
     b.fast_shift      = 8;
     b.fast_cycles     = 0;
@@ -255,6 +258,23 @@ module osd_tap_update_tb #(
   endtask
 
   // controls as the unit reads them, by field name
+  // The simulator leaves a cast of a packed struct or interface member
+  // unsigned in some of these expressions, so the sign is taken through a
+  // signed variable.
+  function automatic int signed16(input logic [15:0] v);
+    logic signed [15:0] s;
+    s = v;
+    return int'(s);
+  endfunction
+
+  task automatic log_precomp();
+    for (int k = 0; k < NTAPS; k++) begin
+      $fwrite(log_file, " %0d %0d", signed16(cfg.cfg.precomp[k][0]),
+              signed16(cfg.cfg.precomp[k][1]));
+    end
+    $fwrite(log_file, "\n");
+  endtask
+
   task automatic log_controls(input int fmt);
     $fwrite(log_file, "reg %0d fmt %0d", cycle, fmt);
     $fwrite(log_file, " dd_enable %0d reseed_enable %0d", int'(cfg.cfg.dd_enable),
@@ -301,6 +321,30 @@ module osd_tap_update_tb #(
           ri[k][r][l] = clip(a * (($urandom_range(0, 1) != 0) ? QPSK : -QPSK), 2047);
         end
       end
+    end
+  endtask
+
+  // channel of a burst and its seed matrix, M = J^H for J in SU(2), drawn
+  // before the full seed or the handover, whichever comes first
+  task automatic draw_burst(input int b, output real jr[2][2], output real ji[2][2],
+                            output real sr[2][2], output real si[2][2]);
+    random_su2(jr, ji);
+    sr[0][0] = jr[0][0];
+    si[0][0] = -ji[0][0];
+    sr[0][1] = -jr[0][1];
+    si[0][1] = -ji[0][1];
+    if (plan[b].seed == 1) begin
+      // tilt: rotate a = a cos + b sin, b = b cos - a sin
+      automatic real c = $cos(plan[b].tilt);
+      automatic real s = $sin(plan[b].tilt);
+      automatic real ar = sr[0][0];
+      automatic real ai = si[0][0];
+      sr[0][0] = ar * c + sr[0][1] * s;
+      si[0][0] = ai * c + si[0][1] * s;
+      sr[0][1] = sr[0][1] * c - ar * s;
+      si[0][1] = si[0][1] * c - ai * s;
+    end else if (plan[b].seed == 3) begin
+      random_su2(sr, si);
     end
   endtask
 
@@ -391,7 +435,7 @@ module osd_tap_update_tb #(
     plan[nburst] = make_burst("trial_lanes", t, 100, 1, 0.1, 1, 1);
     plan[nburst].trial = 3;
     plan[nburst].trial_h = -1;
-    plan[nburst].trial_confident = 0;
+    plan[nburst].trial_weak = 1;
     plan[nburst].trial_lead = 9;
     t += 100 + win_extra + guard_gap;
     nburst++;
@@ -640,8 +684,8 @@ module osd_tap_update_tb #(
     int    pending_until;
     int    window_shift;
     int    stage_shift;
-    real   t_re          [    2][    2];
-    real   t_im          [    2][    2];
+    real   next_re       [    2][    2];
+    real   next_im       [    2][    2];
     int    replay_re     [    4][    2] [P];
     int    replay_im     [    4][    2] [P];
 
@@ -696,6 +740,12 @@ module osd_tap_update_tb #(
     pending_valid    = 0;
     pending_until    = 0;
     window_shift     = 0;
+    trial.start      = 1'b0;
+    trial.pmd_tau    = '0;
+    trial.pmd_p1     = '0;
+    trial.pmd_p2     = '0;
+    trial.pmd_p3     = '0;
+    trial.pmd_weak   = 1'b0;
     trial.seed_valid = 1'b0;
     trial.a_re       = '0;
     trial.a_im       = '0;
@@ -729,8 +779,8 @@ module osd_tap_update_tb #(
       // taps seen in this cycle, and the hold rule
       for (int f = 0; f < NFILT; f++) begin
         for (int k = 0; k < NTAPS; k++) begin
-          tap_re[slot][f][k] = int'($signed(taps.re[f][k]));
-          tap_im[slot][f][k] = int'($signed(taps.im[f][k]));
+          tap_re[slot][f][k] = signed16(taps.re[f][k]);
+          tap_im[slot][f][k] = signed16(taps.im[f][k]);
         end
       end
       tap_epoch[slot] = int'(taps.epoch);
@@ -800,55 +850,49 @@ module osd_tap_update_tb #(
         pending_until = cycle + TRIAL_HOLD - 1;
       end
 
-      // trial seed ahead of the handover, then the four replay outputs
+      // trial start and full seed ahead of the handover, then the four replay
+      // outputs
+      trial.start = 1'b0;
       for (int b = 0; b < nburst; b++) begin
+        if (plan[b].trial != 0 && cycle == plan[b].hov_cycle - plan[b].trial_lead - START_LEAD)
+            begin
+          trial_base     = cycle;
+          trial_burst    = b;
+          trial.start    = 1'b1;
+          trial.pmd_tau  = PMD_TAU_W'(plan[b].trial_weak ? 96 : 0);
+          trial.pmd_p1   = '0;
+          trial.pmd_p2   = JONES_W'(16384);
+          trial.pmd_p3   = '0;
+          trial.pmd_weak = plan[b].trial_weak[0];
+          $fwrite(log_file, "trialstart %0d %0d %0d %0d %0d %0d %0d %s", cycle,
+                  int'(trial.pmd_tau), int'(trial.pmd_p1), int'(trial.pmd_p2), int'(trial.pmd_p3),
+                  int'(trial.pmd_weak), plan[b].trial_h, plan[b].label);
+          log_precomp();
+          make_replay(plan[b].trial, replay_re, replay_im);
+        end
         if (plan[b].trial != 0 && cycle == plan[b].hov_cycle - plan[b].trial_lead) begin
-          random_su2(t_re, t_im);
-          trial_base       = cycle;
-          trial_burst      = b;
+          draw_burst(b, next_re, next_im, s_re, s_im);
           trial.seed_valid = 1'b1;
-          trial.a_re       = JONES_W'(int'(t_re[0][0] * 16384.0));
-          trial.a_im       = JONES_W'(int'(t_im[0][0] * 16384.0));
-          trial.b_re       = JONES_W'(int'(t_re[0][1] * 16384.0));
-          trial.b_im       = JONES_W'(int'(t_im[0][1] * 16384.0));
-          trial.confident  = plan[b].trial_confident[0];
+          trial.a_re       = JONES_W'(int'(s_re[0][0] * 16384.0));
+          trial.a_im       = JONES_W'(int'(s_im[0][0] * 16384.0));
+          trial.b_re       = JONES_W'(int'(s_re[0][1] * 16384.0));
+          trial.b_im       = JONES_W'(int'(s_im[0][1] * 16384.0));
+          trial.confident  = plan[b].seed != 2;
           $fwrite(log_file, "trialseed %0d %0d %0d %0d %0d %0d %0d %s", cycle, int'(trial.a_re),
                   int'(trial.a_im), int'(trial.b_re), int'(trial.b_im), int'(trial.confident),
                   plan[b].trial_h, plan[b].label);
-          for (int k = 0; k < NTAPS; k++) begin
-            $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])), int'($signed
-                    (cfg.cfg.precomp[k][1])));
-          end
-          $fwrite(log_file, "\n");
-          make_replay(plan[b].trial, replay_re, replay_im);
+          log_precomp();
         end
       end
       for (int b = 0; b < nburst; b++) begin
         if (cycle == plan[b].hov_cycle) begin
-          random_su2(j0_re, j0_im);
+          if (plan[b].trial == 0) draw_burst(b, next_re, next_im, s_re, s_im);
+          j0_re      = next_re;
+          j0_im      = next_im;
           rate       = plan[b].rate;
           rot_start  = cycle + LAT_TIMING;
           epoch_live = (epoch_live + 3) % 16;
 
-          // seed matrix for the channel, M = J^H for J in SU(2)
-          jones_at(cycle + LAT_TIMING, m_re, m_im);
-          s_re[0][0] = m_re[0][0];
-          s_im[0][0] = -m_im[0][0];
-          s_re[0][1] = -m_re[0][1];
-          s_im[0][1] = -m_im[0][1];
-          if (plan[b].seed == 1) begin
-            // tilt: rotate a = a cos + b sin, b = b cos - a sin
-            automatic real c = $cos(plan[b].tilt);
-            automatic real s = $sin(plan[b].tilt);
-            automatic real ar = s_re[0][0];
-            automatic real ai = s_im[0][0];
-            s_re[0][0] = ar * c + s_re[0][1] * s;
-            s_im[0][0] = ai * c + s_im[0][1] * s;
-            s_re[0][1] = s_re[0][1] * c - ar * s;
-            s_im[0][1] = s_im[0][1] * c - ai * s;
-          end else if (plan[b].seed == 3) begin
-            random_su2(s_re, s_im);
-          end
           hov.valid               = 1'b1;
           hov.sb                  = '0;
           hov.sb.active           = 1'b1;
@@ -894,15 +938,10 @@ module osd_tap_update_tb #(
 
           $fwrite(log_file, "hov %0d %0d %0d %0d %0d %0d %0d %s %0d %0d\n", cycle, epoch_live,
                   int'(hov.acq.a_re), int'(hov.acq.a_im), int'(hov.acq.b_re), int'(hov.acq.b_im),
-                  int'(hov.acq.confident), plan[b].label, plan[b].length, int'($signed(hov.acq.pdl)
-                  ));
+                  int'(hov.acq.confident), plan[b].label, plan[b].length, signed16(hov.acq.pdl));
           $fwrite(log_file, "cfg %0d %0d %0d %0d %0d", cycle, plan[b].dd_enable, plan[b].cma_shift,
                   plan[b].dd_shift, plan[b].reseed_enable);
-          for (int k = 0; k < NTAPS; k++) begin
-            $fwrite(log_file, " %0d %0d", int'($signed(cfg.cfg.precomp[k][0])), int'($signed
-                    (cfg.cfg.precomp[k][1])));
-          end
-          $fwrite(log_file, "\n");
+          log_precomp();
           log_controls(int'(hov.sb.fmt));
           $fwrite(log_file, "jones %0d %f %f %f %f %f %f %f %f %f\n", rot_start, j0_re[0][0],
                   j0_im[0][0], j0_re[0][1], j0_im[0][1], j0_re[1][0], j0_im[1][0], j0_re[1][1],
@@ -990,9 +1029,9 @@ module osd_tap_update_tb #(
         in_sb[HIST-1].trunc  = plan[active_burst].trunc_at >= 0 &&
             window_cycle >= plan[active_burst].trunc_at;
         window_cycle++;
-      end else if (cycle >= trial_base + TRIAL_SEED_LAT &&
-                   cycle < trial_base + TRIAL_SEED_LAT + TRIAL_CYCLES) begin
-        automatic int k = cycle - trial_base - TRIAL_SEED_LAT;
+      end else if (cycle >= trial_base + REPLAY_LEAD &&
+                   cycle < trial_base + REPLAY_LEAD + TRIAL_CYCLES) begin
+        automatic int k = cycle - trial_base - REPLAY_LEAD;
         in_sb[HIST-1].trial = 1'b1;
         in_sb[HIST-1].cycle = CYC_W'(k % 2);
         in_sb[HIST-1].shift = 2'(k < 2 ? 0 : plan[trial_burst].trial_h);
@@ -1073,9 +1112,9 @@ module osd_tap_update_tb #(
         eq.y_im[l] = SYM_W'(eq_im_q[slot][1][l]);
       end
       eq_valid_q[slot] = 0;
-      if (cycle >= trial_base + TRIAL_SEED_LAT + LAT_MIMO &&
-          cycle < trial_base + TRIAL_SEED_LAT + LAT_MIMO + TRIAL_CYCLES) begin
-        automatic int k = cycle - trial_base - TRIAL_SEED_LAT - LAT_MIMO;
+      if (cycle >= trial_base + REPLAY_LEAD + LAT_MIMO &&
+          cycle < trial_base + REPLAY_LEAD + LAT_MIMO + TRIAL_CYCLES) begin
+        automatic int k = cycle - trial_base - REPLAY_LEAD - LAT_MIMO;
         eq.valid    = 1'b1;
         eq.sb       = '0;
         eq.sb.trial = 1'b1;
