@@ -191,8 +191,13 @@ presents the result on ``eq`` in cycle u + ``LAT_MIMO`` with the epoch of
 that set. A load therefore reaches the output 7 cycles later, as in the
 equalizer's section. The shift of a window is the last ``trial.shift``
 that the unit decided before the window's cycle 0 reached the model. Replay
-outputs carry the epoch of the trial load. The error path returns the
-nearest QPSK or 16QAM point minus the equalizer output 29 cycles after
+outputs carry the epoch of the trial load of their half. A trial burst
+gets ``trial.start`` 15 cycles before ``trial.seed_valid`` and the full
+seed 7 to 9 cycles before the handover, with the matrix and confidence of
+the handover. Its four replay cycles enter the model 14 to 17 cycles after
+``trial.start``, so the shift 0 replay runs on the plus load and the shift h
+replay on the minus load. The error path returns the
+nearest QPSK or 16QAM point minus the equalizer output 25 cycles after
 ``eq``, or a chosen fault error. Each burst has its own random unitary
 channel, seed matrix, controls and burst format, and the bench logs every
 port, the controls by field name and every tap load. Controls that a case
@@ -228,8 +233,9 @@ table.
      - taps and epoch change only with ``taps.load``, and
        ``evt.tap_reseed`` only comes with a load
    * - epoch
-     - the epoch advances by one at each handover load (handover + 4), trial
-       load (seed + 3) and re-seed, and at no other load
+     - the epoch advances by one at each handover load (handover + 13 after
+       a full seed, + 17 otherwise), at each trial load (``trial.start`` + 16
+       and + 18) and at each re-seed, and at no other load
    * - source
      - every tap write that keeps the epoch has an accepted source
        ``TAP_GRAD_LAT`` cycles earlier with that epoch
@@ -238,7 +244,9 @@ table.
        each seed or trial load with the increment of its source, and every
        nonzero step written
    * - seed
-     - handover and trial taps equal to ``floor(M precomp / 2^14)``
+     - handover taps equal to ``floor(M precomp / 2^14)`` with the full
+       seed's M and ``precomp`` when a full seed came, and both trial sets
+       equal to ``precomp`` (identity, table entry 0)
    * - re-seed phase
      - each loaded row within 0.03 degrees of the matching rule, widened by
        one LSB of the turned matrix and of each tap and by sqrt(2) / abs(c)
@@ -251,9 +259,13 @@ The increments are built from the logged equalizer lanes or errors and the
 logged input samples. After a re-seed the bits below the tap LSB are not
 visible, so the checker keeps both ends of their range and accepts a tap
 within it. The stored DC response of the matching rule is rebuilt from the
-last healthy taps of the epoch that are at least 30 cycles older than the
-re-seed load, or 31 cycles under a re-seed mark, because the checker does
-not see the lowered ``diverge_max``.
+last healthy taps of the epoch that are at least 43 cycles older than the
+re-seed load (the check latency 9 and the re-seed latency 34), or 44
+cycles under a re-seed mark, because the checker does not see the lowered
+``diverge_max``. The PMD filters of the seed engine are checked by the
+PMD seed bench (section 6), so every seed of this bench uses table entry 0.
+A handover without a full seed loads 4 cycles late, so its CMA runs start
+at window cycle 2.
 
 3.3 Cases
 ---------
@@ -301,19 +313,22 @@ unless stated.
      - errors of twice the output
      - a re-seed at least 64 cycles after the last load
    * - ``trial_plus``, ``trial_zero``
-     - ``trial.seed_valid`` 7 to 9 cycles before the handover while the
-       errors of the previous burst are in flight, then four replay outputs
-       whose radius spread favours shift h or shift 0
-     - trial taps 3 cycles after the seed with the next epoch, no write
-       until the handover load, ``trial.decided`` once, 7 cycles after the
-       last replay output (seed + 22), with the shift of the smaller sum
+     - ``trial.start`` with ``pmd_tau`` 0, the full seed 7 to 9 cycles
+       before the handover while the errors of the previous burst are in
+       flight, then four replay outputs whose radius spread favours shift h
+       or shift 0
+     - trial taps 16 and 18 cycles after ``trial.start`` with the next two
+       epochs, no other load or write until the handover load,
+       ``trial.decided`` once, 7 cycles after the last replay output
+       (``trial.start`` + 33), with the shift of the smaller sum of the
+       power distances of both polarizations
    * - ``trial_tie``
      - both halves with the same data
      - shift 0
    * - ``trial_lanes``
      - lanes outside the decision set of the better half at 5.6 times unit
-       radius, low-confidence trial seed
-     - shift h, identity trial seed
+       radius, ``pmd_weak`` set with ``pmd_tau`` 96
+     - shift h, trial sets of table entry 0
    * - ``cma_sched``
      - ``cma_fast_shift`` 5 for 8 window cycles, then ``cma_shift`` 8
      - every step with the step field of its window cycle
@@ -602,9 +617,10 @@ a unit's RTL can be run with the same bench. ``TAP_GRAD_LAT`` gives the tap
 update's cycles from an accepted source to its tap write (7 by default).
 
 ``PMD_SRC`` gives the RTL folder of the estimate bench in the same way.
-The PMD targets report a failed check as known, and succeed, when
-``dv/tests/known_failures.txt`` holds a line for ``unit:tap_pmd`` or
-``unit:pmd``.
+The PMD targets and the tap update target report a failed check as known,
+and succeed, when ``dv/tests/known_failures.txt`` holds a line for
+``unit:tap_pmd``, ``unit:pmd`` or ``unit:tap_update``. The checker's FAIL
+lines are printed either way.
 
 7. Results
 ==========
