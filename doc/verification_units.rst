@@ -625,11 +625,12 @@ lines are printed either way.
 7. Results
 ==========
 
-The results below were measured with the default seed of every bench (1).
-The tap update ran on the RTL of the current specification, with the update
-in 7 cycles and the QAM_CFG reset 0x000F0899. The frequency estimator and
-carrier recovery rows are earlier results, not run again, because the RTL
-of those units is unchanged. The results are given in the following table.
+The results below were measured on the integrated tree with the PMD
+estimator, the PMD seed engine, the revised half-symbol trial and the
+decision-directed loop with the PDL step scale, with the default seed of
+every bench (1). Every target was run at both sizes with ``make -j2`` (the
+tap update as ``make test-unit-tap-update-p8`` and ``-p64``). The results
+are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -637,6 +638,9 @@ of those units is unchanged. The results are given in the following table.
    * - Target
      - P = 8
      - P = 64
+   * - ``test-unit-stokes``
+     - 128 passed, 0 failed (solver bench 6149 passed, 0 failed)
+     - 141 passed, 0 failed
    * - ``test-unit-freq``
      - 307 passed, 0 failed
      - 307 passed, 0 failed
@@ -644,18 +648,33 @@ of those units is unchanged. The results are given in the following table.
      - 2335 passed, 0 failed
      - 1039 passed, 0 failed
    * - ``test-unit-tap-update``
-     - 524 passed, 0 failed
-     - 512 passed, 0 failed
+     - 558 passed, 27 failed (KNOWN): every trial, handover and gradient
+       check passes; 24 re-seed row phases, the output order after the
+       re-seed of ``singular``, the re-seed of ``trunc_late`` and the
+       re-seed of ``qam_reseed_long`` fail
+     - 496 passed, 87 failed (KNOWN): the re-seed failures as at P = 8, and
+       every CMA step off the bit-exact model in 37 groups while every
+       decision-directed step is exact
    * - ``test-unit-tap-pmd``
      - 26 of 26 cases
      - 26 of 26 cases
    * - ``test-unit-pmd``
-     - 0 of 14 bursts (fall-back estimate on this tree); on the timing
-       branch's RTL every value within bounds, ``pmd_valid`` at t0 + 72
-     - on the timing branch's RTL every value within bounds and every
-       ``clk_weak`` as the model's, ``pmd_valid`` at t0 + 72
+     - 0 of 14 bursts (KNOWN), ``pmd_valid`` at t0 + 72 on every burst and
+       ``clk_weak`` 0 on the point preamble, every estimate within bounds
+     - 0 of 14 bursts (KNOWN), ``pmd_valid`` at t0 + 72 on every burst,
+       every estimate within bounds
 
-The tap update was also run at P = 8 with ``TAP_SEED`` 1 to 12, on this
+The re-seed taps of the tap update hold rows of up to 2.8 times unit gain,
+with taps at the tap limit, so they fail the phase checks whether or not a
+response was stored. The failures are listed as ``unit:tap_update`` in
+``dv/tests/known_failures.txt``. The cause of the P = 64 CMA step
+difference was not found, and the bench was not run at other seeds on this
+tree.
+
+The results that follow were measured on the tree before the PMD seed and
+the revised trial were merged.
+
+The tap update was run at P = 8 with ``TAP_SEED`` 1 to 12, on that
 RTL and on the RTL of the previous rule (update in 8 cycles, run with
 ``TAP_GRAD_LAT`` 8), and every check passed on every seed. The matched
 re-seed phases of that sweep are given in the following table, in degrees
