@@ -1051,7 +1051,48 @@ against 47 s over all tests, both on a loaded host).
 7. Results
 ==========
 
-7.1 Loop delay 38 and the PDL step scale
+7.1 Integrated tree with the PMD estimator and seed
+--------------------------------------------------
+
+The integrated tree holds the PMD estimator, the PMD seed engine with the
+revised half-symbol trial, the decision-directed loop of delay 38 with the
+PDL step scale and the merged reference model. The P = 8 default list was
+run at seed 1 on the layout build (``make tb-p8 TB_JOBS=3``, then
+``dv/tb/run_tests.sh -j 3 build/tb_p8 dv/tb/tests.txt``). The P = 64 build,
+its default list and the target tests were not run for this section. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at P = 8
+   * - default list
+     - 55 of 62 pass, the other 7 fail as listed (KNOWN)
+   * - ``half_spacing``, ``half_solver``, ``monitor_freq``, ``pmd_even``,
+       ``pmd_reseed``, ``pmd_solver``, ``pmd_trunc``
+     - PASS. These failed on the tree with the fall-back PMD estimate and
+       left the known failures.
+   * - ``monitor_short``
+     - FAIL, 17 of 20 bursts within every bound (19 required), with bounds
+       missed on SNR (2 bursts), EVM (2) and frequency (1)
+   * - ``qam_clean``, ``qam_mixed``, ``qam_same_onu``
+     - FAIL, no DP-16QAM burst meets the SNR bound (receiver floor)
+   * - ``half_reseed``
+     - FAIL, one slip run after the re-seed and BER 2.07e-2 after the turn
+       (1e-3 allowed)
+   * - ``pmd_weak``
+     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF and none on
+       the point preamble where the model finds the line weak, every other
+       burst OK with BER 0
+   * - ``pmd_reset_early``
+     - FAIL, the half-symbol burst 18 cycles after reset reported MISSED
+
+The unit testbenches of the same tree are given in the unit verification
+document. The tap update's re-seed fails there at both sizes, and its CMA
+steps at P = 64 differ from the bit-exact model.
+
+7.2 Loop delay 38 and the PDL step scale
 ----------------------------------------
 
 The design of commit 62dd7ec, with the decision-directed error at the raw
@@ -1088,7 +1129,7 @@ are given in the following table.
    * - ``pdl_long_high``
      - PASS
      - 10 of 10 held, no re-seed, no bit error, where an earlier design lost
-       every burst of a shorter control run at P = 8 (7.3)
+       every burst of a shorter control run at P = 8 (7.4)
    * - ``pdl_long``, ``pdl_long_rot``
      - FAIL
      - 1 and 0 of 10 held, no re-seed, BER within the model receiver's on
@@ -1117,7 +1158,7 @@ At P = 8 the long tests at the tracking points fail on the model receiver's
 own errors (the layout build's weaker DP-16QAM search, design-review R-13),
 and they are judged at P = 64 only. No burst of any long test re-seeds.
 
-7.2 Loop delays 14 and 44
+7.3 Loop delays 14 and 44
 -------------------------
 
 The design of commit b0480a4 (CMA and radius-directed loop delay 14,
@@ -1203,7 +1244,7 @@ and the DP-16QAM tracking, and halve the loss of ``pdl_long_high``, whose
 decision-directed loop at ``dd_shift`` 9 is still below a margin of 1 at
 3 dB PDL.
 
-7.3 Long bursts with PDL
+7.4 Long bursts with PDL
 ------------------------
 
 The ``pdl_long`` tests were run at seed 1 on the product build of commit
@@ -1270,7 +1311,7 @@ dB are slips of the phase search, which the model receiver makes on the same
 bursts, with no re-seed. With rotation the DP-16QAM bursts fail as in
 ``tracking16``.
 
-7.4 DP-16QAM tests
+7.5 DP-16QAM tests
 ------------------
 
 The DP-16QAM tests were run at seed 1 on the design with the DP-16QAM logic,
@@ -1311,7 +1352,7 @@ The results are given in the following table.
        without rotation (``+rotation=0 +bursts=20``) held 19 of 20
      - not run
 
-7.5 Earlier results
+7.6 Earlier results
 -------------------
 
 The results below were measured at seed 1 on the design of commit 61d4479,
@@ -1431,7 +1472,7 @@ settings above, a difference within the spread of the shared machine, while
 ``penalty`` ran in 68 s instead of 9.5 s and ``min_spacing`` in 13.7 s
 instead of 3.1 s.
 
-7.5 PMD seed and trial tests
+7.7 PMD seed and trial tests
 ----------------------------
 
 The PMD tests were run at seed 1 by ``dv/tb/run_tests.sh -s 1`` on builds
