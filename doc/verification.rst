@@ -1059,8 +1059,9 @@ revised half-symbol trial, the decision-directed loop of delay 38 with the
 PDL step scale and the merged reference model. The P = 8 default list was
 run at seed 1 on the layout build (``make tb-p8 TB_JOBS=3``, then
 ``dv/tb/run_tests.sh -j 3 build/tb_p8 dv/tb/tests.txt``). The P = 64 build,
-its default list and the target tests were not run for this section. The
-results are given in the following table.
+its default list and the target tests were not run for this section, nor
+were lint, coverage and the mutants. The results are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
