@@ -187,33 +187,33 @@ module osd_tap_update_tb #(
   function automatic burst_t make_burst(string label, int hov_cycle, int length, int seed,
                                         real tilt, int err_mode, int dd_enable);
     burst_t b;
-    b.label           = label;
-    b.hov_cycle       = hov_cycle;
-    b.length          = length;
-    b.seed            = seed;
-    b.tilt            = tilt;
-    b.rate            = 0.0;
-    b.err_mode        = err_mode;
-    b.err_delay       = 25;
-    b.dd_enable       = dd_enable;
-    b.cma_shift       = 8;
-    b.dd_shift        = 9;
-    b.reseed_enable   = 0;
-    b.precomp_random  = 0;
-    b.estimate        = 0;
-    b.reset_before    = 0;
-    b.trial           = 0;
-    b.trial_h         = 1;
-    b.trial_weak      = 0;
-    b.trial_lead      = 8;
-    b.fast_shift      = 8;
-    b.fast_cycles     = 0;
-    b.fmt             = 0;
-    b.rde_shift       = 9;
-    b.dd16_shift      = 9;
-    b.rde_cycles      = 8;
-    b.pdl             = 0;
-    b.trunc_at        = -1;
+    b.label          = label;
+    b.hov_cycle      = hov_cycle;
+    b.length         = length;
+    b.seed           = seed;
+    b.tilt           = tilt;
+    b.rate           = 0.0;
+    b.err_mode       = err_mode;
+    b.err_delay      = 25;
+    b.dd_enable      = dd_enable;
+    b.cma_shift      = 8;
+    b.dd_shift       = 9;
+    b.reseed_enable  = 0;
+    b.precomp_random = 0;
+    b.estimate       = 0;
+    b.reset_before   = 0;
+    b.trial          = 0;
+    b.trial_h        = 1;
+    b.trial_weak     = 0;
+    b.trial_lead     = 8;
+    b.fast_shift     = 8;
+    b.fast_cycles    = 0;
+    b.fmt            = 0;
+    b.rde_shift      = 9;
+    b.dd16_shift     = 9;
+    b.rde_cycles     = 8;
+    b.pdl            = 0;
+    b.trunc_at       = -1;
     for (int k = 0; k < MARKS; k++) begin
       b.reseed_at[k] = -1;
       b.stale_at[k]  = -1;
@@ -269,8 +269,8 @@ module osd_tap_update_tb #(
 
   task automatic log_precomp();
     for (int k = 0; k < NTAPS; k++) begin
-      $fwrite(log_file, " %0d %0d", signed16(cfg.cfg.precomp[k][0]),
-              signed16(cfg.cfg.precomp[k][1]));
+      $fwrite(log_file, " %0d %0d", signed16(cfg.cfg.precomp[k][0]), signed16(cfg.cfg.precomp[k][1]
+              ));
     end
     $fwrite(log_file, "\n");
   endtask
@@ -887,11 +887,11 @@ module osd_tap_update_tb #(
       for (int b = 0; b < nburst; b++) begin
         if (cycle == plan[b].hov_cycle) begin
           if (plan[b].trial == 0) draw_burst(b, next_re, next_im, s_re, s_im);
-          j0_re      = next_re;
-          j0_im      = next_im;
-          rate       = plan[b].rate;
-          rot_start  = cycle + LAT_TIMING;
-          epoch_live = (epoch_live + 3) % 16;
+          j0_re                   = next_re;
+          j0_im                   = next_im;
+          rate                    = plan[b].rate;
+          rot_start               = cycle + LAT_TIMING;
+          epoch_live              = (epoch_live + 3) % 16;
 
           hov.valid               = 1'b1;
           hov.sb                  = '0;
