@@ -668,8 +668,9 @@ The re-seed taps of the tap update hold rows of up to 2.8 times unit gain,
 with taps at the tap limit, so they fail the phase checks whether or not a
 response was stored. The failures are listed as ``unit:tap_update`` in
 ``dv/tests/known_failures.txt``. The cause of the P = 64 CMA step
-difference was not found, and the bench was not run at other seeds on this
-tree.
+difference was not found. At P = 8 with ``TAP_SEED`` 2 the bench gave 552
+passed and 24 failed, all of them re-seed checks of the same kinds, and
+``reseed_shift`` made no re-seed. No other seed was run on this tree.
 
 The results that follow were measured on the tree before the PMD seed and
 the revised trial were merged.
