@@ -62,18 +62,19 @@ module osd_timing_sva #(
   // ---------------------------------------------------------------------------
   localparam int TAU_HALF = 1 << (PMD_TAU_FRAC - 1);
   localparam int UNIT = 1 << JONES_FRAC;
+  localparam int PMD_AFTER_START = T_PMD_DONE - T_JOB_START;
 
   // Starts are at least 39 cycles apart (a_no_overlap), so every start has
   // its clock result, and a later start does not stop the estimate
   a_pmd_deadline :
-  assert property (@(posedge clk) disable iff (rst) acq_start |-> ##T_PMD_DONE pmd_valid);
+  assert property (@(posedge clk) disable iff (rst) acq_start |-> ##PMD_AFTER_START pmd_valid);
 
   a_pmd_after_start :
-  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> $past(acq_start, T_PMD_DONE));
+  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> $past(acq_start, PMD_AFTER_START));
 
   a_pmd_ctx :
   assert property (@(posedge clk) disable iff (rst) pmd_valid |-> pmd_ctx == $past(
-      acq_ctx, T_PMD_DONE
+      acq_ctx, PMD_AFTER_START
   ));
 
   a_pmd_pulse :
@@ -88,7 +89,7 @@ module osd_timing_sva #(
 
   // A reset drops the estimate in progress
   a_pmd_reset :
-  assert property (@(posedge clk) rst |=> !pmd_valid [* T_PMD_DONE]);
+  assert property (@(posedge clk) rst |=> !pmd_valid [* PMD_AFTER_START]);
 
   // The determinant keeps its CORDIC input to itself
   a_pmd_cordic_shared :

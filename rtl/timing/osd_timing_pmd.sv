@@ -73,7 +73,8 @@ module osd_timing_pmd #(
   // ---------------------------------------------------------------------------
   // The count from acq.start gives the cycle of the clock result, which
   // differs by one between the sizes. The done pulse is then placed at
-  // T_PMD_DONE after the start. A later start does not stop the estimate.
+  // T_PMD_DONE after t0, the start being at T_JOB_START. A later start does
+  // not stop the estimate.
   logic  [6:0] age;
   step_t       step;
   logic        running;
@@ -100,7 +101,7 @@ module osd_timing_pmd #(
       if (clk_done) begin
         running <= 1'b1;
         step    <= step_t'(1);
-        finish  <= step_t'(T_PMD_DONE - int'(age));
+        finish  <= step_t'(T_PMD_DONE - T_JOB_START - int'(age));
       end else if (running) begin
         running <= step != finish - 1'b1;
         step    <= step + 1'b1;
