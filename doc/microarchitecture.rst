@@ -428,9 +428,9 @@ measured by ``make model-stats`` (20,000 DP-QPSK bursts at the acquisition
 conditions, seed 1) and ``make model-dgd`` (1,000 bursts at half a symbol of
 DGD with an even split, seed 2) at the register reset values, with the
 first-order PMD estimate in the seed, the trial over the summed output
-power and the loop delays of the tap update (14 and 44 cycles). The target
-is a total loss below 1%, with margin. ``model-stats`` meets it with 0.26
-points of margin. At half a symbol with an even split the normal of the
+power, the loop delays of the tap update (14 and 38 cycles) and the PDL
+step scale. The target is a total loss below 1%, with margin.
+``model-stats`` meets it with 0.27 points of margin. At half a symbol with an even split the normal of the
 Stokes fit is the largest cause.
 
 .. list-table::
@@ -454,7 +454,7 @@ Stokes fit is the largest cause.
      - 0.08%
    * - Normal
      - 0.34%
-     - 6.1%
+     - 6.0%
      - 1.60%
    * - Frequency
      - 0.10%
@@ -469,18 +469,18 @@ Stokes fit is the largest cause.
      - 0.0%
      - 0.01%
    * - Cycle slips
-     - 0.28%
+     - 0.27%
      - 0.4%
      - 2.49%
    * - Total
-     - 0.74% (99.26% acquired)
-     - 6.5% (93.5% acquired)
+     - 0.73% (99.27% acquired)
+     - 6.4% (93.6% acquired)
      - 5.25% (94.75% acquired)
 
 The PMD filter in the seed removes most of the frequency and slip losses,
 because the fourth-power lag sums and the preamble CMA no longer start from
 outputs that mix the two polarizations. In the worst DGD decile of
-``model-stats`` 97.3% of the bursts are acquired, against 73.1% before. The
+``model-stats`` 97.4% of the bursts are acquired, against 73.1% before. The
 budget holds for the offset spread of the acquisition conditions. At
 +/-2 GHz and half a symbol of DGD the PMD rotation and the dispersion group
 delay at the offset still cost several points (reference model, 7.13),
