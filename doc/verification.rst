@@ -1488,3 +1488,38 @@ cycle. The estimate bench on this tree saw the fall-back on every burst. Run on 
 RTL of the timing branch with ``PMD_SRC``, every ``pmd_tau`` and p agreed
 with the model's estimator, and ``acq.pmd_valid`` came at t0 + 72 instead of
 t0 + 70.
+
+7.6 Target runs with the PMD estimator
+--------------------------------------
+
+The target tests were run at seed 1 on commit 2db7c62, which holds the PMD
+estimator, the PMD seed, the revised half-symbol trial, the decision-directed
+loop of 44 cycles with the PDL step scale, and the reference model of the
+same settings, so the per-burst predictions and the model receiver's BER
+come from the model of this tree. The product build was made once with
+``nice -n 5 make tb-p64 TB_JOBS=4`` (16 minutes on a loaded host), and every
+make target below ran on it side by side. Lint, elaboration, the unit
+testbenches, the P = 8 runs and the mutants were not run. The results are
+given in the following table, with the requirements' target beside each
+figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - Target
+     - Result
+     - Figures
+   * - ``penalty``
+     - ``make test-penalty``
+     - within 0.6 dB of theory at BER 1e-3
+     - met
+     - 0.576 dB at BER 1e-3 (theory 9.80 dB). BER 4.4e-3, 1.6e-3, 4.4e-4
+       and 1.1e-4 at 9 to 12 dB.
+   * - ``penalty16``
+     - ``make test-penalty16``
+     - within 1.0 dB of theory at BER 1e-3
+     - missed
+     - 1.77 dB at BER 1e-3 (theory 16.54 dB). BER 6.1e-3, 2.9e-3, 1.4e-3,
+       5.0e-4 and 2.2e-4 at 16 to 20 dB.

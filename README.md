@@ -181,8 +181,8 @@ for that model only.
 | Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.75% (18,950 of 20,000); 73.1% in the worst DGD decile; 61.0% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`) | `make model-stats` |
 | Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | 94.4% (472 of 500) without a slip; the model at the previous delays predicts 456 and agrees on 476; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
 | Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | 96.79% (19,358 of 20,000), 625 of the 642 losses slips; 79.75% in the worst DGD decile | `make model-stats16` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | 0.63 dB (theory 9.80 dB) | `make test-penalty` |
-| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.90 dB (theory 16.54 dB); the model gives 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB) | `make test-penalty` |
+| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); on an earlier tree the model gave 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
 | Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.9e-3 | `make test-tracking` |
 | Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol and two had a slip run | `make test-tracking16` |
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
@@ -209,7 +209,6 @@ found by a probe or by reasoning, with its reason.
   normal (1.6%) and the frequency estimate (1.1%), mostly at DGD near half a
   symbol, where the seed-only equalizer still carries DGD crosstalk into the
   first preamble cycles.
-- DP-QPSK penalty misses the 0.6 dB target: 0.63 dB (`make test-penalty`).
 - DP-16QAM acquisition misses the 99% target after two attempts: 94.4% of
   500 RTL bursts (`make test-acq16`) and 96.79% of 20,000 model bursts
   (`make model-stats16`). The first attempt gave 87.4% and 92.7%. The second
@@ -228,10 +227,11 @@ found by a probe or by reasoning, with its reason.
   a reported slip. The model receiver holds 48 of 50 on tuning seeds. A
   radius-directed error through the payload was tried in the model and
   loses lock in nearly every burst, because it leaves the row phases free.
-- DP-16QAM penalty misses the 1.0 dB target after two attempts: 1.90 dB
-  (`make test-penalty16`), 2.09 dB before the shorter loop delay. The model
-  gives 1.91 dB at the same conditions and attributes the rest to the
-  receiver floor below (at the penalty test's conditions the ADC floor,
+- DP-16QAM penalty misses the 1.0 dB target: 1.77 dB (`make
+  test-penalty16`), 1.90 dB on the tree before the PMD estimator and 2.09 dB
+  before the shorter loop delay. On an earlier tree the model gave 1.91 dB
+  at the same conditions and attributed the rest to the receiver floor
+  below (at the penalty test's conditions the ADC floor,
   dispersion left by the nine taps, phase noise and DGD, in that order).
 - Receiver floor. The effective SNR at the carrier output saturates near
   17 dB at Es/N0 20 dB and 19.7 dB at 30 dB in the acquisition channel, in
