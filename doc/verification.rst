@@ -1511,6 +1511,22 @@ figure.
      - Target
      - Result
      - Figures
+   * - ``acquisition``
+     - ``make test-acq``
+     - at least 99% of 500 bursts at 7 dB
+     - met, test FAIL on latency
+     - 498 of 500 bursts (99.6%) locked without a slip. The model predicts
+       499 and agrees on 499. Frequency error 2.4 MHz rms, gain error
+       0.10 dB rms. The test fails on one burst (grant 374, DGD 0.345
+       symbol), delivered LOCKED without a slip on a grid about one sample
+       from the model's clock phase, so 224 to 225 cycles at the true centre.
+   * - ``acquisition16``
+     - ``make test-acq16``
+     - at least 99% of 500 bursts at 14 dB
+     - met, test PASS
+     - 499 of 500 bursts (99.8%) locked without a slip. The model predicts
+       500 and agrees on 499. Frequency error 1.6 MHz rms, gain error
+       0.06 dB rms.
    * - ``penalty``
      - ``make test-penalty``
      - within 0.6 dB of theory at BER 1e-3

@@ -170,16 +170,14 @@ coverage is given in the following table.
 The figures below were measured at seed 1 on this tree unless a row says
 otherwise. The target is the requirements' figure, and the make target named
 is the one that measured it. The RTL target runs used the product build of
-this tree's RTL with the testbench of this tree, but their per-burst model
-predictions still came from the reference model at the previous loop delays
-(17 and 47 cycles), so the counts of predicted and agreeing bursts are given
-for that model only.
+this tree (commit 2db7c62) with its testbench and reference model, so the
+per-burst predictions come from the model of the same settings.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | 94.8% (474 of 500) without a slip; the model at the previous delays predicts 469 and agrees on 487; frequency error 158 MHz rms, gain error 0.10 dB rms | `make test-acq` |
+| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | met: 99.6% (498 of 500) without a slip; the model predicts 499 and agrees on 499; frequency error 2.4 MHz rms, gain error 0.10 dB rms; the test fails on the latency of one burst (see the known issues) | `make test-acq` |
 | Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.75% (18,950 of 20,000); 73.1% in the worst DGD decile; 61.0% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`) | `make model-stats` |
-| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | 94.4% (472 of 500) without a slip; the model at the previous delays predicts 456 and agrees on 476; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
+| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | met: 99.8% (499 of 500) without a slip; the model predicts 500 and agrees on 499; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
 | Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | 96.79% (19,358 of 20,000), 625 of the 642 losses slips; 79.75% in the worst DGD decile | `make model-stats16` |
 | Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB) | `make test-penalty` |
 | Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); on an earlier tree the model gave 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
@@ -201,23 +199,17 @@ for that model only.
 Each line is a test that fails, a target that is missed, or a weakness
 found by a probe or by reasoning, with its reason.
 
-- DP-QPSK acquisition misses the 99% target: 94.8% of 500 RTL bursts (`make
-  test-acq`) and 94.75% of 20,000 model bursts (`make model-stats`). Two
-  honest attempts have been made, and the shorter loop delay of this tree
-  added 1.8 points in the RTL. By the model's loss budget
-  (microarchitecture 4.2) the losses are cycle slips at 7 dB (2.5%), the
-  normal (1.6%) and the frequency estimate (1.1%), mostly at DGD near half a
-  symbol, where the seed-only equalizer still carries DGD crosstalk into the
-  first preamble cycles.
-- DP-16QAM acquisition misses the 99% target after two attempts: 94.4% of
-  500 RTL bursts (`make test-acq16`) and 96.79% of 20,000 model bursts
-  (`make model-stats16`). The first attempt gave 87.4% and 92.7%. The second
-  shortened the CMA loop delay from 17 to 14 cycles, the lever that the
-  model study found (reference model 7.9); no 16QAM preamble schedule,
-  payload step or error source changed the figure. Nearly every loss left
-  is a slip at a DGD near half a symbol, where the taps have not converged
-  by the end of the preamble. On a tuning seed the model gives 98.0% even at
-  a delay of 12 cycles, below the shortest the pipeline allows.
+- DP-QPSK acquisition meets the 99% target in the RTL, 99.6% of 500 bursts
+  (`make test-acq`), but the test fails on one burst at DGD 0.345 symbol,
+  delivered LOCKED without a slip on a grid about one sample (half a symbol)
+  from the model's clock phase, so 224 to 225 cycles after the true centre.
+  The grid one sample off is allowed only near half a symbol of DGD. The
+  model figure of 94.75% of 20,000 bursts (`make model-stats`) was measured
+  on the tree before the PMD estimator and was not measured again here.
+- DP-16QAM acquisition meets the 99% target in the RTL, 99.8% of 500 bursts
+  (`make test-acq16`), against 94.4% before the PMD estimator. The model
+  figure of 96.79% of 20,000 bursts (`make model-stats16`) was measured on
+  the tree before the PMD estimator and was not measured again here.
 - DP-16QAM tracking misses its target after two attempts: 45 of 50 bursts
   of 4,095 cycles held lock at 1 Mrad/s and 15 dB (`make test-tracking16`),
   against 20 of 50 before. The second attempt shortened the
