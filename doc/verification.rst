@@ -1539,3 +1539,48 @@ figure.
      - missed
      - 1.77 dB at BER 1e-3 (theory 16.54 dB). BER 6.1e-3, 2.9e-3, 1.4e-3,
        5.0e-4 and 2.2e-4 at 16 to 20 dB.
+
+The long bursts at 3 dB PDL of ``make test-pdl-long`` (seed 1, two tests at
+a time) have no target figure of their own. Each test holds 10 bursts of
+4,095 cycles, and a burst is held when it ends OK and LOCKED with no slip
+run and no reported slip. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Conditions
+     - Result
+     - Figures
+   * - ``pdl_long``
+     - DP-QPSK, 8 dB
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth (DGD 0.221 symbol) takes one
+       reported slip, and the model receiver loses it as well.
+   * - ``pdl_long_rot``
+     - DP-QPSK, 8 dB, 1 Mrad/s
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth (DGD 0.121 symbol) takes one
+       reported slip where the model receiver holds.
+   * - ``pdl_long_high``
+     - DP-QPSK, 20 dB
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error (5 of 10 and 9 re-seeds
+       on the tree of 7.2)
+   * - ``pdl_long_cma``
+     - DP-QPSK, 20 dB, ``dd_enable`` low
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error
+   * - ``pdl_long16_cma``
+     - DP-16QAM, 20 dB, ``dd_enable`` low
+     - FAIL
+     - 7 of 10 held, no re-seed. Each of the other three has one slip run
+       (one of them reported), and the model receiver loses the same three.
+   * - ``pdl_long16_high_rot``
+     - DP-16QAM, 22 dB, 1 Mrad/s
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth (DGD 0.221 symbol) has one slip
+       run without a reported slip, and the model receiver loses it as well.
+
+In every test the BER of each burst is within twice that of the model
+receiver on the same samples.
