@@ -1571,6 +1571,17 @@ run and no reported slip. The results are given in the following table.
      - DP-QPSK, 20 dB, ``dd_enable`` low
      - PASS
      - 10 of 10 held, no re-seed, no bit error
+   * - ``pdl_long16``
+     - DP-16QAM, 15 dB
+     - FAIL
+     - 8 of 10 held, no re-seed. Each of the other two (DGD 0.249 and 0.221
+       symbol) has one slip run, and the model receiver loses both.
+   * - ``pdl_long16_rot``
+     - DP-16QAM, 15 dB, 1 Mrad/s
+     - FAIL
+     - 6 of 10 held. Three bursts lose lock with 45 to 109 reported slips,
+       5 re-seeds in all and BER 0.14 to 0.31, and one has a slip run. The
+       model receiver loses the same four.
    * - ``pdl_long16_cma``
      - DP-16QAM, 20 dB, ``dd_enable`` low
      - FAIL
@@ -1584,3 +1595,31 @@ run and no reported slip. The results are given in the following table.
 
 In every test the BER of each burst is within twice that of the model
 receiver on the same samples.
+
+The default list was run on the same build by ``dv/tb/run_tests.sh -j 2 -s 1
+build/tb_p64 dv/tb/tests.txt``, and 54 of its 62 tests passed. The failures
+are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at P = 64
+   * - ``monitor_short``
+     - FAIL, 17 of 20 bursts within every bound (19 required), as listed
+   * - ``qam_clean``, ``qam_mixed``, ``qam_same_onu``
+     - FAIL, no DP-16QAM burst within the SNR bound, as listed
+   * - ``pmd_weak``
+     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF, and none on
+       the point preamble where the model finds the line weak
+   * - ``pmd_reset_early``
+     - FAIL, the burst 18 cycles after reset reported MISSED
+   * - ``half_reseed``
+     - FAIL, one slip run after the re-seed and BER 1.94e-2 after the turn
+       (1e-3 allowed), where the model predicts lock
+   * - ``pmd_solver``
+     - FAIL, burst 0 has one slip run after its re-seed and BER 8.2e-3
+       (1e-3 allowed), where the model predicts lock. The other three bursts
+       have no bit error.
+
+``pmd_reseed`` and ``pmd_lowconf``, which failed at P = 64 in 7.5, now pass.

@@ -186,7 +186,7 @@ per-burst predictions come from the model of the same settings.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 43 of 47 at P = 8 (`make coverage`); 42 of 46 at P = 64 (`.ci/run`, before `status_traffic` was added); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
+| Default top-level list | every test passes | 43 of 47 at P = 8 (`make coverage`, earlier tree); 54 of 62 at P = 64 (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 dv/tb/tests.txt`): `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound, `pmd_weak` and `pmd_reset_early` as listed, and `half_reseed` and `pmd_solver` on a slip run after the re-seed | `make test` |
 | Mutants | every mutant killed | 29 of 40 rows killed (M20 left the table with its line); M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` |
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.5% (6,056 of 6,411) and branches 96.9% (1,270 of 1,311) of `rtl/` at P = 8, after 230 line and 87 branch exclusions with their reasons; 80 of 88 cover points hit, the 8 others listed as known | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
@@ -247,16 +247,19 @@ found by a probe or by reasoning, with its reason.
   tap-update section the decision-directed resets fall below a stability
   margin of 1 from about 1.1 dB of PDL at the loop delay of 44 cycles:
   `dd_shift` 9 for DP-QPSK and `dd16_shift` 9 for DP-16QAM (0.85 at 3 dB),
-  and `cma_shift` 7 when `dd_enable` is low. No test runs the radius loop
-  with `dd_enable` low (design-review R-12). `make test-pdl-long` shows it
-  at high SNR: at 20 dB with 3 dB PDL 5 of 10 DP-QPSK bursts of 4,095 cycles
-  diverge and re-seed (`pdl_long_high`, 9 re-seeds in all; every burst at the
-  previous loop delay of 47 cycles), as the model receiver does, while the
-  same bursts without PDL hold. At 15 dB and 3 dB PDL 5 of 10 DP-16QAM
-  bursts hold (`pdl_long16`, the other five take pilot-corrected slips of
-  the phase search on the same bursts as the model receiver), and 5 of 10
-  under rotation (`pdl_long16_rot`). At 8 dB (`pdl_long`, `pdl_long_rot`)
-  the decision noise hides the margin. `dd16_shift` was set to 9 for the
+  and `cma_shift` 7 when `dd_enable` is low. On this tree `make
+  test-pdl-long` (seed 1, 10 bursts of 4,095 cycles at 3 dB PDL) no longer
+  shows the divergence at high SNR: `pdl_long_high` (DP-QPSK at 20 dB) and
+  `pdl_long_cma` hold 10 of 10 bursts with no re-seed and no bit error,
+  where the tree before the PMD estimator lost 5 of 10 with 9 re-seeds.
+  The DP-16QAM tests hold 8 of 10 at 15 dB (`pdl_long16`), 6 of 10 under
+  rotation (`pdl_long16_rot`, 5 re-seeds on three lost bursts), 7 of 10
+  with `dd_enable` low (`pdl_long16_cma`) and 9 of 10 at 22 dB under
+  rotation (`pdl_long16_high_rot`), and the model receiver loses every one
+  of those bursts as well. At 8 dB (`pdl_long`, `pdl_long_rot`) 9 of 10 are
+  held, and each test loses one burst to a reported slip. The model
+  receiver holds the lost burst of `pdl_long_rot`. At 8 dB the decision
+  noise hides the margin. `dd16_shift` was set to 9 for the
   tracking target, with divergence detection and re-seed as the backstop.
 - The CMA on the preamble leaves the signal gain below one in noise (0.95 at
   14 dB), and DP-16QAM decisions use fixed levels until decision-directed
