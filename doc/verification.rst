@@ -1622,4 +1622,5 @@ are given in the following table.
        (1e-3 allowed), where the model predicts lock. The other three bursts
        have no bit error.
 
-``pmd_reseed`` and ``pmd_lowconf``, which failed at P = 64 in 7.5, now pass.
+``pmd_reseed`` and ``pmd_lowconf``, which failed at P = 64 in the PMD seed
+and trial tests (7.5), now pass.
