@@ -1498,7 +1498,8 @@ loop of 44 cycles with the PDL step scale, and the reference model of the
 same settings, so the per-burst predictions and the model receiver's BER
 come from the model of this tree. The product build was made once with
 ``nice -n 5 make tb-p64 TB_JOBS=4`` (16 minutes on a loaded host), and every
-make target below ran on it side by side. Lint, elaboration, the unit
+make target below ran on it side by side, the longest (``make
+test-tracking16``) in 34 minutes. Lint, elaboration, the unit
 testbenches, the P = 8 runs and the mutants were not run. The results are
 given in the following table, with the requirements' target beside each
 figure.
@@ -1527,6 +1528,20 @@ figure.
      - 499 of 500 bursts (99.8%) locked without a slip. The model predicts
        500 and agrees on 499. Frequency error 1.6 MHz rms, gain error
        0.06 dB rms.
+   * - ``tracking``
+     - ``make test-tracking``
+     - no loss of lock at 1 Mrad/s and 8 dB
+     - met, test PASS
+     - 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER
+       7.8e-3 to 1.0e-2 (8.7e-3 over all bursts).
+   * - ``tracking16``
+     - ``make test-tracking16``
+     - no loss of lock at 1 Mrad/s and 15 dB
+     - missed
+     - 45 of 50 bursts held lock. Three at DGD 0.39 to 0.49 symbol lost it
+       with 54 to 68 reported slips and BER 0.15 to 0.22, and the model
+       receiver loses them as well. Two at DGD 0.45 and 0.49 had a slip run
+       without a reported slip where the model receiver holds.
    * - ``penalty``
      - ``make test-penalty``
      - within 0.6 dB of theory at BER 1e-3

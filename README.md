@@ -181,8 +181,8 @@ per-burst predictions come from the model of the same settings.
 | Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | 96.79% (19,358 of 20,000), 625 of the 642 losses slips; 79.75% in the worst DGD decile | `make model-stats16` |
 | Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB) | `make test-penalty` |
 | Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); on an earlier tree the model gave 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
-| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.9e-3 | `make test-tracking` |
-| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol and two had a slip run | `make test-tracking16` |
+| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.7e-3 | `make test-tracking` |
+| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol, as the model receiver does, and two had a slip run where the model receiver holds | `make test-tracking16` |
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
@@ -212,11 +212,13 @@ found by a probe or by reasoning, with its reason.
   the tree before the PMD estimator and was not measured again here.
 - DP-16QAM tracking misses its target after two attempts: 45 of 50 bursts
   of 4,095 cycles held lock at 1 Mrad/s and 15 dB (`make test-tracking16`),
-  against 20 of 50 before. The second attempt shortened the
-  decision-directed loop to 44 cycles and doubled its step (`dd16_shift` 9,
-  lag 0.046 rad). Three of the five lost bursts lose lock at DGD 0.39 to
-  0.49 symbol with 55 to 61 corrected slips, and two have a slip run without
-  a reported slip. The model receiver holds 48 of 50 on tuning seeds. A
+  on this tree as on the tree before the PMD estimator, against 20 of 50
+  before the second attempt. That attempt shortened the decision-directed
+  loop to 44 cycles and doubled its step (`dd16_shift` 9, lag 0.046 rad).
+  Three of the five lost bursts lose lock at DGD 0.39 to 0.49 symbol with
+  54 to 68 reported slips, as the model receiver does, and two at DGD 0.45
+  and 0.49 have a slip run without a reported slip where the model receiver
+  holds. The model receiver holds 48 of 50 on tuning seeds. A
   radius-directed error through the payload was tried in the model and
   loses lock in nearly every burst, because it leaves the row phases free.
 - DP-16QAM penalty misses the 1.0 dB target: 1.77 dB (`make
