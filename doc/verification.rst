@@ -1537,7 +1537,7 @@ figure.
    * - ``tracking16``
      - ``make test-tracking16``
      - no loss of lock at 1 Mrad/s and 15 dB
-     - missed
+     - missed, test FAIL
      - 45 of 50 bursts held lock. Three at DGD 0.39 to 0.49 symbol lost it
        with 54 to 68 reported slips and BER 0.15 to 0.22, and the model
        receiver loses them as well. Two at DGD 0.45 and 0.49 had a slip run
@@ -1545,13 +1545,13 @@ figure.
    * - ``penalty``
      - ``make test-penalty``
      - within 0.6 dB of theory at BER 1e-3
-     - met
+     - met, test PASS
      - 0.576 dB at BER 1e-3 (theory 9.80 dB). BER 4.4e-3, 1.6e-3, 4.4e-4
        and 1.1e-4 at 9 to 12 dB.
    * - ``penalty16``
      - ``make test-penalty16``
      - within 1.0 dB of theory at BER 1e-3
-     - missed
+     - missed, test FAIL
      - 1.77 dB at BER 1e-3 (theory 16.54 dB). BER 6.1e-3, 2.9e-3, 1.4e-3,
        5.0e-4 and 2.2e-4 at 16 to 20 dB.
 
