@@ -1531,32 +1531,159 @@ RTL of the timing branch with ``PMD_SRC``, every ``pmd_tau`` and p agreed
 with the model's estimator, and ``acq.pmd_valid`` came at t0 + 72 instead of
 t0 + 70.
 
+7.8 Target runs with the PMD estimator
+--------------------------------------
+
+The target tests were run at seed 1 on commit 2db7c62, which holds the PMD
+estimator, the PMD seed, the revised half-symbol trial, the decision-directed
+loop of 38 cycles with the PDL step scale, and the reference model of the
+same settings, so the per-burst predictions and the model receiver's BER
+come from the model of this tree. The product build was made once with
+``nice -n 5 make tb-p64 TB_JOBS=4`` (16 minutes on a loaded host), and every
+make target below ran on it side by side, the longest (``make
+test-tracking16``) in 34 minutes. Lint, elaboration, the unit
+testbenches, the P = 8 runs and the mutants were not run. The results are
+given in the following table, with the requirements' target beside each
+figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - Target
+     - Result
+     - Figures
+   * - ``acquisition``
+     - ``make test-acq``
+     - at least 99% of 500 bursts at 7 dB
+     - met, test FAIL on latency
+     - 498 of 500 bursts (99.6%) locked without a slip. The model predicts
+       499 and agrees on 499. Frequency error 2.4 MHz rms, gain error
+       0.10 dB rms. The test fails on one burst (grant 374, DGD 0.345
+       symbol), delivered LOCKED without a slip on a grid about one sample
+       from the model's clock phase, so 224 to 225 cycles at the true centre.
+   * - ``acquisition16``
+     - ``make test-acq16``
+     - at least 99% of 500 bursts at 14 dB
+     - met, test PASS
+     - 499 of 500 bursts (99.8%) locked without a slip. The model predicts
+       500 and agrees on 499. Frequency error 1.6 MHz rms, gain error
+       0.06 dB rms.
+   * - ``tracking``
+     - ``make test-tracking``
+     - no loss of lock at 1 Mrad/s and 8 dB
+     - met, test PASS
+     - 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER
+       7.8e-3 to 1.0e-2 (8.7e-3 over all bursts).
+   * - ``tracking16``
+     - ``make test-tracking16``
+     - no loss of lock at 1 Mrad/s and 15 dB
+     - missed, test FAIL
+     - 45 of 50 bursts held lock. Three at DGD 0.39 to 0.49 symbol lost it
+       with 54 to 68 reported slips and BER 0.15 to 0.22, and the model
+       receiver loses them as well. Two at DGD 0.45 and 0.49 had a slip run
+       without a reported slip where the model receiver holds.
+   * - ``penalty``
+     - ``make test-penalty``
+     - within 0.6 dB of theory at BER 1e-3
+     - met, test PASS
+     - 0.576 dB at BER 1e-3 (theory 9.80 dB). BER 4.4e-3, 1.6e-3, 4.4e-4
+       and 1.1e-4 at 9 to 12 dB.
+   * - ``penalty16``
+     - ``make test-penalty16``
+     - within 1.0 dB of theory at BER 1e-3
+     - missed, test FAIL
+     - 1.77 dB at BER 1e-3 (theory 16.54 dB). BER 6.1e-3, 2.9e-3, 1.4e-3,
+       5.0e-4 and 2.2e-4 at 16 to 20 dB.
+
+The long bursts at 3 dB PDL of ``make test-pdl-long`` (seed 1, two tests at
+a time) have no target figure of their own. Each test holds 10 bursts of
+4,095 cycles, and a burst is held when it ends OK and LOCKED with no slip
+run and no reported slip. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Conditions
+     - Result
+     - Figures
+   * - ``pdl_long``
+     - DP-QPSK, 8 dB
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth (DGD 0.221 symbol) takes one
+       reported slip, and the model receiver loses it as well.
+   * - ``pdl_long_rot``
+     - DP-QPSK, 8 dB, 1 Mrad/s
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth (DGD 0.121 symbol) takes one
+       reported slip where the model receiver holds.
+   * - ``pdl_long_high``
+     - DP-QPSK, 20 dB
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error (5 of 10 and 9 re-seeds
+       on the tree of 7.2)
+   * - ``pdl_long_cma``
+     - DP-QPSK, 20 dB, ``dd_enable`` low
+     - PASS
+     - 10 of 10 held, no re-seed, no bit error
+   * - ``pdl_long16``
+     - DP-16QAM, 15 dB
+     - FAIL
+     - 8 of 10 held, no re-seed. Each of the other two (DGD 0.249 and 0.221
+       symbol) has one slip run, and the model receiver loses both.
+   * - ``pdl_long16_rot``
+     - DP-16QAM, 15 dB, 1 Mrad/s
+     - FAIL
+     - 6 of 10 held. Three bursts lose lock with 45 to 109 reported slips,
+       5 re-seeds in all and BER 0.14 to 0.31, and one has a slip run. The
+       model receiver loses the same four.
+   * - ``pdl_long16_cma``
+     - DP-16QAM, 20 dB, ``dd_enable`` low
+     - FAIL
+     - 7 of 10 held, no re-seed. Each of the other three has one slip run
+       (one of them reported), and the model receiver loses the same three.
+   * - ``pdl_long16_high_rot``
+     - DP-16QAM, 22 dB, 1 Mrad/s
+     - FAIL
+     - 9 of 10 held, no re-seed. The tenth (DGD 0.221 symbol) has one slip
+       run without a reported slip, and the model receiver loses it as well.
+
+In every test the BER of each burst is within twice that of the model
+receiver on the same samples.
+
+The default list was run on the same build by ``dv/tb/run_tests.sh -j 2 -s 1
+build/tb_p64 dv/tb/tests.txt``, and 54 of its 62 tests passed. The failures
+are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at P = 64
+   * - ``monitor_short``
+     - FAIL, 17 of 20 bursts within every bound (19 required), as listed
+   * - ``qam_clean``, ``qam_mixed``, ``qam_same_onu``
+     - FAIL, no DP-16QAM burst within the SNR bound, as listed
+   * - ``pmd_weak``
+     - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF, and none on
+       the point preamble where the model finds the line weak
+   * - ``pmd_reset_early``
+     - FAIL, the burst 18 cycles after reset reported MISSED
+   * - ``half_reseed``
+     - FAIL, one slip run after the re-seed and BER 1.94e-2 after the turn
+       (1e-3 allowed), where the model predicts lock
+   * - ``pmd_solver``
+     - FAIL, burst 0 has one slip run after its re-seed and BER 8.2e-3
+       (1e-3 allowed), where the model predicts lock. The other three bursts
+       have no bit error.
+
+``pmd_reseed`` and ``pmd_lowconf``, which failed at P = 64 in the PMD seed
+and trial tests (7.5), now pass.
+
 8. Formal proofs
-================
-
-The ordering, forwarding and progress rules of the burst sequencer are
-proved with SymbiYosys on its submodules at reduced sizes. The grant queue
-depth (``QUEUE_DEPTH``), the depth of the queue of reports without data
-(``DEPTH``) and the number of table entries (``ENTRIES``) are module
-parameters whose defaults are the package values, so the product build is
-unchanged. The proofs use P = 8, a grant queue of 2 entries, a fill queue of
-4 entries and a table of 2 entries, the smallest sizes at which grants,
-fills and table requests still meet. The wrappers are in ``dv/formal`` and
-``make formal`` runs them (``dv/formal/README.rst``).
-
-The time base, the grant descriptors, the detector decisions (match, match
-without a context, start before the window), the write-backs and the APB
-requests are free inputs, so a proof holds for any sequence of them. The
-assumptions are a reset in the first cycle, report slots numbered by
-acceptance, a match only with a head grant, an APB request held with its
-fields until ``ack``, and ONU numbers below the table size.
-
-The proofs are listed in the following table. The run times are those of one
-``make formal`` on commit 8030bae, on the shared 8-core machine at a load
-of about 20, and took 137 s in all. An earlier run at a load near 35, with
-the progress proof at depth 12, took 389 s, above the five minutes aimed
-at for the stage. No seed applies.
-
+=========
 .. list-table::
    :header-rows: 1
 

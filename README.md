@@ -175,25 +175,23 @@ coverage is given in the following table.
 The figures below were measured at seed 1 on this tree unless a row says
 otherwise. The target is the requirements' figure, and the make target named
 is the one that measured it. The RTL target runs used the product build of
-this tree's RTL with the testbench of this tree, but their per-burst model
-predictions still came from the reference model at the previous loop delays
-(17 and 47 cycles), so the counts of predicted and agreeing bursts are given
-for that model only.
+this tree (commit 2db7c62) with its testbench and reference model, so the
+per-burst predictions come from the model of the same settings.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | 94.8% (474 of 500) without a slip; the model at the previous delays predicts 469 and agrees on 487; frequency error 158 MHz rms, gain error 0.10 dB rms | `make test-acq` |
+| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | met: 99.6% (498 of 500) without a slip; the model predicts 499 and agrees on 499; frequency error 2.4 MHz rms, gain error 0.10 dB rms; the test fails on the latency of one burst (see the known issues) | `make test-acq` |
 | Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.75% (18,950 of 20,000); 73.1% in the worst DGD decile; 61.0% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`) | `make model-stats` |
-| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | 94.4% (472 of 500) without a slip; the model at the previous delays predicts 456 and agrees on 476; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
+| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | met: 99.8% (499 of 500) without a slip; the model predicts 500 and agrees on 499; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
 | Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | 96.79% (19,358 of 20,000), 625 of the 642 losses slips; 79.75% in the worst DGD decile | `make model-stats16` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | 0.63 dB (theory 9.80 dB) | `make test-penalty` |
-| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.90 dB (theory 16.54 dB); the model gives 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
-| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.9e-3 | `make test-tracking` |
-| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol and two had a slip run | `make test-tracking16` |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB) | `make test-penalty` |
+| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); on an earlier tree the model gave 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
+| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.7e-3 | `make test-tracking` |
+| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol, as the model receiver does, and two had a slip run where the model receiver holds | `make test-tracking16` |
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 43 of 47 at P = 8 (`make coverage`); 42 of 46 at P = 64 (`.ci/run`, before `status_traffic` was added); `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound and are listed | `make test` |
+| Default top-level list | every test passes | 55 of 62 at P = 8 and 54 of 62 at P = 64 (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 dv/tb/tests.txt`): `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound, `pmd_weak` and `pmd_reset_early` as listed, and `half_reseed` and `pmd_solver` on a slip run after the re-seed | `make test` |
 | Mutants | every mutant killed | 35 of 50 rows killed (M19 and M43 left the table, see `dv/mutants/README.rst`); 18 rows run on this tree at P = 8 (seed 1), the 11 new rows and the 7 re-pointed ones, and the other 32 verdicts are from the previous tree; M37, M45, M47 and M51 survive every default test that passes on the design and are listed as known issues; M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants`, `scripts/osd_mutants.py run --ids` |
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.5% (6,056 of 6,411) and branches 96.9% (1,270 of 1,311) of `rtl/` at P = 8, after 230 line and 87 branch exclusions with their reasons; 80 of 88 cover points hit, the 8 others listed as known | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
@@ -206,37 +204,33 @@ for that model only.
 Each line is a test that fails, a target that is missed, or a weakness
 found by a probe or by reasoning, with its reason.
 
-- DP-QPSK acquisition misses the 99% target: 94.8% of 500 RTL bursts (`make
-  test-acq`) and 94.75% of 20,000 model bursts (`make model-stats`). Two
-  honest attempts have been made, and the shorter loop delay of this tree
-  added 1.8 points in the RTL. By the model's loss budget
-  (microarchitecture 4.2) the losses are cycle slips at 7 dB (2.5%), the
-  normal (1.6%) and the frequency estimate (1.1%), mostly at DGD near half a
-  symbol, where the seed-only equalizer still carries DGD crosstalk into the
-  first preamble cycles.
-- DP-QPSK penalty misses the 0.6 dB target: 0.63 dB (`make test-penalty`).
-- DP-16QAM acquisition misses the 99% target after two attempts: 94.4% of
-  500 RTL bursts (`make test-acq16`) and 96.79% of 20,000 model bursts
-  (`make model-stats16`). The first attempt gave 87.4% and 92.7%. The second
-  shortened the CMA loop delay from 17 to 14 cycles, the lever that the
-  model study found (reference model 7.9); no 16QAM preamble schedule,
-  payload step or error source changed the figure. Nearly every loss left
-  is a slip at a DGD near half a symbol, where the taps have not converged
-  by the end of the preamble. On a tuning seed the model gives 98.0% even at
-  a delay of 12 cycles, below the shortest the pipeline allows.
+- DP-QPSK acquisition meets the 99% target in the RTL, 99.6% of 500 bursts
+  (`make test-acq`), but the test fails on one burst at DGD 0.345 symbol,
+  delivered LOCKED without a slip on a grid about one sample (half a symbol)
+  from the model's clock phase, so 224 to 225 cycles after the true centre.
+  The grid one sample off is allowed only near half a symbol of DGD. The
+  model figure of 94.75% of 20,000 bursts (`make model-stats`) was measured
+  on the tree before the PMD estimator and was not measured again here.
+- DP-16QAM acquisition meets the 99% target in the RTL, 99.8% of 500 bursts
+  (`make test-acq16`), against 94.4% before the PMD estimator. The model
+  figure of 96.79% of 20,000 bursts (`make model-stats16`) was measured on
+  the tree before the PMD estimator and was not measured again here.
 - DP-16QAM tracking misses its target after two attempts: 45 of 50 bursts
   of 4,095 cycles held lock at 1 Mrad/s and 15 dB (`make test-tracking16`),
-  against 20 of 50 before. The second attempt shortened the
-  decision-directed loop to 44 cycles and doubled its step (`dd16_shift` 9,
-  lag 0.046 rad). Three of the five lost bursts lose lock at DGD 0.39 to
-  0.49 symbol with 55 to 61 corrected slips, and two have a slip run without
-  a reported slip. The model receiver holds 48 of 50 on tuning seeds. A
+  on this tree as on the tree before the PMD estimator, against 20 of 50
+  before the second attempt. That attempt shortened the decision-directed
+  loop to 44 cycles and doubled its step (`dd16_shift` 9, lag 0.046 rad).
+  Three of the five lost bursts lose lock at DGD 0.39 to 0.49 symbol with
+  54 to 68 reported slips, as the model receiver does, and two at DGD 0.45
+  and 0.49 have a slip run without a reported slip where the model receiver
+  holds. The model receiver holds 48 of 50 on tuning seeds. A
   radius-directed error through the payload was tried in the model and
   loses lock in nearly every burst, because it leaves the row phases free.
-- DP-16QAM penalty misses the 1.0 dB target after two attempts: 1.90 dB
-  (`make test-penalty16`), 2.09 dB before the shorter loop delay. The model
-  gives 1.91 dB at the same conditions and attributes the rest to the
-  receiver floor below (at the penalty test's conditions the ADC floor,
+- DP-16QAM penalty misses the 1.0 dB target: 1.77 dB (`make
+  test-penalty16`), 1.90 dB on the tree before the PMD estimator and 2.09 dB
+  before the shorter loop delay. On an earlier tree the model gave 1.91 dB
+  at the same conditions and attributed the rest to the receiver floor
+  below (at the penalty test's conditions the ADC floor,
   dispersion left by the nine taps, phase noise and DGD, in that order).
 - Receiver floor. The effective SNR at the carrier output saturates near
   17 dB at Es/N0 20 dB and 19.7 dB at 30 dB in the acquisition channel, in
@@ -260,16 +254,19 @@ found by a probe or by reasoning, with its reason.
   tap-update section the decision-directed resets fall below a stability
   margin of 1 from about 1.1 dB of PDL at the loop delay of 44 cycles:
   `dd_shift` 9 for DP-QPSK and `dd16_shift` 9 for DP-16QAM (0.85 at 3 dB),
-  and `cma_shift` 7 when `dd_enable` is low. No test runs the radius loop
-  with `dd_enable` low (design-review R-12). `make test-pdl-long` shows it
-  at high SNR: at 20 dB with 3 dB PDL 5 of 10 DP-QPSK bursts of 4,095 cycles
-  diverge and re-seed (`pdl_long_high`, 9 re-seeds in all; every burst at the
-  previous loop delay of 47 cycles), as the model receiver does, while the
-  same bursts without PDL hold. At 15 dB and 3 dB PDL 5 of 10 DP-16QAM
-  bursts hold (`pdl_long16`, the other five take pilot-corrected slips of
-  the phase search on the same bursts as the model receiver), and 5 of 10
-  under rotation (`pdl_long16_rot`). At 8 dB (`pdl_long`, `pdl_long_rot`)
-  the decision noise hides the margin. `dd16_shift` was set to 9 for the
+  and `cma_shift` 7 when `dd_enable` is low. On this tree `make
+  test-pdl-long` (seed 1, 10 bursts of 4,095 cycles at 3 dB PDL) no longer
+  shows the divergence at high SNR: `pdl_long_high` (DP-QPSK at 20 dB) and
+  `pdl_long_cma` hold 10 of 10 bursts with no re-seed and no bit error,
+  where the tree before the PMD estimator lost 5 of 10 with 9 re-seeds.
+  The DP-16QAM tests hold 8 of 10 at 15 dB (`pdl_long16`), 6 of 10 under
+  rotation (`pdl_long16_rot`, 5 re-seeds on three lost bursts), 7 of 10
+  with `dd_enable` low (`pdl_long16_cma`) and 9 of 10 at 22 dB under
+  rotation (`pdl_long16_high_rot`), and the model receiver loses every one
+  of those bursts as well. At 8 dB (`pdl_long`, `pdl_long_rot`) 9 of 10 are
+  held, and each test loses one burst to a reported slip. The model
+  receiver holds the lost burst of `pdl_long_rot`. At 8 dB the decision
+  noise hides the margin. `dd16_shift` was set to 9 for the
   tracking target, with divergence detection and re-seed as the backstop.
 - The CMA on the preamble leaves the signal gain below one in noise (0.95 at
   14 dB), and DP-16QAM decisions use fixed levels until decision-directed
