@@ -209,29 +209,31 @@ found by a probe or by reasoning, with its reason.
   delivered LOCKED without a slip on a grid about one sample (half a symbol)
   from the model's clock phase, so 224 to 225 cycles after the true centre.
   The grid one sample off is allowed only near half a symbol of DGD. The
-  model figure of 94.75% of 20,000 bursts (`make model-stats`) was measured
-  on the tree before the PMD estimator and was not measured again here.
+  model acquires 99.27% of 20,000 bursts (`make model-stats`, seed 1) on
+  this tree's model.
 - DP-16QAM acquisition meets the 99% target in the RTL, 99.8% of 500 bursts
-  (`make test-acq16`), against 94.4% before the PMD estimator. The model
-  figure of 96.79% of 20,000 bursts (`make model-stats16`) was measured on
-  the tree before the PMD estimator and was not measured again here.
+  (`make test-acq16`), against 94.4% before the PMD estimator, and the
+  model acquires 99.96% of 20,000 bursts (`make model-stats16`, seed 1).
+  This line is kept because the earlier miss was listed here.
 - DP-16QAM tracking misses its target after two attempts: 45 of 50 bursts
   of 4,095 cycles held lock at 1 Mrad/s and 15 dB (`make test-tracking16`),
   on this tree as on the tree before the PMD estimator, against 20 of 50
   before the second attempt. That attempt shortened the decision-directed
-  loop to 44 cycles and doubled its step (`dd16_shift` 9, lag 0.046 rad).
+  loop to 44 cycles and doubled its step (`dd16_shift` 9, lag 0.046 rad),
+  and this tree's loop of 38 cycles with the PDL step scale and the PMD seed
+  did not change the count.
   Three of the five lost bursts lose lock at DGD 0.39 to 0.49 symbol with
   54 to 68 reported slips, as the model receiver does, and two at DGD 0.45
   and 0.49 have a slip run without a reported slip where the model receiver
   holds. The model receiver holds 48 of 50 on tuning seeds. A
   radius-directed error through the payload was tried in the model and
   loses lock in nearly every burst, because it leaves the row phases free.
-- DP-16QAM penalty misses the 1.0 dB target: 1.77 dB (`make
-  test-penalty16`), 1.90 dB on the tree before the PMD estimator and 2.09 dB
-  before the shorter loop delay. On an earlier tree the model gave 1.91 dB
-  at the same conditions and attributed the rest to the receiver floor
-  below (at the penalty test's conditions the ADC floor,
-  dispersion left by the nine taps, phase noise and DGD, in that order).
+- DP-16QAM penalty misses the 1.0 dB target after three attempts: 1.77 dB
+  (`make test-penalty16`), 1.90 dB on the tree before the PMD estimator and
+  2.09 dB before the shorter loop delay. The model gives 1.74 dB on this
+  tree (`make model-penalty16`) and attributes the rest to the receiver
+  floor below (at the penalty test's conditions the ADC floor, dispersion
+  left by the nine taps, phase noise and DGD, in that order).
 - Receiver floor. The effective SNR at the carrier output saturates near
   17 dB at Es/N0 20 dB and 19.7 dB at 30 dB in the acquisition channel, in
   the model as in the RTL. The model attributes the excess noise to the ADC
@@ -250,24 +252,27 @@ found by a probe or by reasoning, with its reason.
   outside the project). The design does the same, so such a burst is
   delivered on a grid one sample off the true centre (`gain_high`, latency
   figure 224 to 225 at P = 64).
-- Loop margins (design-review R-11 and R-12). By the loop model of the
-  tap-update section the decision-directed resets fall below a stability
-  margin of 1 from about 1.1 dB of PDL at the loop delay of 44 cycles:
-  `dd_shift` 9 for DP-QPSK and `dd16_shift` 9 for DP-16QAM (0.85 at 3 dB),
-  and `cma_shift` 7 when `dd_enable` is low. On this tree `make
-  test-pdl-long` (seed 1, 10 bursts of 4,095 cycles at 3 dB PDL) no longer
-  shows the divergence at high SNR: `pdl_long_high` (DP-QPSK at 20 dB) and
-  `pdl_long_cma` hold 10 of 10 bursts with no re-seed and no bit error,
-  where the tree before the PMD estimator lost 5 of 10 with 9 re-seeds.
-  The DP-16QAM tests hold 8 of 10 at 15 dB (`pdl_long16`), 6 of 10 under
-  rotation (`pdl_long16_rot`, 5 re-seeds on three lost bursts), 7 of 10
-  with `dd_enable` low (`pdl_long16_cma`) and 9 of 10 at 22 dB under
-  rotation (`pdl_long16_high_rot`), and the model receiver loses every one
-  of those bursts as well. At 8 dB (`pdl_long`, `pdl_long_rot`) 9 of 10 are
-  held, and each test loses one burst to a reported slip. The model
-  receiver holds the lost burst of `pdl_long_rot`. At 8 dB the decision
-  noise hides the margin. `dd16_shift` was set to 9 for the
-  tracking target, with divergence detection and re-seed as the backstop.
+- Loop margins (design-review R-11, R-12, R-27, R-29). The decision-directed
+  error is taken at the raw carrier phase (loop delay 38 cycles) and every
+  step is scaled by the burst's PDL estimate, so every loop that runs
+  through the payload keeps a margin of at least 1.25 at 3 dB PDL by the
+  loop model of the tap-update section. The CMA over the preamble keeps a
+  margin of 0.99 (0.86 to 0.90 with a low PDL estimate), below 1.25, after
+  two attempts: a step of 3/4 from window cycle 14 loses acquisitions at
+  3 dB PDL in the model (reference model 7.16, tuning seeds 104 and 114).
+  Closed for only 18 cycles, it grows by at most 14% and does not diverge.
+  One scale for both principal states halves the gain of the weak state
+  at 3 dB PDL and doubles its lag under rotation (R-27). `make
+  test-pdl-long` (seed 1, 10 bursts of 4,095 cycles at 3 dB PDL, tree
+  2db7c62): `pdl_long_high` (DP-QPSK at 20 dB) and `pdl_long_cma` hold 10
+  of 10 bursts with no re-seed and no bit error, where the earlier tree lost
+  5 of 10 with 9 re-seeds. The DP-16QAM tests hold 8 of 10 at 15 dB
+  (`pdl_long16`), 6 of 10 under rotation (`pdl_long16_rot`, 5 re-seeds on
+  three lost bursts), 7 of 10 with `dd_enable` low (`pdl_long16_cma`) and 9
+  of 10 at 22 dB under rotation (`pdl_long16_high_rot`), and the model
+  receiver loses every one of those bursts as well. At 8 dB (`pdl_long`,
+  `pdl_long_rot`) 9 of 10 are held, and each test loses one burst to a
+  reported slip. The model receiver holds the lost burst of `pdl_long_rot`.
 - The CMA on the preamble leaves the signal gain below one in noise (0.95 at
   14 dB), and DP-16QAM decisions use fixed levels until decision-directed
   LMS has converged (design-review R-14).
@@ -276,12 +281,33 @@ found by a probe or by reasoning, with its reason.
   build's DP-16QAM acquisition is lower.
 - The blind phase search is large: 183,000 cells and 27,400 um2 per
   polarization at P = 8, most of it in the 16 x P squared distances.
-- osd_carrier.sv holds about 636 lines of logic, above the 600-line split
-  guideline.
-- A mid-burst re-seed keeps the half-symbol shift, but the new seed is the
-  matched Stokes seed centred on each path's tap energy, the fallback of the
-  architecture. Rotating the last healthy tap set was tried and not kept,
-  because the stored set is already degraded when a singularity is seen.
+- osd_tap_update.sv holds about 690 lines of logic, above the 600-line
+  split guideline, since the PMD seed's buffers, loads and half selection
+  were added to it. osd_carrier.sv was split and holds 575.
+- The seed is centred on the local oscillator, so at a frequency offset it
+  leaves the PMD rotation 2 pi df tau and the dispersion group delay at the
+  offset (design-review DR-17). At half a symbol of DGD with an even split
+  DP-QPSK falls from 95.4% at 0 GHz to 88.8% and 89.6% at -2 and +2 GHz in
+  the model, and a seed corrected from the ONU context's stored offset
+  restores 95.0% and 96.0% (reference model 7.13, tuning seed 113). The
+  correction is not built. Over the uniform offsets of the acquisition
+  conditions the loss is inside the model's 99.27%.
+- The PMD estimate takes the cross entry of the quadrature line matrix from
+  the upper product only. With 340 ps/nm of dispersion this biases the
+  principal state by about 9 degrees on noiseless bursts, where an entry
+  averaged over both adjacent products leaves about 4 degrees (reference
+  model 7.11). Not changed in this tree.
+- At P = 8 neither trial score picks the half reliably at 7 dB (27% to 32%
+  wrong half in the model), and the model acquires only a few percent of
+  P = 8 bursts at the DP-QPSK acquisition point. The targets apply to the
+  product build.
+- A mid-burst re-seed keeps the half-symbol shift and the burst's PMD
+  filter, but the new seed is the matched Stokes seed centred on each
+  path's tap energy, the fallback of the architecture. Rotating the last
+  healthy tap set was tried and not kept, because the stored set is already
+  degraded when a singularity is seen. A re-seed on the skewed half loses
+  the burst to a slip run (`half_reseed` at both sizes, `pmd_solver` at
+  P = 64), as it did on tuning seeds before the PMD seed.
 - The carrier takes quadrant and noise over window cycles 28 and 29 only,
   because the NCO is valid from cycle 28 and later results would miss the
   first payload beat.
@@ -317,8 +343,13 @@ found by a probe or by reasoning, with its reason.
   netlist, which no synthesized top-level netlist allows yet.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
-- Not built: formal proofs. `make formal` fails with `formal: not built`,
-  so `.ci/run` ends with a non-zero status.
+- Formal proofs (`make formal`) cover the sequencer's grant order, fill
+  order, head progress (bounded, 10 cycles) and context-table forwarding at
+  reduced sizes. The rule that the two acquisition contexts are never both
+  busy at legal spacing is not proved, because freeing a context depends on
+  the Stokes and handover timing of about 160 cycles; it is checked by a
+  simulation assertion only. The report bound of 17 cycles at the product's
+  16 slots is argued, not proved at that size.
 - Cover points never hit (`make coverage`, seed 1): 8 of 88, each listed in
   `dv/tests/known_failures.txt` as `cover:<name>`. They are a capture read
   while a burst is live, a context-table access that meets a write-back,
