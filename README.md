@@ -172,20 +172,25 @@ coverage is given in the following table.
 
 ## Measured results
 
-The figures below were measured at seed 1 on this tree unless a row says
-otherwise. The target is the requirements' figure, and the make target named
-is the one that measured it. The RTL target runs used the product build of
-this tree (commit 2db7c62) with its testbench and reference model, so the
-per-burst predictions come from the model of the same settings.
+The figures below were measured at seed 1 (seed 2 for `make model-dgd`) on
+this tree unless a row says otherwise. The target is the requirements'
+figure, and the make target named is the one that measured it. The RTL
+target runs used the product build of commit 2db7c62 with its testbench and
+reference model, so the per-burst predictions come from the model of the
+same settings. Later commits of this tree changed the PMD estimate's valid
+cycle (two cycles earlier, to the specified t0 + 70), the context table's
+order of a write-back and an APB write on one entry, and documents; the
+target runs were not repeated after them. The model figures are those of
+this tree's model.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | met: 99.6% (498 of 500) without a slip; the model predicts 499 and agrees on 499; frequency error 2.4 MHz rms, gain error 0.10 dB rms; the test fails on the latency of one burst (see the known issues) | `make test-acq` |
-| Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | 94.75% (18,950 of 20,000); 73.1% in the worst DGD decile; 61.0% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`) | `make model-stats` |
+| Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | met: 99.27% (19,853 of 20,000); 97.35% in the worst DGD decile; 93.6% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`, seed 2), where the normal of the Stokes fit loses 60 | `make model-stats` |
 | Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | met: 99.8% (499 of 500) without a slip; the model predicts 500 and agrees on 499; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
-| Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | 96.79% (19,358 of 20,000), 625 of the 642 losses slips; 79.75% in the worst DGD decile | `make model-stats16` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB) | `make test-penalty` |
-| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); on an earlier tree the model gave 1.91 dB at the same conditions (`make model-penalty16`) and 2.63 dB in the acquisition channel with 512-cycle bursts (`make model-ber16`) | `make test-penalty16` |
+| Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | met: 99.96% (19,992 of 20,000); 99.90% in the worst DGD decile | `make model-stats16` |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB); the model gives 0.51 dB (`make model-penalty`) | `make test-penalty` |
+| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); the model gives 1.74 dB at the same conditions (`make model-penalty16`) | `make test-penalty16` |
 | Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.7e-3 | `make test-tracking` |
 | Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol, as the model receiver does, and two had a slip run where the model receiver holds | `make test-tracking16` |
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
