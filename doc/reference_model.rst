@@ -2063,10 +2063,12 @@ repeated.
 7.15 Sign-off with the PMD estimate
 -----------------------------------
 
-The sign-off targets were run on seeds 1 and 2 with the receiver of 6.1 before the loop changes of 7.14,
-which holds the PMD estimate of the timing unit in the seed, with
-``MODEL_THREADS=2`` on a shared machine. The results are given in the
-following table, each against its target in the requirements.
+The sign-off targets were run on seeds 1 and 2 with the receiver of 6.1,
+which holds the PMD estimate of the timing unit in the seed, the
+decision-directed loop delay of 38 cycles and the PDL step scale (7.14),
+with ``MODEL_THREADS`` of 2 or 3 on a shared machine. Nothing was chosen on
+these seeds. The results are given in the following table, each against its
+target in the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -2075,26 +2077,26 @@ following table, each against its target in the requirements.
      - Result
      - Requirement
    * - ``model-stats`` (1)
-     - 19,852 of 20,000 acquired (99.26%), worst DGD decile 97.30%,
-       PASS
+     - 19,853 of 20,000 acquired (99.27%), worst DGD decile 97.35%, PASS
      - 99% at 7 dB
    * - ``model-stats16`` (1)
-     - 19,988 of 20,000 acquired (99.94%), worst DGD decile 99.85%, 12 lost to slips, PASS
+     - 19,992 of 20,000 acquired (99.96%), worst DGD decile 99.90%, PASS
      - 99% at 14 dB
    * - ``model-dgd`` (2)
-     - 935 of 1,000 (93.5%), 61 lost to the normal, FAIL
+     - 936 of 1,000 (93.6%), 60 lost to the normal and 4 to slips, FAIL
      - stress case beyond the target's uniform DGD
    * - ``model-penalty`` (1)
-     - 0.55 dB at BER 1e-3, PASS
+     - 0.51 dB at BER 1e-3, PASS
      - 0.6 dB
    * - ``model-penalty16`` (1)
-     - 1.77 dB at BER 1e-3 (BER 5.87e-3, 2.88e-3, 1.31e-3, 5.55e-4, 2.21e-4 at 16 to 20 dB), FAIL
+     - 1.74 dB at BER 1e-3, FAIL
      - 1.0 dB
    * - ``model-tracking`` (1)
-     - 1,997 of 2,000 held (99.85%), 2 lost to the normal and 1 to the frequency at acquisition, no slip, PASS
+     - 1,997 of 2,000 held (99.85%), 2 lost to the normal and 1 to the
+       frequency at acquisition, no slip, PASS
      - no loss of lock at 8 dB and 1 Mrad/s
    * - ``model-tracking16`` (1)
-     - 2,000 of 2,000 held (100%), PASS
+     - 2,000 of 2,000 held, PASS
      - no loss of lock at 15 dB and 1 Mrad/s
 
 The tracking targets use bursts of 512 cycles rather than the 4,095 cycles
