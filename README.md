@@ -63,7 +63,7 @@ KNOWN and do not fail the run. Every such test is a known issue below.
 | `make formal` | SymbiYosys proofs of the burst sequencer's grant order, fill order, head progress and context-table forwarding at reduced sizes (`dv/formal`), each also a concurrent assertion in simulation |
 | `make mutants` | the 50 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
 | `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
-| `make test-pdl-long` | five runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at P = 64 (not in CI) |
+| `make test-pdl-long` | eight runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at the tracking points, at high Es/N0 and with `dd_enable` low, at P = 64 (not in CI) |
 | `make test-monitor` | monitor estimates of 200 bursts against their bounds at both sizes (not in CI) |
 | `make model-stats`, `model-dgd`, `model-stats16`, `model-ber16`, `model-penalty16` | reference-model statistics of both formats (not in CI) |
 | `make syn-units`, `syn-hier`, `syn-module`, `synth-p8`, `pnr`, `pnr-report`, `synth`, `netlist-test` | synthesis, per-unit timing, layout and the netlist test (not in CI, see `syn/README.rst`) |
@@ -194,7 +194,7 @@ this tree's model.
 | Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.7e-3 | `make test-tracking` |
 | Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol, as the model receiver does, and two had a slip run where the model receiver holds | `make test-tracking16` |
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
-| Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position | `make test` (every top-level test) |
+| Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 55 of 62 at P = 8 and 54 of 62 at P = 64 (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 dv/tb/tests.txt`): `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound, `pmd_weak` and `pmd_reset_early` as listed, and `half_reseed` and `pmd_solver` on a slip run after the re-seed | `make test` |
 | Mutants | every mutant killed | 35 of 50 rows killed (M19 and M43 left the table, see `dv/mutants/README.rst`); 18 rows run on this tree at P = 8 (seed 1), the 11 new rows and the 7 re-pointed ones, and the other 32 verdicts are from the previous tree; M37, M45, M47 and M51 survive every default test that passes on the design and are listed as known issues; M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants`, `scripts/osd_mutants.py run --ids` |
