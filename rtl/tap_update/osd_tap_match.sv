@@ -50,6 +50,16 @@ module osd_tap_match (
   typedef logic signed [CW-1:0] cw_t;
   typedef logic signed [SW-1:0] sw_t;
 
+  // The operands are sign-extended by hand. With signed typed operands the
+  // products came out unsigned in Verilator 5.052 for this module.
+  function automatic s32_t mul16(logic [15:0] left, logic [15:0] right);
+    s32_t left_wide;
+    s32_t right_wide;
+    left_wide  = {{16{left[15]}}, left};
+    right_wide = {{16{right[15]}}, right};
+    return left_wide * right_wide;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Step counter
   // ---------------------------------------------------------------------------
@@ -154,10 +164,10 @@ module osd_tap_match (
         for (int i = 0; i < 2; i++) begin
           for (int j = 0; j < 2; j++) begin
             for (int b = 0; b < 2; b++) begin
-              cp[i][j][b][0] <= dc_q[2*i+b][0] * jones_q[j][b][0];
-              cp[i][j][b][1] <= dc_q[2*i+b][1] * jones_q[j][b][1];
-              cp[i][j][b][2] <= dc_q[2*i+b][1] * jones_q[j][b][0];
-              cp[i][j][b][3] <= dc_q[2*i+b][0] * jones_q[j][b][1];
+              cp[i][j][b][0] <= mul16(dc_q[2*i+b][0], jones_q[j][b][0]);
+              cp[i][j][b][1] <= mul16(dc_q[2*i+b][1], jones_q[j][b][1]);
+              cp[i][j][b][2] <= mul16(dc_q[2*i+b][1], jones_q[j][b][0]);
+              cp[i][j][b][3] <= mul16(dc_q[2*i+b][0], jones_q[j][b][1]);
             end
           end
         end
@@ -179,7 +189,7 @@ module osd_tap_match (
         for (int i = 0; i < 2; i++) begin
           for (int j = 0; j < 2; j++) begin
             for (int c = 0; c < 2; c++) begin
-              csq[i][j][c] <= 32'(c16[i][j][c] * c16[i][j][c]);
+              csq[i][j][c] <= mul16(c16[i][j][c], c16[i][j][c]);
             end
           end
         end
@@ -299,10 +309,10 @@ module osd_tap_match (
   always_ff @(posedge clk) begin
     if (step == ST_PHPROD) begin
       for (int i = 0; i < 2; i++) begin
-        wp[i][0] <= w[i][0] * p0[0];
-        wp[i][1] <= w[i][1] * p0[1];
-        wp[i][2] <= w[i][1] * p0[0];
-        wp[i][3] <= w[i][0] * p0[1];
+        wp[i][0] <= mul16(w[i][0], p0[0]);
+        wp[i][1] <= mul16(w[i][1], p0[1]);
+        wp[i][2] <= mul16(w[i][1], p0[0]);
+        wp[i][3] <= mul16(w[i][0], p0[1]);
       end
     end
     if (step == ST_PHSUM) begin
@@ -356,10 +366,10 @@ module osd_tap_match (
     if (step == ST_ROTPROD) begin
       for (int i = 0; i < 2; i++) begin
         for (int b = 0; b < 2; b++) begin
-          rp[i][b][0] <= unit[i][0] * jones_q[i^int'(swap)][b][0];
-          rp[i][b][1] <= unit[i][1] * jones_q[i^int'(swap)][b][1];
-          rp[i][b][2] <= unit[i][0] * jones_q[i^int'(swap)][b][1];
-          rp[i][b][3] <= unit[i][1] * jones_q[i^int'(swap)][b][0];
+          rp[i][b][0] <= mul16(unit[i][0], jones_q[i^int'(swap)][b][0]);
+          rp[i][b][1] <= mul16(unit[i][1], jones_q[i^int'(swap)][b][1]);
+          rp[i][b][2] <= mul16(unit[i][0], jones_q[i^int'(swap)][b][1]);
+          rp[i][b][3] <= mul16(unit[i][1], jones_q[i^int'(swap)][b][0]);
         end
       end
     end
