@@ -205,6 +205,22 @@ module osd_tap_grad #(
     end
   end
 
+  // The operands are sign-extended by hand. With signed typed operands the
+  // products came out unsigned in Verilator 5.052 at P = 64.
+  function automatic sq_t square(logic [SYM_W-1:0] value);
+    sq_t wide;
+    wide = {{SYM_W{value[SYM_W-1]}}, value};
+    return wide * wide;
+  endfunction
+
+  function automatic ef_t radial(logic [YS_W-1:0] value, logic [R_W-1:0] radius);
+    ef_t value_wide;
+    ef_t radius_wide;
+    value_wide  = {{R_W{value[YS_W-1]}}, value};
+    radius_wide = {{YS_W{radius[R_W-1]}}, radius};
+    return value_wide * radius_wide;
+  endfunction
+
   assign y_in   = src_y;
   assign err_in = src_err;
 
@@ -235,10 +251,10 @@ module osd_tap_grad #(
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         for (int c = 0; c < 2; c++) begin
-          sq_1[a][g][c]  <= SQ_W'(y_in[a][g][c] * y_in[a][g][c]);
+          sq_1[a][g][c]  <= square(y_in[a][g][c]);
           ys_1[a][g][c]  <= YS_W'(y_scaled[a][g][c] >>> (SC_W - 3));
           err_1[a][g][c] <= SYM_W'(err_scaled[a][g][c] >>> (SC_W - 1));
-          ef_3[a][g][c]  <= EF_W'(ys_2[a][g][c] * rad_2[a][g]);
+          ef_3[a][g][c]  <= radial(ys_2[a][g][c], rad_2[a][g]);
         end
       end
     end
