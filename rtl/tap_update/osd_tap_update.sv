@@ -469,6 +469,7 @@ module osd_tap_update #(
   logic                           trigger;
   logic signed [  NFILT-1:0][2:0] offset_q;
   logic        [EPOCH_W-1:0]      reseed_epoch_q;
+  logic                           reseed_open_q;
   logic                           job_busy;
 
   assign abort = trial.start || trial.seed_valid || hov_valid_q;
@@ -611,7 +612,7 @@ module osd_tap_update #(
   assign handover_load    = ((hov_select && full_req_q) || (job_ready && job_kind_q == JOB_HANDOVER))
                             && !trial_load && !trial_minus_load;
   assign reseed_load      = job_ready && job_kind_q == JOB_RESEED && reseed_epoch_q == epoch_q
-                            && in_burst_q && !trial_minus_load && !handover_load;
+                            && reseed_open_q && !trial_minus_load && !handover_load;
   assign seed_load = trial_load || trial_minus_load || handover_load || reseed_load;
   assign load_minus       = trial_minus_load || (handover_load && (full_req_q ? half_minus : burst_minus_q))
                             || (reseed_load && burst_minus_q);
@@ -715,6 +716,7 @@ module osd_tap_update #(
       load_q         <= 1'b0;
       reseed_pulse_q <= 1'b0;
       dc_valid_q     <= 1'b0;
+      reseed_open_q  <= 1'b0;
     end else begin
       load_q         <= seed_load || grad_write;
       reseed_pulse_q <= reseed_load;
@@ -749,9 +751,19 @@ module osd_tap_update #(
         hold_q  <= HOLD_W'(HOLD);
       end
 
-      // The next burst's trial or seed requests end this burst's re-seeds.
+      // A re-seed started before the truncation is still loaded. The window's
+      // last cycle and the next burst's requests end it.
+      if (eq.valid && eq.sb.active && eq.sb.last) begin
+        reseed_open_q <= 1'b0;
+      end
+
+      if (trigger) begin
+        reseed_open_q <= 1'b1;
+      end
+
       if (abort) begin
-        in_burst_q <= 1'b0;
+        in_burst_q    <= 1'b0;
+        reseed_open_q <= 1'b0;
       end
 
       if (handover_load) begin
