@@ -2,6 +2,7 @@ rtl/common/osd_pkg.sv
 rtl/burst_seq/osd_burst_seq_pkg.sv
 rtl/carrier/osd_car_pkg.sv
 rtl/carrier/osd_car_tables_pkg.sv
+rtl/tap_update/osd_tap_arith_pkg.sv
 rtl/tap_update/osd_tap_pmd_table_pkg.sv
 rtl/freq/osd_freq_pkg.sv
 rtl/common/osd_acq_if.sv

@@ -17,6 +17,7 @@ module osd_tap_match (
 );
 
   import osd_pkg::*;
+  import osd_tap_arith_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Formats and steps
@@ -49,16 +50,6 @@ module osd_tap_match (
   typedef logic signed [TAP_W+3:0] p0s_t;
   typedef logic signed [CW-1:0] cw_t;
   typedef logic signed [SW-1:0] sw_t;
-
-  // The operands are sign-extended by hand. With signed typed operands the
-  // products came out unsigned in Verilator 5.052 for this module.
-  function automatic s32_t mul16(logic [15:0] left, logic [15:0] right);
-    s32_t left_wide;
-    s32_t right_wide;
-    left_wide  = {{16{left[15]}}, left};
-    right_wide = {{16{right[15]}}, right};
-    return left_wide * right_wide;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Step counter
