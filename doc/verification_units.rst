@@ -648,13 +648,10 @@ are given in the following table.
      - 2335 passed, 0 failed
      - 1039 passed, 0 failed
    * - ``test-unit-tap-update``
-     - 558 passed, 27 failed (KNOWN): every trial, handover and gradient
-       check passes; 24 re-seed row phases, the output order after the
-       re-seed of ``singular``, the re-seed of ``trunc_late`` and the
-       re-seed of ``qam_reseed_long`` fail
-     - 496 passed, 87 failed (KNOWN): the re-seed failures as at P = 8, and
-       every CMA step off the bit-exact model in 37 groups while every
-       decision-directed step is exact
+     - 603 passed, 0 failed, after the re-seed match, the health check and
+       the CMA products were given sign-extended operands and a re-seed
+       started before a truncation is loaded (558 passed, 27 failed before)
+     - 603 passed, 0 failed (496 passed, 87 failed before the same fixes)
    * - ``test-unit-tap-pmd``
      - 26 of 26 cases
      - 26 of 26 cases

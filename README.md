@@ -322,8 +322,8 @@ found by a probe or by reasoning, with its reason.
   and snapshot cycle, so it is much noisier than at P = 64.
 - Mutants M37, M45, M47 and M51 of the tap update survive the whole
   default list at P = 8 and have neither a catching test nor a proof. The
-  tap-update unit testbench, which killed M37 before, does not build on
-  this tree. The other survivors are proved or waived. M36, M39
+  tap-update unit testbench, which killed M37 before, builds and passes
+  again but was not run against these rows. The other survivors are proved or waived. M36, M39
   and M40 are proved equivalent at both sizes and M38 by a cut proof of the
   squared error (`make mutant-proofs`). M14, M23, M24, M25 and M27 are
   proved at P = 8 only, and rest on an argument at P = 64. M04 and M18 are
