@@ -198,7 +198,7 @@ this tree's model.
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 55 of 62 at P = 8 and 54 of 62 at P = 64 (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 dv/tb/tests.txt`): `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound, `pmd_weak` and `pmd_reset_early` as listed, and `half_reseed` and `pmd_solver` on a slip run after the re-seed | `make test` |
 | Mutants | every mutant killed | 36 of 50 rows killed (M19 and M43 left the table, see `dv/mutants/README.rst`); 18 rows run on this tree at P = 8 (seed 1), the 11 new rows and the 7 re-pointed ones, and the other 32 verdicts are from the previous tree; M37 is killed by the tap-update unit testbench; M45, M47 and M51 survive and are listed as known issues; M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants`, `scripts/osd_mutants.py run --ids` |
-| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.5% (6,056 of 6,411) and branches 96.9% (1,270 of 1,311) of `rtl/` at P = 8, after 230 line and 87 branch exclusions with their reasons; 80 of 88 cover points hit, the 8 others listed as known | `make coverage` |
+| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.7% (6,504 of 6,871) and branches 96.9% (1,377 of 1,421) of `rtl/` at P = 8, after 236 line and 93 branch exclusions with their reasons; 81 of 88 cover points hit, the 7 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` stopped with a segmentation fault at 8.37 GB under its 9 GB cap before any unit was cut out; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the other units not run | `make synth SYNTH_WRAP=1` |
 | Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: regfile reached detailed routing and was stopped there after 2 h 30 min on a loaded host (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers); demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
@@ -355,12 +355,12 @@ found by a probe or by reasoning, with its reason.
   the Stokes and handover timing of about 160 cycles; it is checked by a
   simulation assertion only. The report bound of 17 cycles at the product's
   16 slots is argued, not proved at that size.
-- Cover points never hit (`make coverage`, seed 1): 8 of 88, each listed in
+- Cover points never hit (`make coverage`, seed 1): 7 of 88, each listed in
   `dv/tests/known_failures.txt` as `cover:<name>`. They are a capture read
   while a burst is live, a context-table access that meets a write-back,
   a sequencer and a monitor fill in one cycle, a reservation in the cycle
-  a report leaves, CLK_FALLBACK, and three re-seed cases (no stored healthy
-  response, a match cut short, a load before the payload).
+  a report leaves, CLK_FALLBACK, and two re-seed cases (no stored healthy
+  response, a load before the payload).
 - `status_traffic`, the directed test for register accesses during bursts,
   was run at P = 8 only (`make coverage`, seed 1). Its first P = 64 run is
   that of the next `.ci/run`.
