@@ -180,9 +180,14 @@ target runs used the product build of commit 2db7c62 with its testbench and
 reference model, so the per-burst predictions come from the model of the
 same settings. Later commits of this tree changed the PMD estimate's valid
 cycle (two cycles earlier, to the specified t0 + 70), the context table's
-order of a write-back and an APB write on one entry, and documents; the
-target runs were not repeated after them. The model figures are those of
-this tree's model.
+order of a write-back and an APB write on one entry, and the tap update's
+products of the re-seed match, the health check and the CMA error, whose
+operands are now sign-extended because this Verilator build multiplied
+some signed packed-array elements as unsigned (the CMA steps at P = 64 and
+every re-seed matrix were wrong in the target runs). The target runs were
+not repeated after these changes, so the RTL figures below belong to
+2db7c62 and may move on this tree. The model figures are those of this
+tree's model.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
