@@ -111,7 +111,7 @@ coverage is given in the following table.
 |---|---|
 | `.ci/run` of commit 7e8419a (coverage, formal placeholder) from a clean clone with an empty HOME, `nice`, shared host at a load of 27 to 49 | not finished within this measurement: started 07:57 UTC, still in the P = 64 build and the mutant stage (5 of 40 rows done) after 5,400 s. The instrumented P = 8 build ended at 5,023 s and the coverage report at 5,376 s (lines 93.8%, branches 96.1% with the exclusions of that commit, 78 checks passed and 12 KNOWN); the plain P = 8 build ended at 4,319 s and elab at 4,546 s. Lint, the unit tests at both sizes and the P = 8 list passed with their known failures, and `formal` failed as a placeholder. On this load the run misses the 30-minute aim and may pass the 120-minute limit |
 | `.ci/run` of commit 0379bb4 (lint, test, elab, coverage, formal, mutants) from a clean clone with an empty HOME, host otherwise idle | 1,612 s (26.9 min) wall time; every stage passed with its listed known failures except the mutant stage, where M01 survived unlisted (34 of 35 rows of the stage as expected, 38 KNOWN lines in all); M01 was listed afterwards, and M37's test was changed to the tap-update unit testbench, which kills it (run alone, 201 s); the tree with those two changes was not run through `.ci/run` again |
-| `.ci/run` of commit fa92f67 from a clean clone with an empty HOME, host otherwise idle | 1,643 s (27.4 min), make exit status 0; 17,434 checks passed, 22 failed, all 22 among the 38 KNOWN lines; M37 killed by the tap-update unit testbench, M01 reported KNOWN |
+| `.ci/run` of commit fa92f67 from a clean clone with an empty HOME, host otherwise idle | 1,495 s (24.9 min), make exit status 0; 17,434 checks passed, 22 failed, all 22 among the 38 KNOWN lines; M37 killed by the tap-update unit testbench, M01 reported KNOWN |
 
 ## Features
 
