@@ -59,6 +59,7 @@ rtl/stokes/osd_stokes_pdl_table.sv
 rtl/stokes/osd_stokes_seed.sv
 rtl/stokes/osd_stokes_solver.sv
 rtl/stokes/osd_stokes_tree.sv
+rtl/mimo/osd_mimo_lane.sv
 rtl/mimo/osd_mimo.sv
 rtl/tap_update/osd_tap_centre.sv
 rtl/tap_update/osd_tap_grad.sv

@@ -24,20 +24,8 @@ module osd_mimo #(
   localparam int WIN = NS + HALO_PRE + HALO_POST;
   localparam int SPAN = WIN - 2;  // window at one shift
   localparam int NPOL = 2;
-  localparam int PROD_W = TAP_W + SMP_W;  // one real product
-  localparam int PAIR_W = PROD_W + 1;  // re or im of one complex product
   localparam int TAP_SUM_W = TAP_W + 1;
   localparam int SMP_SUM_W = SMP_W + 1;
-  localparam int SUM2_W = PROD_W + 2;  // both inputs of one tap
-  localparam int SUM8_W = PROD_W + 4;  // up to four taps
-  localparam int ACC_W = PROD_W + 5;  // all nine taps, both inputs
-  localparam int NPART = 3;  // partial sums after four levels
-  localparam int OUT_SHIFT = TAP_FRAC + SMP_FRAC - SYM_FRAC;
-  localparam int SCALED_W = ACC_W - OUT_SHIFT;
-
-  localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (OUT_SHIFT - 1);
-  localparam logic signed [SYM_W-1:0] SYM_MAX = {1'b0, {(SYM_W - 1) {1'b1}}};
-  localparam logic signed [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Tap registers
@@ -300,159 +288,54 @@ module osd_mimo #(
   end
 
   // ---------------------------------------------------------------------------
-  // Products
+  // Lanes
   // ---------------------------------------------------------------------------
   // Output lane l of polarization o takes tap k of filter 2o + i on span
-  // index 2l + 2 * CENTRE - k of input polarization i. With tap c + jd and
-  // sample a + jb, the shared product is c (a + b), the real part subtracts
-  // b (c + d) and the imaginary part adds a (d - c). Each product fits PAIR_W
-  // exactly.
-  logic signed [PAIR_W-1:0] prod_shared[NPOL][P][NPOL][NTAPS];
-  logic signed [PAIR_W-1:0] prod_re[NPOL][P][NPOL][NTAPS];
-  logic signed [PAIR_W-1:0] prod_im[NPOL][P][NPOL][NTAPS];
-
-  // 16 x 13 signed multiplier
-  function automatic logic signed [PAIR_W-1:0] multiply_shared(logic signed [TAP_W-1:0] tap,
-                                                               logic signed [SMP_SUM_W-1:0] sample);
-    return tap * sample;
-  endfunction
-
-  // 17 x 12 signed multiplier
-  function automatic logic signed [PAIR_W-1:0] multiply_part(logic signed [TAP_SUM_W-1:0] tap,
-                                                             logic signed [SMP_W-1:0] sample);
-    return tap * sample;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NPOL; o++) begin
-      for (int l = 0; l < P; l++) begin
-        for (int i = 0; i < NPOL; i++) begin
-          for (int k = 0; k < NTAPS; k++) begin
-            prod_shared[o][l][i][k] <= multiply_shared(
-                tap_use_re[2*o+i][k], span_sum[i][2*l+2*CENTRE-k]
-            );
-            prod_re[o][l][i][k] <= multiply_part(tap_use_sum[2*o+i][k], span_im[i][2*l+2*CENTRE-k]);
-            prod_im[o][l][i][k] <= multiply_part(
-                tap_use_diff[2*o+i][k], span_re[i][2*l+2*CENTRE-k]
-            );
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Adder tree
-  // ---------------------------------------------------------------------------
-  // Levels 1 and 2: complex product parts, then both inputs of each tap.
-  // The parts wrap at PAIR_W bits, which is exact because the true part
-  // always fits.
-  function automatic logic signed [PAIR_W-1:0] pair_sub(logic signed [PAIR_W-1:0] shared,
-                                                        logic signed [PAIR_W-1:0] part);
-    return shared - part;
-  endfunction
-
-  function automatic logic signed [PAIR_W-1:0] pair_add(logic signed [PAIR_W-1:0] shared,
-                                                        logic signed [PAIR_W-1:0] part);
-    return shared + part;
-  endfunction
-
-  logic signed [SUM2_W-1:0] tap_re[NPOL][P][NTAPS];
-  logic signed [SUM2_W-1:0] tap_im[NPOL][P][NTAPS];
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NPOL; o++) begin
-      for (int l = 0; l < P; l++) begin
-        for (int k = 0; k < NTAPS; k++) begin
-          tap_re[o][l][k] <= SUM2_W'(pair_sub(
-              prod_shared[o][l][0][k], prod_re[o][l][0][k]
-          )) + SUM2_W'(pair_sub(
-              prod_shared[o][l][1][k], prod_re[o][l][1][k]
-          ));
-          tap_im[o][l][k] <= SUM2_W'(pair_add(
-              prod_shared[o][l][0][k], prod_im[o][l][0][k]
-          )) + SUM2_W'(pair_add(
-              prod_shared[o][l][1][k], prod_im[o][l][1][k]
-          ));
-        end
-      end
-    end
-  end
-
-  // Levels 3 and 4: taps 0-3, 4-7 and 8
-  logic signed [SUM8_W-1:0] part_re[NPOL][P][NPART];
-  logic signed [SUM8_W-1:0] part_im[NPOL][P][NPART];
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NPOL; o++) begin
-      for (int l = 0; l < P; l++) begin
-        part_re[o][l][0] <= SUM8_W'(tap_re[o][l][0]) + SUM8_W'(tap_re[o][l][1])
-            + SUM8_W'(tap_re[o][l][2]) + SUM8_W'(tap_re[o][l][3]);
-        part_re[o][l][1] <= SUM8_W'(tap_re[o][l][4]) + SUM8_W'(tap_re[o][l][5])
-            + SUM8_W'(tap_re[o][l][6]) + SUM8_W'(tap_re[o][l][7]);
-        part_re[o][l][2] <= SUM8_W'(tap_re[o][l][8]);
-        part_im[o][l][0] <= SUM8_W'(tap_im[o][l][0]) + SUM8_W'(tap_im[o][l][1])
-            + SUM8_W'(tap_im[o][l][2]) + SUM8_W'(tap_im[o][l][3]);
-        part_im[o][l][1] <= SUM8_W'(tap_im[o][l][4]) + SUM8_W'(tap_im[o][l][5])
-            + SUM8_W'(tap_im[o][l][6]) + SUM8_W'(tap_im[o][l][7]);
-        part_im[o][l][2] <= SUM8_W'(tap_im[o][l][8]);
-      end
-    end
-  end
-
-  // Level 5 alone, because the sum passes 32 bits
-  logic signed [ACC_W-1:0] half_re[NPOL][P];
-  logic signed [ACC_W-1:0] half_im[NPOL][P];
-  logic signed [ACC_W-1:0] rest_re[NPOL][P];
-  logic signed [ACC_W-1:0] rest_im[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NPOL; o++) begin
-      for (int l = 0; l < P; l++) begin
-        half_re[o][l] <= ACC_W'(part_re[o][l][0]) + ACC_W'(part_re[o][l][1]);
-        half_im[o][l] <= ACC_W'(part_im[o][l][0]) + ACC_W'(part_im[o][l][1]);
-        rest_re[o][l] <= ACC_W'(part_re[o][l][2]) + ROUND_HALF;
-        rest_im[o][l] <= ACC_W'(part_im[o][l][2]) + ROUND_HALF;
-      end
-    end
-  end
-
-  // Level 6 with the rounding constant already in rest
-  logic signed [ACC_W-1:0] sum_re[NPOL][P];
-  logic signed [ACC_W-1:0] sum_im[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NPOL; o++) begin
-      for (int l = 0; l < P; l++) begin
-        sum_re[o][l] <= half_re[o][l] + rest_re[o][l];
-        sum_im[o][l] <= half_im[o][l] + rest_im[o][l];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Scaling and saturation
-  // ---------------------------------------------------------------------------
-  function automatic logic signed [SYM_W-1:0] saturate(input logic signed [ACC_W-1:0] value);
-    logic signed [SCALED_W-1:0] scaled;
-    scaled = SCALED_W'(value >>> OUT_SHIFT);
-    if (scaled > SCALED_W'(SYM_MAX)) begin
-      return SYM_MAX;
-    end else if (scaled < SCALED_W'(SYM_MIN)) begin
-      return SYM_MIN;
-    end
-    return scaled[SYM_W-1:0];
-  endfunction
-
+  // index 2l + 2 * CENTRE - k of input polarization i.
   logic signed [NPOL-1:0][P-1:0][SYM_W-1:0] sat_re;
   logic signed [NPOL-1:0][P-1:0][SYM_W-1:0] sat_im;
 
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < NPOL; o++) begin
-      for (int l = 0; l < P; l++) begin
-        sat_re[o][l] <= saturate(sum_re[o][l]);
-        sat_im[o][l] <= saturate(sum_im[o][l]);
+  for (genvar o = 0; o < NPOL; o++) begin : g_pol
+    logic signed [    TAP_W-1:0] filt_re  [NPOL][NTAPS];
+    logic signed [TAP_SUM_W-1:0] filt_sum [NPOL][NTAPS];
+    logic signed [TAP_SUM_W-1:0] filt_diff[NPOL][NTAPS];
+
+    always_comb begin
+      for (int i = 0; i < NPOL; i++) begin
+        for (int k = 0; k < NTAPS; k++) begin
+          filt_re[i][k]   = tap_use_re[2*o+i][k];
+          filt_sum[i][k]  = tap_use_sum[2*o+i][k];
+          filt_diff[i][k] = tap_use_diff[2*o+i][k];
+        end
       end
+    end
+
+    for (genvar l = 0; l < P; l++) begin : g_lane
+      logic signed [    SMP_W-1:0] lane_re [NPOL][NTAPS];
+      logic signed [    SMP_W-1:0] lane_im [NPOL][NTAPS];
+      logic signed [SMP_SUM_W-1:0] lane_sum[NPOL][NTAPS];
+
+      always_comb begin
+        for (int i = 0; i < NPOL; i++) begin
+          for (int k = 0; k < NTAPS; k++) begin
+            lane_re[i][k]  = span_re[i][2*l+2*CENTRE-k];
+            lane_im[i][k]  = span_im[i][2*l+2*CENTRE-k];
+            lane_sum[i][k] = span_sum[i][2*l+2*CENTRE-k];
+          end
+        end
+      end
+
+      osd_mimo_lane u_lane (
+          .clk       (clk),
+          .tap_re    (filt_re),
+          .tap_sum   (filt_sum),
+          .tap_diff  (filt_diff),
+          .sample_re (lane_re),
+          .sample_im (lane_im),
+          .sample_sum(lane_sum),
+          .out_re    (sat_re[o][l]),
+          .out_im    (sat_im[o][l])
+      );
     end
   end
 
