@@ -595,17 +595,25 @@ with the load cycles above and one epoch step per load.
 
 The estimate bench drives the timing unit's live bus from the model (front-end
 LSB a quarter ADC LSB) and its ``acq`` port as the sequencer does, with
-fourteen 48-cycle bursts at 150-cycle spacing. They cover DGD 0, an eighth,
+fifteen 48-cycle bursts at 150-cycle spacing. They cover DGD 0, an eighth,
 a quarter, 0.4 and half a symbol, principal states on each axis with both
 signs and in oblique directions, both clock halves, 340 ps/nm of
-dispersion, 3 dB PDL, Es/N0 7 dB and a preamble confined to a point. The
-checker forms C0 to C3 from the logged window samples and calls the model's
-estimator with the unit's own clock phase. It requires ``pmd_valid`` at
-t0 + 70 with the job's context, ``pmd_weak`` equal to ``clk_weak`` and
-``clk_weak`` equal to the model's verdict, the fallback fields when weak,
-and otherwise ``pmd_tau`` within 2 LSB of the model, abs(p) within 2 % of
-one and p within 1.5 degrees of the model's direction (not judged below
-3 LSB of DGD).
+dispersion, 3 dB PDL, Es/N0 7 dB, a preamble confined to a point and a last
+burst with ``clk_line_min`` at 0xFFFF, so that its line is weak. The
+checker forms C0 to C3 and the power S from the logged window samples and
+calls the model's estimator with the unit's own clock phase. It requires
+``pmd_valid`` at t0 + 70 with the job's context, ``pmd_weak`` equal to
+``clk_weak``, the fallback fields when weak, and otherwise ``pmd_tau``
+within 2 LSB of the model, abs(p) within 2 % of one and p within 1.5
+degrees of the model's direction (not judged below 3 LSB of DGD).
+
+``clk_weak`` must equal rho < ``clk_line_min`` / 2^16 with rho computed from
+the same window, and either verdict is accepted where rho lies within 2 %
+of the threshold. The model receiver's own verdict is logged but not
+judged, because it runs through the model's front end and its own placed
+start, which this bench does not reproduce. On the point preamble that
+verdict is weak while the window that the unit sees has rho 0.0204 at
+P = 8 against 0.0156.
 
 6. Running
 ==========
@@ -656,10 +664,14 @@ are given in the following table.
      - 26 of 26 cases
      - 26 of 26 cases
    * - ``test-unit-pmd``
-     - 0 of 14 bursts (KNOWN), ``pmd_valid`` at t0 + 72 on every burst and
-       ``clk_weak`` 0 on the point preamble, every estimate within bounds
-     - 0 of 14 bursts (KNOWN), ``pmd_valid`` at t0 + 72 on every burst,
-       every estimate within bounds
+     - 15 of 15 bursts, ``clk_weak`` 0 on the point preamble (rho 0.0204)
+       and 1 on the burst at 0xFFFF
+     - 15 of 15 bursts, ``clk_weak`` 1 on the point preamble (rho 0.0042)
+       and on the burst at 0xFFFF
+
+The estimate bench row was measured later, after the checker was changed to
+judge ``clk_weak`` on the window that the unit saw and the weak burst was
+added (``make test-unit-pmd-p8`` and ``make test-unit-pmd-p64``, seed 1).
 
 The re-seed taps of the tap update hold rows of up to 2.8 times unit gain,
 with taps at the tap limit, so they fail the phase checks whether or not a

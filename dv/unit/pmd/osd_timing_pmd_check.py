@@ -12,6 +12,9 @@ T_CLK_DONE = {64: 40, 8: 39}
 T_PMD_DONE = 70
 TABLE_LAST = 128
 UNIT = 16384
+# Either verdict is accepted this close to the threshold, because the RTL
+# compares a four-iteration CORDIC magnitude of the normalized determinant.
+LINE_BAND = 0.02
 # CORDIC residue of about 0.45 degree on theta and on each angle of p, and
 # the rounding of pmd_tau and of the components
 TAU_TOL = 2  # LSB of 2^-8 symbol
@@ -45,6 +48,13 @@ def line_components(cycles, p):
             complex(-2 * rxy.imag, -2 * qxy.imag)]
 
 
+def line_strength(cycles, line, p):
+    """rho = sqrt(abs(Z)) / S over the window, with S the sample power."""
+    power = sum(abs(x[k]) ** 2 + abs(y[k]) ** 2 for x, y in cycles for k in range(p))
+    det = line[0] ** 2 - line[1] ** 2 - line[2] ** 2 - line[3] ** 2
+    return math.sqrt(abs(det)) / power if power > 0 else 0.0
+
+
 def model_estimate(lib, line, tau):
     arr = Cplx4(*[(ctypes.c_double * 2)(c.real, c.imag) for c in line])
     dgd = ctypes.c_double()
@@ -76,7 +86,7 @@ def parse(path, p):
                 bursts[b] = dict(label=w[2], t0=int(w[3]), dgd=float(w[5]),
                                  psp=[float(w[6]), float(w[7]), float(w[8])], tau=float(w[9]),
                                  esn0=float(w[10]), mode=int(w[11]),
-                                 model_weak=int(w[12]))
+                                 model_weak=int(w[12]), line_min=int(w[13]) / 65536.0)
             elif w[0] == "start":
                 starts.append((int(w[1]), int(w[2])))
             elif w[0] == "live":
@@ -120,10 +130,12 @@ def main():
                 problems.append("clk_valid at t0 + %d" % (clk[0][0] - t0))
             tau_rtl, weak_rtl = clk[0][2] / 65536.0, clk[0][3]
         line = line_components(live.get(b, []), p)
+        rho = line_strength(live.get(b, []), line, p)
         dgd_exp, pv_exp = model_estimate(lib, line, tau_rtl)
         tau_exp = min(TABLE_LAST, max(0, int(round(dgd_exp * 256.0))))
-        reference = "model dgd %.4f p %s (truth dgd %.3f psp %s)" % (
-            dgd_exp, ["%.3f" % a for a in pv_exp], v["dgd"], ["%.3f" % a for a in v["psp"]])
+        reference = "model dgd %.4f p %s rho %.4f (truth dgd %.3f psp %s, model receiver weak %d)" % (
+            dgd_exp, ["%.3f" % a for a in pv_exp], rho, v["dgd"], ["%.3f" % a for a in v["psp"]],
+            v["model_weak"])
         if len(pmd) != 1:
             problems.append("%d PMD results" % len(pmd))
         else:
@@ -148,8 +160,13 @@ def main():
                 if tau_exp > TAU_TOL and angle_deg(p_rtl, pv_exp) > ANGLE_TOL_DEG:
                     problems.append("p %s off the model's by %.2f degree" % (
                         ["%.3f" % a for a in p_rtl], angle_deg(p_rtl, pv_exp)))
-        if len(clk) == 1 and weak_rtl != v["model_weak"]:
-            problems.append("clk_weak %d, model %d" % (weak_rtl, v["model_weak"]))
+        # The verdict is judged on the window that the unit saw. The model
+        # receiver's own verdict runs through its front end and its own
+        # placed start, which this bench does not reproduce.
+        line_min = v["line_min"]
+        near = abs(rho / line_min - 1.0) < LINE_BAND
+        if len(clk) == 1 and not near and weak_rtl != int(rho < line_min):
+            problems.append("clk_weak %d, rho %.4f against %.4f" % (weak_rtl, rho, line_min))
         if problems:
             failed += 1
             print("FAIL %s: %s | %s" % (v["label"], "; ".join(problems), reference))

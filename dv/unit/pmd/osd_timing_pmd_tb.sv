@@ -12,12 +12,14 @@ module osd_timing_pmd_tb #(
 
   localparam int NS = 2 * P;
   localparam int LANEW = $clog2(NS);
-  localparam int NBURST = 14;
+  localparam int NBURST = 15;
   localparam int SPACING = 150;
   localparam int LENGTH = 48;
   localparam int FIRST = 100;
   localparam int WINDOW_FIRST = 2;
   localparam int WINDOW_LAST = 30;
+  localparam logic [15:0] LINE_MIN = 16'h0400;
+  localparam logic [15:0] LINE_MIN_ALL = 16'hFFFF;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -63,7 +65,7 @@ module osd_timing_pmd_tb #(
   // ---------------------------------------------------------------------------
   // frac moves the first symbol centre by a fraction of a sample, so the
   // clock phase falls in either half. Mode 2 confines the preamble to a
-  // point in Stokes space.
+  // point in Stokes space. The last burst runs with every line weak.
   typedef struct {
     string label;
     real   esn0;
@@ -91,7 +93,8 @@ module osd_timing_pmd_tb #(
       '{"half_pdl", 20.0, 0.5, 0.0, 1.0, 0.0, 3.0, 0.0, 0.3, 0},
       '{"half_7db", 7.0, 0.5, 0.0, 1.0, 0.0, 0.0, 340.0, 0.3, 0},
       '{"point", 20.0, 0.5, 0.0, 1.0, 0.0, 0.0, 0.0, 0.3, 2},
-      '{"after_point", 20.0, 0.3, 0.0, -1.0, 0.0, 0.0, 0.0, 0.8, 0}
+      '{"after_point", 20.0, 0.3, 0.0, -1.0, 0.0, 0.0, 0.0, 0.8, 0},
+      '{"all_weak", 20.0, 0.5, 0.0, 1.0, 0.0, 0.0, 0.0, 0.3, 0}
   };
 
   int handle[NBURST];
@@ -100,6 +103,10 @@ module osd_timing_pmd_tb #(
 
   function automatic int burst_start(int b);
     return FIRST + b * SPACING;
+  endfunction
+
+  function automatic logic [15:0] line_min(int b);
+    return (b == NBURST - 1) ? LINE_MIN_ALL : LINE_MIN;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -168,16 +175,16 @@ module osd_timing_pmd_tb #(
       if (plan[b].mode != 0) osd_model_set_mode(handle[b], plan[b].mode);
     end
     foreach (plan[b]) begin
-      $fwrite(log_file, "burst %0d %s %0d %0d %0.4f %0.4f %0.4f %0.4f %0.4f %0.1f %0d %0d\n", b,
-              plan[b].label, burst_start(b), b * 7 % NS, osd_model_true(handle[b], 7),
+      $fwrite(log_file, "burst %0d %s %0d %0d %0.4f %0.4f %0.4f %0.4f %0.4f %0.1f %0d %0d %0d\n",
+              b, plan[b].label, burst_start(b), b * 7 % NS, osd_model_true(handle[b], 7),
               osd_model_true(handle[b], 9), osd_model_true(handle[b], 10), osd_model_true(
               handle[b], 11), osd_model_true(handle[b], 2), plan[b].esn0, plan[b].mode,
-              int'(osd_model_estimate(handle[b], 7)));
+              int'(osd_model_estimate(handle[b], 7)), int'(line_min(b)));
     end
     last_cycle = burst_start(NBURST - 1) + 2 * SPACING;
 
     cfg.cfg = '0;
-    cfg.cfg.clk_line_min = 16'h0400;
+    cfg.cfg.clk_line_min = LINE_MIN;
     cfg.cfg.clk_track_shift = 4'd8;
     acq.start = 1'b0;
     acq.ctx = 1'b0;
@@ -218,7 +225,10 @@ module osd_timing_pmd_tb #(
       // job start at t0 + 2, live window from t0 for the burst length
       acq.start  = 1'b0;
       foreach (plan[b]) begin
-        if (cycle == burst_start(b)) active_burst = b;
+        if (cycle == burst_start(b)) begin
+          active_burst = b;
+          cfg.cfg.clk_line_min = line_min(b);
+        end
         if (cycle == burst_start(b) + T_JOB_START) begin
           acq.start = 1'b1;
           acq.ctx   = 1'(b);
