@@ -1240,8 +1240,12 @@ the value it was armed with or a newer one, never a mix within one field.
 The gain, clock phase and frequency of the context are used as follows. The
 gain replaces the measured gain when the burst is truncated before its gain
 window ends. The clock phase replaces the measured one when the clock line is
-weak. The frequency is the NCO's starting point when ``freq_prior_enable`` is
-set and the entry is valid.
+weak and the entry is valid, and the report then has CLK_FALLBACK set. When
+the line is weak and the entry is not valid (for example on the first burst
+of an ONU after reset), the measured phase is kept and CLK_FALLBACK stays
+clear, because the context has no phase to offer. A weak line drops the
+burst's PMD estimate in either case. The frequency is the NCO's starting
+point when ``freq_prior_enable`` is set and the entry is valid.
 
 12. Performance
 ===============

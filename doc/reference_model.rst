@@ -222,7 +222,10 @@ the mean sample power as T / (8 P). Only that reading puts the AGC target at
 the gain output. The clock phase is arg(Z) / (4 pi) from the line sums over
 samples 0 to P - 1 of every cycle of t0 + 2 to t0 + 30, with the
 adjacent-product term at weight 1 as in the timing unit, and the half symbol
-is chosen by the phase of C0. The Stokes moments take every sample of
+is chosen by the phase of C0. On a weak line the receiver takes the burst's
+true clock phase, as from a valid context entry that holds it. An ONU
+without a valid entry, which keeps its measured phase, is not modelled. The
+Stokes moments take every sample of
 every cycle of t0 + 2 to t0 + 16. The normal is the smallest eigenvector,
 negated when n1 + n3 < 0. The result is confident when lambda_mid /
 lambda_max is at least ``conf_min``, lambda_max is at least ``power_min``

@@ -395,8 +395,12 @@ following table.
    * - ``pmd_weak``
      - six 128-cycle bursts at half a symbol of DGD (one at 0.3 symbol), the
        second with a preamble confined to a point, the third and fourth
-       with ``clk_line_min`` at 0xFFFF, so that every line is weak
-     - CLK_FALLBACK on the third and fourth, elsewhere exactly where the
+       with ``clk_line_min`` at 0xFFFF, so that every line is weak, and a
+       valid context entry holding the model's clock phase for the fourth
+       burst's ONU only
+     - CLK_FALLBACK and the entry's clock phase on the fourth, no
+       CLK_FALLBACK on the third (no valid entry, measured phase kept) and
+       on the point preamble (no valid entry), elsewhere exactly where the
        model finds the line weak, the last two bursts as ``half_even``
        (Omega = 0 must not outlast the weak bursts)
      - as ``pmd_even``
@@ -1085,9 +1089,22 @@ following table.
    * - ``pmd_weak``
      - FAIL, no CLK_FALLBACK with ``clk_line_min`` at 0xFFFF and none on
        the point preamble where the model finds the line weak, every other
-       burst OK with BER 0
+       burst OK with BER 0. PASS after the test change below.
    * - ``pmd_reset_early``
-     - FAIL, the half-symbol burst 18 cycles after reset reported MISSED
+     - FAIL, the half-symbol burst 18 cycles after reset reported MISSED.
+       PASS after the test change below.
+
+Both failures lay in the tests. In ``pmd_weak`` no burst's ONU had a valid
+context entry, and without one the measured phase is kept and CLK_FALLBACK
+stays clear (interface specification, section 11). The test now gives the
+fourth burst's ONU an entry with the model's clock phase, and that burst
+reports CLK_FALLBACK with the entry's phase (0.880). In ``pmd_reset_early``
+the burst was added to the ADC stimulus only after the register setup, by
+which time its first samples were past, so the detector placed its start
+after the window. The burst is now added before the setup. With both
+changes the default list passed 57 of 62 at seed 1, the other 5 failing as
+listed (``make tb-p8 TB_JOBS=2``, then ``dv/tb/run_tests.sh -j 2 -s 1
+build/tb_p8 dv/tb/tests.txt``).
 
 The unit testbenches of the same tree are given in the unit verification
 document. The tap update's re-seed fails there at both sizes, and its CMA

@@ -279,6 +279,9 @@ resolves them as stated.
   the COLLISION flag, and the other fields are zero.
 * The gain measurement (``det.agc_done``) belongs to the context of the
   latest job start.
+* A clock result with ``clk_weak`` set takes the context phase with
+  ``clk_fallback`` when the entry is valid, and keeps the measured phase
+  without ``clk_fallback`` otherwise.
 * A clock result that has not come by the move to the handover register is
   replaced by the context phase with ``clk_fallback`` when the entry is
   valid, and by zero otherwise.

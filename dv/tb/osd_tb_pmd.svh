@@ -130,18 +130,19 @@ function automatic void pmd_figures();
   end
 endfunction
 
-// The report's CLK_FALLBACK must follow the model's weak-line verdict both
-// ways, because Omega falls back to 0 on exactly those bursts.
-function automatic void pmd_fallback_check(osd_tb_burst b);
-  bit line_weak;
+// CLK_FALLBACK follows the model's weak-line verdict both ways on a burst
+// whose ONU holds a valid context entry, and stays clear without one.
+function automatic void pmd_fallback_check(osd_tb_burst b, bit entry_valid);
+  bit expected;
   if (!b.reported || !osd_tb_report_checker::has_data(b.report)) return;
-  line_weak = b.predict_clock_weak();
-  if (line_weak != b.report.flags[FLAG_CLK_FBK])
+  expected = entry_valid && b.predict_clock_weak();
+  if (expected != b.report.flags[FLAG_CLK_FBK])
     osd_tb_log::error($sformatf(
-                      "%s CLK_FALLBACK %0d, model weak line %0d",
+                      "%s CLK_FALLBACK %0d, model weak line %0d, context entry valid %0d",
                       b.name(),
                       b.report.flags[FLAG_CLK_FBK],
-                      line_weak
+                      b.predict_clock_weak(),
+                      entry_valid
                       ));
 endfunction
 
@@ -258,18 +259,31 @@ endtask
 // Weak clock lines: the estimate falls back to Omega = 0
 // ---------------------------------------------------------------------------
 // With clk_line_min at its maximum every line is weak, because rho cannot
-// reach one, so both bursts of that stretch must report CLK_FALLBACK. A
-// point preamble follows the model's verdict, and the half-symbol bursts
-// around the stretch must keep their own Omega.
+// reach one. In that stretch the third burst's ONU has no valid context
+// entry, so it keeps its measured phase without CLK_FALLBACK, and the fourth
+// burst's entry holds the model's clock phase, which must be used with
+// CLK_FALLBACK. The point preamble's ONU has no entry either, and the
+// half-symbol bursts around the stretch must keep their own Omega.
 localparam logic [31:0] TIM_CFG_WEAK = 32'h0008_FFFF;
 localparam logic [31:0] TIM_CFG_RESET = 32'h0008_0400;
 localparam int PMD_CFG_AT = 60;  // cycles after the previous t0
+localparam int PMD_CTX_BURST = 3;
+
+// valid context entry with the model's gain and clock phase, frequency zero
+task automatic pmd_write_context(osd_tb_burst b, output logic [15:0] phase);
+  real gain = b.truth(1);
+  phase = 16'(longint'($floor(b.truth(2) * 65536.0 + 0.5)));
+  if (gain > 65535.0) gain = 65535.0;
+  reg_write(12'h800 + 8 * int'(b.grant.onu), {phase, 16'(int'(gain))});
+  reg_write(12'h804 + 8 * int'(b.grant.onu), 32'h8000_0000);
+endtask
 
 task automatic test_pmd_weak();
   /* verilator no_inline_task */
-  osd_tb_burst b  [6];
-  longint      w;
-  real         dgd[6] = '{HALF_DGD, HALF_DGD, PMD_DGD_OFF, HALF_DGD, HALF_DGD, HALF_DGD};
+  osd_tb_burst        b     [6];
+  longint             w;
+  logic        [15:0] phase;
+  real                dgd   [6] = '{HALF_DGD, HALF_DGD, PMD_DGD_OFF, HALF_DGD, HALF_DGD, HALF_DGD};
   setup_receiver();
   w = now() + 100;
   foreach (b[i]) begin
@@ -288,6 +302,7 @@ task automatic test_pmd_weak();
         i[1]
     );
     if (i >= 1 && i <= 3) expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
+    if (i == PMD_CTX_BURST) pmd_write_context(b[i], phase);
     send(b[i]);
     w = next_window(b[i], 60);
   end
@@ -298,18 +313,32 @@ task automatic test_pmd_weak();
   pmd_wait_until(pmd_t0(b[3]) + PMD_CFG_AT);
   reg_write(12'h028, TIM_CFG_RESET);
   wait_done(w - now() + 2000);
-  pmd_fallback_check(b[0]);
-  pmd_fallback_check(b[1]);
-  pmd_fallback_check(b[4]);
-  pmd_fallback_check(b[5]);
-  for (int i = 2; i <= 3; i++) begin
-    if (b[i].reported && osd_tb_report_checker::has_data(
-            b[i].report
-        ) && !b[i].report.flags[FLAG_CLK_FBK])
+
+  // outside the stretch, by the model's verdict
+  pmd_fallback_check(b[0], 1'b0);
+  pmd_fallback_check(b[1], 1'b0);
+  pmd_fallback_check(b[4], 1'b0);
+  pmd_fallback_check(b[5], 1'b0);
+
+  // every line weak, with and without a context entry
+  if (b[2].reported && osd_tb_report_checker::has_data(
+          b[2].report
+      ) && b[2].report.flags[FLAG_CLK_FBK])
+    osd_tb_log::error(
+        $sformatf(
+        "%s CLK_FALLBACK without a valid context entry (flags %08b)", b[2].name(), b[2].report.flags
+        ));
+  if (b[3].reported && osd_tb_report_checker::has_data(b[3].report)) begin
+    if (!b[3].report.flags[FLAG_CLK_FBK])
+      osd_tb_log::error($sformatf(
+                        "%s no CLK_FALLBACK with clk_line_min 0xFFFF and a valid entry (flags %08b)",
+                        b[3].name(),
+                        b[3].report.flags
+                        ));
+    else if (b[3].report.clk_phase != phase)
       osd_tb_log::error(
           $sformatf(
-          "%s no CLK_FALLBACK with clk_line_min 0xFFFF (flags %08b)", b[i].name(), b[i].report.flags
-          ));
+          "%s clock phase %04h, context entry %04h", b[3].name(), b[3].report.clk_phase, phase));
   end
   pmd_figures();
   summarize_llr();
@@ -654,13 +683,18 @@ task automatic test_pmd_reset_early();
   post = new_grant(233, PMD_EARLIEST_WINDOW, 4, 128);
   expect_clean(post);
   reset_with_grant(post, grant_wait);
-  setup_receiver();
+
+  // The ADC driver renders a burst only from the cycle it is added in, so
+  // the burst goes in before the register writes of the setup.
+  if (now() >= PMD_EARLIEST_WINDOW)
+    osd_tb_log::error($sformatf("burst added at cycle %0d, after its window opened", now()));
   add_burst(post, (PMD_EARLIEST_WINDOW + 2) * NS + osd_tb_rand::range(0, NS - 1), HIGH_ESN0, 0.0,
             1'b0, HALF_DGD, osd_tb_rand::uniform(0.2, 0.8));
   osd_model_set_psp(post.h, 0.0, -1.0, 0.0);
   post.psp              = PSP_EVEN;
   post.max_ber          = PMD_BER_MAX;
   post.check_clock_line = 1'b1;
+  setup_receiver();
   wait_done(3000);
   figure($sformatf("grant_accept_cycles=%0d t0=%0d", grant_wait, pmd_t0(post)));
   pmd_figures();
