@@ -1041,6 +1041,12 @@ in the following table.
    * - ``osd_cov_tap.c_reseed_load_preamble``
      - a re-seed load before payload window cycle 32
 
+``cg_report.cp_clk_fallback.set`` was hit later, once, by ``pmd_weak``
+after that test gave one ONU a valid context entry (``make cov-top
+TB_JOBS=2``, seed 1, the instrumented P = 8 default list). It has left the
+known failures. The full ``make coverage`` was not rerun for it, so the
+figures above are those of the earlier run.
+
 The directed test ``status_traffic`` was added for the cover points of
 register accesses that meet traffic, and it reached four that no other test
 reached. It raised no line or branch figure.
