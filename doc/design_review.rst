@@ -440,8 +440,7 @@ The findings are listed in the following table.
        the reset text did not allow.
      - low
      - The reset text states the trial loads of the first burst.
-     - top-level test ``pmd_reset_early`` (listed: the earliest burst after
-       reset is reported MISSED)
+     - top-level test ``pmd_reset_early``
    * - R-24
      - A Stokes result after t0 + 150 makes the handover build its own seed,
        so window cycles 0 and 1 pass on the previous burst's taps.

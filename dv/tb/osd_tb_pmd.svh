@@ -130,20 +130,14 @@ function automatic void pmd_figures();
   end
 endfunction
 
-// CLK_FALLBACK follows the model's weak-line verdict both ways on a burst
-// whose ONU holds a valid context entry, and stays clear without one.
-function automatic void pmd_fallback_check(osd_tb_burst b, bit entry_valid);
-  bit expected;
+// Without a valid context entry there is no phase to fall back to, so
+// CLK_FALLBACK must stay clear whatever the line.
+function automatic void pmd_no_fallback_check(osd_tb_burst b);
   if (!b.reported || !osd_tb_report_checker::has_data(b.report)) return;
-  expected = entry_valid && b.predict_clock_weak();
-  if (expected != b.report.flags[FLAG_CLK_FBK])
-    osd_tb_log::error($sformatf(
-                      "%s CLK_FALLBACK %0d, model weak line %0d, context entry valid %0d",
-                      b.name(),
-                      b.report.flags[FLAG_CLK_FBK],
-                      b.predict_clock_weak(),
-                      entry_valid
-                      ));
+  if (b.report.flags[FLAG_CLK_FBK])
+    osd_tb_log::error(
+        $sformatf(
+        "%s CLK_FALLBACK without a valid context entry (flags %08b)", b.name(), b.report.flags));
 endfunction
 
 function automatic void pmd_reseed_count(osd_tb_burst b, int expected);
@@ -267,7 +261,6 @@ endtask
 localparam logic [31:0] TIM_CFG_WEAK = 32'h0008_FFFF;
 localparam logic [31:0] TIM_CFG_RESET = 32'h0008_0400;
 localparam int PMD_CFG_AT = 60;  // cycles after the previous t0
-localparam int PMD_CTX_BURST = 3;
 
 // valid context entry with the model's gain and clock phase, frequency zero
 task automatic pmd_write_context(osd_tb_burst b, output logic [15:0] phase);
@@ -302,7 +295,7 @@ task automatic test_pmd_weak();
         i[1]
     );
     if (i >= 1 && i <= 3) expect_status(b[i], ALLOW_OK | ALLOW_LOWC | ALLOW_SYNC);
-    if (i == PMD_CTX_BURST) pmd_write_context(b[i], phase);
+    if (i == 3) pmd_write_context(b[i], phase);
     send(b[i]);
     w = next_window(b[i], 60);
   end
@@ -314,20 +307,8 @@ task automatic test_pmd_weak();
   reg_write(12'h028, TIM_CFG_RESET);
   wait_done(w - now() + 2000);
 
-  // outside the stretch, by the model's verdict
-  pmd_fallback_check(b[0], 1'b0);
-  pmd_fallback_check(b[1], 1'b0);
-  pmd_fallback_check(b[4], 1'b0);
-  pmd_fallback_check(b[5], 1'b0);
-
-  // every line weak, with and without a context entry
-  if (b[2].reported && osd_tb_report_checker::has_data(
-          b[2].report
-      ) && b[2].report.flags[FLAG_CLK_FBK])
-    osd_tb_log::error(
-        $sformatf(
-        "%s CLK_FALLBACK without a valid context entry (flags %08b)", b[2].name(), b[2].report.flags
-        ));
+  // no valid entry, then a valid one with every line weak
+  foreach (b[i]) if (i != 3) pmd_no_fallback_check(b[i]);
   if (b[3].reported && osd_tb_report_checker::has_data(b[3].report)) begin
     if (!b[3].report.flags[FLAG_CLK_FBK])
       osd_tb_log::error($sformatf(
