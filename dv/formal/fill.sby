@@ -1,3 +1,7 @@
+[tasks]
+reduced
+slots
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top osd_formal_fill osd_pkg.sv osd_burst_seq_pkg.sv osd_burst_seq_fill.sv osd_formal_fill.sv
+reduced: read_slang --top osd_formal_fill -G DEPTH=4 osd_pkg.sv osd_burst_seq_pkg.sv osd_burst_seq_fill.sv osd_formal_fill.sv
+slots: read_slang --top osd_formal_fill -G DEPTH=16 osd_pkg.sv osd_burst_seq_pkg.sv osd_burst_seq_fill.sv osd_formal_fill.sv
 prep -top osd_formal_fill
 
 [files]

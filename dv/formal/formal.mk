@@ -2,7 +2,7 @@
 # formal.mk : SymbiYosys proofs of the burst sequencer
 # =============================================================================
 
-FORMAL_PROOFS := fill grant_order grant_progress table_forward table_apb_meet
+FORMAL_PROOFS := fill_reduced grant_order grant_progress table_forward table_apb_meet ctx
 
 .PHONY: formal
 

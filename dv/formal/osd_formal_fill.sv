@@ -18,10 +18,10 @@ module osd_formal_fill
     input logic         pick
 );
 
-  logic                          seq_valid;
-  logic         [RPT_SLOT_W-1:0] seq_slot;
-  osd_report_t                   seq_report;
-  logic                          overflow;
+  logic                         seq_valid;
+  logic        [RPT_SLOT_W-1:0] seq_slot;
+  osd_report_t                  seq_report;
+  logic                         overflow;
 
   osd_burst_seq_fill #(
       .DEPTH(DEPTH)
@@ -45,24 +45,28 @@ module osd_formal_fill
   // Every fill is stamped with its push number in the slot and tag fields, and
   // a report leaves with the stamp of the next pop. Fills never outnumber the
   // reserved slots, which are DEPTH here.
-  logic [RPT_SLOT_W-1:0] pushed;
-  logic [RPT_SLOT_W-1:0] popped;
-  logic [RPT_SLOT_W-1:0] held;
-  logic [RPT_SLOT_W-1:0] stamp_b;
-  logic                  pop;
-  logic                  init;
+  // The counters are two bits wider than a slot number, so that DEPTH fills
+  // held at the product size of RPT_SLOTS do not read as zero.
+  localparam int CNT_W = RPT_SLOT_W + 2;
 
-  assign pop  = seq_valid && seq_ready;
+  logic [CNT_W-1:0] pushed;
+  logic [CNT_W-1:0] popped;
+  logic [CNT_W-1:0] held;
+  logic [CNT_W-1:0] stamp_b;
+  logic             pop;
+  logic             init;
+
+  assign pop     = seq_valid && seq_ready;
   assign held    = pushed - popped;
-  assign stamp_b = pushed + RPT_SLOT_W'(push_a);
+  assign stamp_b = pushed + CNT_W'(push_a);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       pushed <= '0;
       popped <= '0;
     end else begin
-      pushed <= pushed + RPT_SLOT_W'(push_a) + RPT_SLOT_W'(push_b);
-      popped <= popped + RPT_SLOT_W'(pop);
+      pushed <= pushed + CNT_W'(push_a) + CNT_W'(push_b);
+      popped <= popped + CNT_W'(pop);
     end
   end
 
@@ -72,11 +76,11 @@ module osd_formal_fill
   always_comb begin
     if (init) assume (rst);
     if (rst) assume (!push_a && !push_b);
-    assume (!push_a || fill_a.slot == pushed);
+    assume (!push_a || fill_a.slot == RPT_SLOT_W'(pushed));
     assume (!push_a || fill_a.tag == TAG_W'(pushed));
-    assume (!push_b || fill_b.slot == stamp_b);
+    assume (!push_b || fill_b.slot == RPT_SLOT_W'(stamp_b));
     assume (!push_b || fill_b.tag == TAG_W'(stamp_b));
-    assume (held + RPT_SLOT_W'(push_a) + RPT_SLOT_W'(push_b) <= RPT_SLOT_W'(DEPTH));
+    assume (held + CNT_W'(push_a) + CNT_W'(push_b) <= CNT_W'(DEPTH));
   end
 
   // ---------------------------------------------------------------------------
@@ -86,9 +90,9 @@ module osd_formal_fill
     if (!init && !rst) begin
       assert (!overflow);
       assert (seq_valid == (held != '0));
-      assert (!seq_valid || seq_slot == popped);
+      assert (!seq_valid || seq_slot == RPT_SLOT_W'(popped));
       assert (!seq_valid || seq_report.tag == TAG_W'(popped));
-      assert (held <= RPT_SLOT_W'(DEPTH));
+      assert (held <= CNT_W'(DEPTH));
     end
   end
 
@@ -100,7 +104,7 @@ module osd_formal_fill
   // are ahead of it.
   logic                  watching;
   logic [RPT_SLOT_W-1:0] watch_stamp;
-  logic [RPT_SLOT_W-1:0] watch_age;
+  logic [     CNT_W-1:0] watch_age;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -108,19 +112,19 @@ module osd_formal_fill
       watch_age <= '0;
     end else if (!watching && pick && push_a) begin
       watching    <= 1'b1;
-      watch_stamp <= pushed;
+      watch_stamp <= RPT_SLOT_W'(pushed);
       watch_age   <= '0;
     end else if (watching && pop && seq_slot == watch_stamp) begin
       watching <= 1'b0;
     end else if (watching && watch_age != '1) begin
-      watch_age <= watch_age + RPT_SLOT_W'(1);
+      watch_age <= watch_age + CNT_W'(1);
     end
   end
 
   always_comb begin
     if (watching) assume (seq_ready);
     if (!init && !rst && watching) begin
-      assert (watch_age < RPT_SLOT_W'(DEPTH));
+      assert (watch_age < CNT_W'(DEPTH));
     end
   end
 
