@@ -19,17 +19,17 @@ module osd_tap_seed_tb;
 
   always #1 clk = ~clk;
 
-  logic                                                   start;
-  logic signed [ NFILT-1:0][      2:0]                    offset;
-  logic signed [       1:0][      1:0][1:0][JONES_W-1:0]  jones;
-  logic signed [       2:0][JONES_W-1:0]                  state;
-  logic        [PMD_TAU_W-1:0]                            tau;
-  logic                                                   filter_on;
-  logic signed [ NTAPS-1:0][      1:0][  TAP_W-1:0]       precomp;
-  logic                                                   busy;
-  logic                                                   ready;
-  logic signed [ NFILT-1:0][NTAPS-1:0][1:0][ACC_W-1:0]    plus;
-  logic signed [ NFILT-1:0][NTAPS-1:0][1:0][ACC_W-1:0]    minus;
+  logic                                                             start;
+  logic signed [    NFILT-1:0][        2:0]                         offset;
+  logic signed [          1:0][        1:0][      1:0][JONES_W-1:0] jones;
+  logic signed [          2:0][JONES_W-1:0]                         state;
+  logic        [PMD_TAU_W-1:0]                                      tau;
+  logic                                                             filter_on;
+  logic signed [    NTAPS-1:0][        1:0][TAP_W-1:0]              precomp;
+  logic                                                             busy;
+  logic                                                             ready;
+  logic signed [    NFILT-1:0][  NTAPS-1:0][      1:0][  ACC_W-1:0] plus;
+  logic signed [    NFILT-1:0][  NTAPS-1:0][      1:0][  ACC_W-1:0] minus;
 
   osd_tap_seed #(
       .ACC_W(ACC_W)
@@ -139,11 +139,11 @@ module osd_tap_seed_tb;
   task automatic dump(string label, string when);
     $fwrite(log_file, "BUF %s %s", label, when);
     for (int f = 0; f < NFILT; f++)
-    for (int k = 0; k < NTAPS; k++)
-    $fwrite(log_file, " %0d %0d", int'($signed(plus[f][k][0])), int'($signed(plus[f][k][1])));
+      for (int k = 0; k < NTAPS; k++)
+        $fwrite(log_file, " %0d %0d", int'($signed(plus[f][k][0])), int'($signed(plus[f][k][1])));
     for (int f = 0; f < NFILT; f++)
-    for (int k = 0; k < NTAPS; k++)
-    $fwrite(log_file, " %0d %0d", int'($signed(minus[f][k][0])), int'($signed(minus[f][k][1])));
+      for (int k = 0; k < NTAPS; k++)
+        $fwrite(log_file, " %0d %0d", int'($signed(minus[f][k][0])), int'($signed(minus[f][k][1])));
     $fwrite(log_file, "\n");
   endtask
 
@@ -155,7 +155,7 @@ module osd_tap_seed_tb;
     void'($value$plusargs("log=%s", path));
     void'($value$plusargs("seed=%d", seed_value));
     void'($urandom(seed_value));
-    log_file = $fopen(path, "w");
+    log_file  = $fopen(path, "w");
 
     start     = 1'b0;
     offset    = '0;

@@ -1,5 +1,5 @@
 # =============================================================================
-# unit.mk : seed engine unit tests
+# unit.mk : seed engine and handover half unit tests
 # =============================================================================
 
 SEED_DIR     := dv/unit/tap_seed
@@ -15,10 +15,10 @@ SEED_JOBS     = $(if $(findstring jobserver,$(MAKEFLAGS)),,--build-jobs $(or $(J
 SEED_RUNARGS := +verilator+seed+$(SEED_SEED) +verilator+rand+reset+2
 SEED_MODEL   := build/unit_tap_pmd/libosd_model_ref.so
 
-TEST_TARGETS  += test-unit-tap-seed
-MUTANT_BUILDS += $(SEED_BUILD)/engine/Vosd_tap_seed_tb
+TEST_TARGETS  += test-unit-tap-seed test-unit-tap-half
+MUTANT_BUILDS += $(SEED_BUILD)/engine/Vosd_tap_seed_tb $(SEED_BUILD)/p8/Vosd_tap_half_tb
 
-.PHONY: test-unit-tap-seed
+.PHONY: test-unit-tap-seed test-unit-tap-half
 
 # -----------------------------------------------------------------------------
 # Seed engine alone
@@ -36,3 +36,22 @@ test-unit-tap-seed: $(SEED_BUILD)/engine/Vosd_tap_seed_tb $(SEED_MODEL) | $(PYTH
 	  || $(call unit_known,unit:tap_seed)
 
 .PRECIOUS: $(SEED_BUILD)/engine/Vosd_tap_seed_tb
+
+# -----------------------------------------------------------------------------
+# Handover buffer against the age of the decision
+# -----------------------------------------------------------------------------
+test-unit-tap-half: test-unit-tap-half-p8 test-unit-tap-half-p64
+
+$(SEED_BUILD)/p%/Vosd_tap_half_tb: $(SEED_DIR)/osd_tap_half_tb.sv $(SEED_COMMON) $(SEED_RTL)
+	mkdir -p $(dir $@)
+	+verilator $(SEED_VFLAGS) $(SEED_JOBS) -GP=$* --top-module osd_tap_half_tb -Mdir $(dir $@) \
+	  $(SEED_COMMON) $(SEED_RTL) $< -o $(notdir $@) > $(dir $@)build.log 2>&1 \
+	  || { tail -30 $(dir $@)build.log; exit 1; }
+
+test-unit-tap-half-p%: $(SEED_BUILD)/p%/Vosd_tap_half_tb $(SEED_MODEL) | $(PYTHON)
+	$< +log=$(SEED_BUILD)/p$*/tap_half.log +seed=$(SEED_SEED) $(SEED_RUNARGS) \
+	  > $(SEED_BUILD)/p$*/run.log 2>&1 || { tail -20 $(SEED_BUILD)/p$*/run.log; exit 1; }
+	$(PYTHON) $(SEED_DIR)/osd_tap_half_check.py $(SEED_MODEL) $(SEED_BUILD)/p$*/tap_half.log \
+	  || $(call unit_known,unit:tap_half)
+
+.PRECIOUS: $(SEED_BUILD)/p%/Vosd_tap_half_tb
