@@ -140,3 +140,55 @@ task automatic test_pmd_estimate();
   figure(text);
   summarize_llr();
 endtask
+
+// ---------------------------------------------------------------------------
+// Detection cycle against the model's detector
+// ---------------------------------------------------------------------------
+// Each burst starts half a sub-block into a cycle, so the sub-block that
+// holds its start carries about half the burst power and the one before it
+// only the pulse tail. The model places the start by the same rule on the
+// same samples, and t_detect must name the model's cycle exactly.
+task automatic test_det_place();
+  /* verilator no_inline_task */
+  localparam int Count = 6;
+  localparam int HalfSub = osd_pkg::SUBBLOCK_SYMS;  // samples
+  real         power                    [Count] = '{-6.0, -4.0, -3.0, -2.0, -1.0, 0.0};
+  osd_tb_burst b                        [Count];
+  longint      placed_cycle             [Count];
+  longint      w;
+  string       text = "t_detect,model=";
+  setup_receiver();
+
+  w = now() + 100;
+  foreach (b[i]) begin
+    longint start = (w + 2 + i % 3) * NS + HalfSub;
+    b[i] = new_grant(170 + i, w, 8, 64);
+    add_burst(b[i], start, HIGH_ESN0, power[i]);
+    expect_clean(b[i]);
+    send(b[i]);
+    w = next_window(b[i], 40);
+  end
+
+  // model placement in samples of the model's time base
+  foreach (b[i]) begin
+    real placed = osd_model_estimate(b[i].h, 8);
+    placed_cycle[i] = placed < 0.0 ? -1 : longint'($floor(2.0 * placed / real'(NS))) - tb_offset;
+  end
+  wait_done(w - now() + 2000);
+
+  foreach (b[i]) begin
+    text = {text, $sformatf("%0d/%0d,", b[i].report.t_detect, placed_cycle[i])};
+    if (placed_cycle[i] < 0)
+      osd_tb_log::error($sformatf("%s not detected by the model", b[i].name()));
+    else if (!b[i].reported) osd_tb_log::error($sformatf("%s not reported", b[i].name()));
+    else if (longint'(b[i].report.t_detect) != placed_cycle[i])
+      osd_tb_log::error($sformatf(
+                        "%s t_detect %0d, model's detector %0d",
+                        b[i].name(),
+                        b[i].report.t_detect,
+                        placed_cycle[i]
+                        ));
+  end
+  figure(text);
+  summarize_llr();
+endtask

@@ -1194,6 +1194,7 @@ task automatic run_test(string name);
     "qam_llr":             test_qam_llr();
     "gain_high":           test_gain_high();
     "gain_strong":         test_gain_strong();
+    "det_place":           test_det_place();
     "status_traffic":      test_status_traffic();
     "pmd_even":            test_pmd_even();
     "pmd_zero":            test_pmd_zero();
