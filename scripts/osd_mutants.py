@@ -300,8 +300,14 @@ def run_one(row, build, env):
 def run(args):
     with open(TABLE, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
+    ids = {i for item in args.ids for i in item.split(",") if i}
+    unknown = ids - {r["id"] for r in rows}
+    if unknown:
+        sys.exit("no such rows: %s" % ", ".join(sorted(unknown)))
     rows = [r for r in rows if not args.units or r["unit"] in args.units]
-    rows = [r for r in rows if not args.ids or r["id"] in args.ids]
+    rows = [r for r in rows if not ids or r["id"] in ids]
+    if not rows:
+        sys.exit("no rows selected")
     os.makedirs(args.build, exist_ok=True)
     env = cache_environment()
 
@@ -404,7 +410,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--units", nargs="*", default=[])
-    r.add_argument("--ids", nargs="*", default=[])
+    r.add_argument("--ids", nargs="*", default=[], help="rows, space or comma separated")
     r.add_argument("--waived", nargs="*", default=[])
     r.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
