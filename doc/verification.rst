@@ -304,6 +304,12 @@ following table.
      - gain within 1 dB of the model; fails unless a gain-window sub-block
        power reaches 2^22, the top bit of its field
      - gain error per burst
+   * - ``det_place``
+     - six bursts at -6 to 0 dB, each starting half a sub-block into a cycle
+     - ``t_detect`` equal to the cycle of the start placed by the model's
+       detector on the same samples (7.1 of the interface specification);
+       not yet in the default list, run at P = 8 only
+     - ``t_detect`` and the model's cycle per burst
    * - ``reset_mid``
      - reset during the second of three bursts, a grant and an ID read in the
        first cycle after reset, then two bursts
@@ -1683,7 +1689,16 @@ are given in the following table.
 and trial tests (7.5), now pass.
 
 8. Formal proofs
-=========
+================
+
+``make formal`` runs the SymbiYosys proofs of the burst sequencer, whose
+wrappers are described in ``dv/formal/README.rst``. A proof that fails, is
+undecided or times out fails the target. One run of ``make formal`` on the
+shared host at a load of 25 to 35 took 713 s for the six proofs of the
+default list, above the 5 minutes aimed at, and the two table proofs took
+599 s of it. The proofs are listed in the following table with the times of
+that run.
+
 .. list-table::
    :header-rows: 1
 
@@ -1692,13 +1707,19 @@ and trial tests (7.5), now pass.
      - Engine
      - Depth
      - Time
-   * - ``fill``
+   * - ``fill_reduced``
      - Fills leave the queue in push order, each once, the queue never
        overflows while fills do not outnumber the slots, and with the sink
        ready a fill is offered within ``DEPTH`` cycles of its push
      - abc pdr
      - unbounded
-     - 10 s
+     - 51 s
+   * - ``fill_slots``
+     - As ``fill_reduced``, at the product size of 16 slots, so a fill is
+       offered within 16 cycles of its push
+     - abc pdr
+     - unbounded
+     - 506 s, run alone, not in the default list
    * - ``grant_order``
      - Every accepted grant gets exactly one outcome. An invalid grant is
        filled in the next cycle with its slot, and a valid one enters the
@@ -1707,7 +1728,7 @@ and trial tests (7.5), now pass.
        equals the grants accepted and not yet left.
      - abc pdr
      - unbounded
-     - 5 s
+     - 8 s
    * - ``grant_progress``
      - A head grant whose window has closed (arrival offset against the
        window end at least ``CLOSE_AT``) leaves in that cycle, a waiting
@@ -1715,7 +1736,7 @@ and trial tests (7.5), now pass.
        the port refuses a grant only while the queue is full
      - smtbmc yices
      - 10 cycles
-     - 30 s
+     - 46 s
    * - ``table_forward``
      - An armed head grant holds its ONU's entry as the interface rules give
        it, for arming after or in the cycle of a write-back, a write in the
@@ -1724,13 +1745,21 @@ and trial tests (7.5), now pass.
        in the table, so the cycle after each write-back is not checked.
      - abc pdr
      - unbounded
-     - 88 s
+     - 401 s
    * - ``table_apb_meet``
      - As ``table_forward``, with a write-back in the write half of an APB
        write to the same entry
      - smtbmc yices
      - 8 cycles
-     - 325 s at a load near 25
+     - 198 s
+   * - ``ctx``
+     - A start matched at least 76 cycles after the t0 of the previous
+       start and 152 cycles after the one before finds a free context, when
+       every Stokes result comes by t0 + 150 and window cycle 0 leaves the
+       delay line from t0 + 152 to t0 + 168 (``osd_burst_seq_ctx``, P = 8)
+     - smtbmc yices, k-induction
+     - unbounded, induction depth 4
+     - 6 s
 
 Each passing proof was run once by hand on a copy of the RTL with one planted
 fault, and each failed there: the fill queue writing its second fill over
@@ -1738,8 +1767,14 @@ the first, the grant queue not popping a matched head, the head closing one
 cycle late, and the arming read dropping a write of its response cycle. The
 last was found by a bounded run of the table wrapper (smtbmc, depth 9), as
 pdr did not finish on it within 300 s. The fill bound also fails when it is
-lowered by one cycle. These runs are not
-part of ``make formal``.
+lowered by one cycle. On a copy where a move to the handover register does
+not free its context, the ``ctx`` proof ends undecided, which fails the
+target. With the timing lowered by the wrapper's parameters (gaps of 12 and
+24 cycles, window cycle 0 at 24 to 28), a bounded run of 40 cycles on that
+copy finds two busy contexts at the third start, and so does one on the
+design with the Stokes limit at 23 instead of 22. The environment therefore
+reaches the case that the proof rules out. These runs are not part of
+``make formal``.
 
 The ``table_apb_meet`` proof first failed with a counterexample of 6
 cycles: the table held such a write-back for one cycle and then wrote it
@@ -1753,8 +1788,11 @@ of a closed or context-less grant, or a matched burst handed to the contexts
 and the event queue. A report of a closed window is offered on the fill port
 at the earliest two cycles after the close, and at the latest ``DEPTH`` + 1
 cycles after it with the sink ready. At the product size of 16 slots the
-same argument gives 17 cycles, which was not proved at that size. The
-matched burst's way through the event queue, the delay line, the handover
+bound is 17 cycles, which ``fill_slots`` proves. That proof took 506 s at a
+load near 35, so it is left out of the default list and runs by ``make
+formal FORMAL_PROOFS=fill_slots FORMAL_TIMEOUT=1200``. Its bound was not
+lowered by one cycle as a check, because the bounded run of that check did
+not reach 16 cycles within 10 minutes. The matched burst's way through the event queue, the delay line, the handover
 and the monitor's fill of its slot is covered in simulation only, by the
 slot checks of ``osd_burst_seq_sva`` (a slot is reserved when free, filled
 when open and filled once) and the monitor's own checkers.
@@ -1767,7 +1805,7 @@ bound in every simulation, as listed in the following table.
 
    * - Proof
      - Concurrent assertions
-   * - ``fill``
+   * - ``fill_reduced``
      - ``a_fill_queue_order``, ``a_fill_queue_count``,
        ``a_fill_queue_room``, ``a_fill_offered_in_time``
    * - ``grant_order``
@@ -1777,14 +1815,67 @@ bound in every simulation, as listed in the following table.
      - ``a_head_closes``, ``a_head_loads``, ``a_grant_port_free``
    * - ``table_forward``, ``table_apb_meet``
      - ``a_armed_entry_current``, ``a_wb_not_lost``
+   * - ``ctx``
+     - ``a_context_free_spaced``, with ``a_stokes_in_time`` for the Stokes
+       limit that the proof assumes
 
-The following were not proved. The two acquisition contexts are never both
-busy at legal spacing only by the simulation check
-``a_context_free_at_legal_spacing``, because the context logic frees a
-context through the Stokes result and the handover register at the
-delay-line output, about 160 cycles after the start, and no proof of it was
-run. Forwarding of table writes into the contexts and the handover register
-was not proved, and neither was an APB read meeting a write-back in its
-acknowledge cycle. A grant that never closes because the time base does not
+The context logic has no timing constant on the way to ``busy``, so the
+spacing, the Stokes limit and the window cycle 0 of each burst are rules of
+the wrapper. The induction holds with invariants that the wrapper asserts
+as well: at most three bursts are in flight, every burst but the oldest
+owns its busy context, the oldest is in its context or in the handover
+register, and a busy context is at most one cycle past the Stokes limit. The
+older check ``a_context_free_at_legal_spacing`` asks for the two-gap
+spacing alone and stays in the checker.
+
+The following were not proved. Forwarding of table writes into the
+contexts and the handover register was not proved, and neither was an APB
+read meeting a write-back in its acknowledge cycle. A grant that never closes because the time base does not
 reach its window end is outside the progress proof, which bounds the close
 and not the window.
+
+9. Mutants
+==========
+
+The mutant table, its runner and its proofs are described in
+``dv/mutants/README.rst``. The rows that survived on this tree without a
+proof or a waiver now have catching tests, as listed in the following
+table. Each row was run alone by ``scripts/osd_mutants.py run --ids`` at
+P = 8 and seed 1 on the shared host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Catching test
+     - Verdict
+     - Time
+   * - M01
+     - the run-length count of the detector counts the sub-blocks below the
+       threshold, so a start is placed one cycle early at P = 8
+     - ``det_place`` ahead of the row's six tests
+     - killed, ``det_place`` one cycle early on all six bursts
+     - 992 s, whole P = 8 build in the copy
+   * - M45
+     - ``f5_valid`` of the seed engine stays high after a job
+     - ``test-unit-tap-seed``
+     - killed
+     - 36 s
+   * - M47
+     - the age of the half-symbol decision stops counting
+     - ``test-unit-tap-half-p8``
+     - killed
+     - 426 s
+   * - M51
+     - the positive limit of ``sat_tap`` reads -1 LSB
+     - ``test-unit-tap-seed``
+     - killed
+     - 10 s
+
+M45 changes the seed buffers only after ``ready``, where the tap update no
+longer reads a re-seed buffer, and M47 only where the handover comes later
+than the sequencer gives it. Both are killed at the ports of their own
+module, and ``dv/mutants/README.rst`` gives the reasons. The waivers stay with M04 and
+M18, so no survivor is left without a catching test, a proof or a waiver.
+The whole stage was not run on this tree.

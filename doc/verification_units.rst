@@ -40,6 +40,17 @@ The benches are listed in the following table.
      - ``osd_tap_update``
      - handovers with PMD fields and no full-seed request
      - the model's seed engine and filter table (``osd_pmd_seed_engine``)
+   * - ``test-unit-tap-seed``
+     - ``osd_tap_seed``
+     - jobs with path offsets and full-scale pre-compensation, buffers read
+       at ``ready`` and 12 cycles later
+     - the model's seed engine (``osd_pmd_seed_engine``), each path moved by
+       its offset
+   * - ``test-unit-tap-half``
+     - ``osd_tap_update``
+     - trial start, replay outputs with one half at constant power, full
+       seed, handover 8 to 20 cycles after it
+     - the pending rule of the decision and the model's seed engine
    * - ``test-unit-pmd``
      - ``osd_timing``
      - C reference model over DPI-C, one burst per 150 cycles
