@@ -22,6 +22,8 @@ bind osd_top osd_burst_seq_sva #(
     .stk_valid       (acq.stk_valid),
     .stk_ctx         (acq.stk_ctx),
     .match_nocontext (u_burst_seq.match_nocontext),
+    .ctx_busy        (u_burst_seq.ctx_busy),
+    .alloc_age       (u_burst_seq.alloc_age),
     .hov_valid       (hov.valid),
     .dly_active      (dly.sb.active),
     .dly_first       (dly.sb.first),

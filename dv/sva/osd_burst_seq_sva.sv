@@ -22,6 +22,8 @@ module osd_burst_seq_sva
     input logic                      stk_valid,
     input logic                      stk_ctx,
     input logic                      match_nocontext,
+    input logic     [      NCTX-1:0] ctx_busy,
+    input logic     [           1:0] alloc_age,
     input logic                      hov_valid,
     input logic                      dly_active,
     input logic                      dly_first,
@@ -139,6 +141,33 @@ module osd_burst_seq_sva
   a_context_free_at_legal_spacing :
   assert property (@(posedge clk) disable iff (rst)
     match_nocontext && starts_seen == 2'd2 |-> cycle - start_prev < TIME_W'(2 * LEGAL_GAP));
+
+  // Spacing of matched starts by their t0, which lies alloc_age - 1 cycles
+  // before the match. A start at least LEGAL_GAP after the last one and two
+  // gaps after the one before finds a context free. The context proof
+  // states the same property.
+  logic [TIME_W-1:0] t0_now;
+  logic [TIME_W-1:0] t0_last;
+  logic [TIME_W-1:0] t0_prev;
+  logic [       1:0] acquired;
+  logic              spaced;
+
+  assign t0_now = cycle - TIME_W'(alloc_age) + TIME_W'(1);
+  assign spaced = (acquired == 2'd0 || t0_now - t0_last >= TIME_W'(LEGAL_GAP))
+               && (acquired != 2'd2 || t0_now - t0_prev >= TIME_W'(2 * LEGAL_GAP));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      acquired <= '0;
+    end else if (pop_match && !match_nocontext) begin
+      t0_prev  <= t0_last;
+      t0_last  <= t0_now;
+      acquired <= (acquired == 2'd2) ? 2'd2 : acquired + 2'd1;
+    end
+  end
+
+  a_context_free_spaced :
+  assert property (@(posedge clk) disable iff (rst) pop_match && spaced |-> !(&ctx_busy));
 
   for (genvar k = 0; k < NCTX; k++) begin : g_ctx
     logic       waiting;
