@@ -247,10 +247,14 @@ table.
      - handover taps equal to ``floor(M precomp / 2^14)`` with the full
        seed's M and ``precomp`` when a full seed came, and both trial sets
        equal to ``precomp`` (identity, table entry 0)
-   * - re-seed phase
-     - each loaded row within 0.03 degrees of the matching rule, widened by
-       one LSB of the turned matrix and of each tap and by sqrt(2) / abs(c)
-       radians for the 16-bit correlation c of the matched row
+   * - re-seed taps
+     - with a healthy tap set in the 40 cycles before the check that started
+       the re-seed, every loaded tap within 4 LSB plus 0.2% of the largest
+       expected tap of ``P0 M' H^-1 T`` for one such set T with DC response
+       H and the matched source M'; otherwise each loaded row within 0.03
+       degrees of the matching rule, widened by one LSB of the turned matrix
+       and of each tap and by sqrt(2) / abs(c) radians for the 16-bit
+       correlation c of the matched row
    * - ``tap_dd``
      - rises with the first decision-directed write of a burst and falls
        with the next handover load

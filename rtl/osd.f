@@ -61,6 +61,7 @@ rtl/stokes/osd_stokes_solver.sv
 rtl/stokes/osd_stokes_tree.sv
 rtl/mimo/osd_mimo.sv
 rtl/tap_update/osd_tap_centre.sv
+rtl/tap_update/osd_tap_cmac.sv
 rtl/tap_update/osd_tap_grad.sv
 rtl/tap_update/osd_tap_health.sv
 rtl/tap_update/osd_tap_match.sv
@@ -68,6 +69,7 @@ rtl/tap_update/osd_tap_regress.sv
 rtl/tap_update/osd_tap_scale_table.sv
 rtl/tap_update/osd_tap_seed.sv
 rtl/tap_update/osd_tap_trial.sv
+rtl/tap_update/osd_tap_turn.sv
 rtl/tap_update/osd_tap_update.sv
 rtl/freq/osd_freq.sv
 rtl/freq/osd_freq_coarse.sv

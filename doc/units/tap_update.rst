@@ -14,9 +14,9 @@ On a DP-16QAM burst a radius-directed LMS carries the taps from the end of
 the preamble until the decision-directed errors take over. Every gradient
 is formed at the shift the equalizer applied to the burst.
 It watches the taps for singularity and divergence and re-seeds from the
+last healthy tap set, turned so that its DC response becomes that of the
 newest confident payload Stokes estimate of the burst, matched in row order
-and phase to the last healthy DC response and centred on each path where
-the healthy taps held its energy.
+and phase to the last healthy DC response.
 
 Every tap write replaces the whole set. ``taps.load`` is high for one cycle
 in the cycle in which a new set is first presented on ``taps.re``,
@@ -245,7 +245,8 @@ The jobs are listed in the following table.
      - end of the match (7.7.6)
      - matched estimate
      - the burst's, as at its handover
-     - the burst's buffer 16 cycles after the request
+     - the turned set (7.7.6), or without a kept set the burst's buffer,
+       16 cycles after the request
 
 A burst takes the PMD filter of its table entry only when its trial has
 started (``trial.start`` since the last handover load). Without a trial the
@@ -283,7 +284,7 @@ following order.
      - minus when the burst's decision is h, plus otherwise
    * - Re-seed
      - 34 cycles after the check result
-     - the burst's buffer
+     - the turned set, or the burst's buffer without a kept set
 
 The full seed is built from t0 + 151, and its buffers are complete at
 t0 + 165. The buffer is chosen ``HOV_SEED_LAT`` - 1 = 12 cycles after
@@ -445,8 +446,9 @@ stop is cleared and B = max(32, c_r), so radius-directed sources of the new
 epoch are accepted again and 16QAM errors only from window cycle
 B + ``rde_cycles``. The sum and the compare use CYC_W + 1 bits and do not
 wrap. The first error source accepted after the load sets the stop again.
-The radius-directed error bridges every re-seed because the re-seed taps
-lack the shape that the healthy taps had taken against DGD (7.7.9), and
+The radius-directed error bridges every re-seed because a re-seed without a
+kept tap set lacks the shape that the healthy taps had taken against DGD
+(7.7.9), and
 16QAM decisions taken on such taps are largely wrong at low SNR. On a QPSK
 burst a re-seed changes no source condition.
 
@@ -895,6 +897,13 @@ Each healthy result of the current epoch during a burst stores d as the last
 healthy DC response, together with the energy offset of each path taken from
 the same taps. The store is cleared at each handover.
 
+The tap set itself is kept for the turn of 7.7.6. Every tenth cycle the
+current taps are taken as a candidate. When the check result of the
+candidate, 9 cycles later, is healthy and of the current epoch during a
+burst, the candidate becomes the kept tap set T and its d the kept response
+H. No candidate is kept from a re-seed's start until its turned set is
+written. The kept set is cleared at each handover load.
+
 The energy offset of filter f is computed from the taps cut to 12 bits
 (``c = floor(h / 16)``). With the tap energy ``e[k] = c_re^2 + c_im^2``,
 the energy ``E = sum of e[k]`` and the first moment
@@ -936,12 +945,10 @@ since, so no re-seed of one burst is ever loaded over another.
 
 A re-seed keeps the burst's half-symbol shift, its skew and its Omega. The
 shift is applied at the equalizer input and is not changed by a seed load.
-Omega is kept because the seed is built with the burst's own principal
-state and table entry (``hov.acq.pmd_*`` of its handover) and loaded from
-the buffer of the burst's half, the minus buffer when the burst runs at
-shift h and the plus buffer otherwise. The skew between the polarizations
-on the skewed half is part of that filter. Any delay that the taps have
-learned since the handover is kept by moving each path as described below.
+The new taps are the kept tap set (7.7.5), turned from the polarization
+that its DC response describes to the matched source matrix, so every path
+keeps the delay and the shape that it had when it was last healthy. A re-seed without a kept set
+falls back to a centred seed, described after the turn.
 
 The source matrix is the newest confident payload estimate of the burst,
 built as M = [[a, b], [-conj(b), conj(a)]] from ``reseed``, or the handover
@@ -966,6 +973,50 @@ units (0.05 degrees at 1,560). The result keeps the order and the phase of
 each equalizer output, so carrier recovery and the pilots see no exchange.
 Without a stored response M is loaded as it is. The match ends 18 cycles
 after the result and starts the seed engine (7.7.2).
+
+Turned tap set
+^^^^^^^^^^^^^^
+
+With a kept tap set T and its DC response H (7.7.5), the new taps are
+
+``W[k] = G T[k]``, with ``G = P0 M' H^-1``,
+
+where M' is the matched source above and the product acts on the rows of
+each 2 x 2 tap. The DC response of the new taps is therefore P0 M', that of
+the centred seed, and each path keeps the delay and shape that it had when
+it was last healthy. The rows of G undo whatever mixing the kept taps had
+taken on before the check found them healthy. When the estimate agrees with
+the kept taps, G is the identity within its quantization and the re-seed
+restores the kept taps.
+
+In codes, G and the intermediate B = P0 H^-1 are 16 bits with 1.0 = 2^12,
+
+``G = sat16(floor(M' B / 2^14))``,
+
+``F_2r+c[k] = sat24(floor((G[r][0] T_c[k] + G[r][1] T_2+c[k]) / 2^4))``
+
+in the accumulator format, with every complex product exact and T in the
+tap format. B is formed from H over 18 cycles, while the match runs. The
+determinant of H and P0 conj(det H) are each cut to 16 bits at their own
+power of two, and the reciprocal of abs(det H)^2 is taken from a 64-entry
+table with one Newton step (relative error about 2^-14). B is saturated to
++/-8, which the rho >= 0.5 of a healthy response never reaches for an
+equalizer near unit gain. The turn starts with the seed engine's job for the
+re-seed. It has 32 multipliers of its own for G and the taps and 34 for B. G is formed in the first three
+cycles, and tap k is multiplied in cycle s + 4 + k and written in s + 6 + k,
+so the load cycle is that of the seed engine. The engine's centred seed is
+built as well but is loaded only without a kept set.
+
+Centred seed
+^^^^^^^^^^^^
+
+Without a kept set the re-seed is built by the seed engine from the matched
+source, the burst's own principal state and table entry (``hov.acq.pmd_*``
+of its handover) and loaded from the buffer of the burst's half, the minus
+buffer when the burst runs at shift h and the plus buffer otherwise. The
+skew between the polarizations on the skewed half is part of that filter.
+Any delay that the taps have learned since the handover is kept to the
+nearest tap by moving each path.
 
 Each path f is moved by the offset
 
@@ -992,8 +1043,10 @@ cycle and the bound B (to 32), both estimate slots, the healthy response,
 the hold-off, the re-seed sequence, the replay count, the pending decision,
 the burst's decision and half, the full-seed flag, the trial loads in
 progress, the seed engine's job, the burst shift and the valid bits of
-every pipeline. The tap accumulators, the seed buffers, the burst's PMD
-fields and the sample RAM are not cleared. ``taps.load`` stays low until the first
+every pipeline, the kept tap set's valid bit and the candidate's cycle
+count. The tap accumulators, the seed buffers, the kept and candidate tap
+sets, the turned set, the burst's PMD fields and the sample RAM are not
+cleared. ``taps.load`` stays low until the first
 trial or handover load, and until then ``taps.re`` and ``taps.im`` are
 undefined. No gradient is accepted before the first handover load, and no
 RAM word is read that was not written since reset.
@@ -1074,14 +1127,17 @@ The step scale rests on the PDL estimate of the burst's preamble. A reading
 below the true PDL raises the loop gains by the ratio of the two values of
 1 + r (7.7.4), and a PDL above 4 dB raises them beyond the scale's range.
 
-A re-seed rebuilds every path from the pre-compensation and the burst's
-first-order PMD filter, so it keeps Omega as estimated at the handover and
-any further delay of each path only to the nearest tap. Second-order PMD
-and a change of the principal state during the burst that the healthy taps
-had learned are lost. A re-seed that keeps the healthy tap set and turns it
-by the change between the old and the new Stokes estimate would keep them,
-but it needs a stored tap set from before the fault and a reference for the
-old estimate that describes the adapted taps, and it is not built.
+The turn of a re-seed is flat over frequency. A change of the principal
+state between the kept taps and the fault is therefore not followed, and
+the loops must remove it after the load. Mixing that the kept taps had
+taken on is undone only where it is flat over frequency. A re-seed without a kept set (a
+fault before the first healthy candidate of the burst, about 20 cycles
+after the handover load) uses the centred seed, which keeps Omega as
+estimated at the handover and any further delay of each path only to the
+nearest tap, so second-order PMD and a turned principal state are lost.
+On the skewed half such a re-seed after the principal states have turned
+loses lock, as centring each path to the nearest tap does not keep the skew
+of the turned channel.
 
 A handover that has to build its own seed (no ``trial.seed_valid``, when
 the Stokes result comes after t0 + 150) loads at ``hov.valid`` + 17.
@@ -1097,12 +1153,6 @@ Omega = 0 (weak lines, or no estimate) and a DGD near half a symbol, both
 readings sample each principal state the same distance from a symbol
 centre, the summed output power is alike at both shifts, and the decision
 is left to noise.
-
-On the skewed half, a re-seed after the principal states have turned loses
-lock (top-level test half_reseed at P = 8, seed 1, and on the trial before
-this revision with seeds 101, 102, 104 and 105, whenever the skewed half was
-chosen). Centring each path to the nearest tap does not keep the skew of the
-turned channel.
 
 The PMD filters have five taps and are cut with the pre-compensation to
 nine. The fit of the delay filter leaves an error of 3.7% rms of the band at

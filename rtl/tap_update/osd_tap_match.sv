@@ -13,7 +13,8 @@ module osd_tap_match (
     input logic signed [osd_pkg::NTAPS-1:0][1:0][osd_pkg::TAP_W-1:0] precomp,
     output logic busy,
     output logic done,
-    output logic signed [1:0][1:0][1:0][osd_pkg::JONES_W-1:0] jones_out
+    output logic signed [1:0][1:0][1:0][osd_pkg::JONES_W-1:0] jones_out,
+    output logic signed [1:0][15:0] precomp_dc
 );
 
   import osd_pkg::*;
@@ -104,6 +105,8 @@ module osd_tap_match (
       end
     end
   end
+
+  assign precomp_dc = p0;
 
   // ---------------------------------------------------------------------------
   // Held operands

@@ -462,15 +462,16 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // The next burst's trial start, full-seed request or handover ends every
   // re-seed in progress, and a re-seed whose epoch has passed is not loaded.
-  logic                           match_busy;
-  logic                           match_done;
-  matrix_t                        match_out;
-  logic                           abort;
-  logic                           trigger;
-  logic signed [  NFILT-1:0][2:0] offset_q;
-  logic        [EPOCH_W-1:0]      reseed_epoch_q;
-  logic                           reseed_open_q;
-  logic                           job_busy;
+  logic                            match_busy;
+  logic                            match_done;
+  matrix_t                         match_out;
+  logic signed [        1:0][15:0] match_precomp_dc;
+  logic                            abort;
+  logic                            trigger;
+  logic signed [  NFILT-1:0][ 2:0] offset_q;
+  logic        [EPOCH_W-1:0]       reseed_epoch_q;
+  logic                            reseed_open_q;
+  logic                            job_busy;
 
   assign abort = trial.start || trial.seed_valid || hov_valid_q;
   assign trigger = chk_current && (chk_singular || chk_diverge) && cfg.cfg.reseed_enable
@@ -487,7 +488,8 @@ module osd_tap_update #(
       .precomp   (cfg.cfg.precomp),
       .busy      (match_busy),
       .done      (match_done),
-      .jones_out (match_out)
+      .jones_out (match_out),
+      .precomp_dc(match_precomp_dc)
   );
 
   // path moves learned since the handover seed, limited to two taps
@@ -659,6 +661,43 @@ module osd_tap_update #(
   end
 
   // ---------------------------------------------------------------------------
+  // Turned healthy tap set
+  // ---------------------------------------------------------------------------
+  logic                                               turn_kept;
+  logic                                               turn_start;
+  logic                                               turn_busy;
+  logic                                               turn_used_q;
+  logic signed [NFILT-1:0][NTAPS-1:0][1:0][ACC_W-1:0] buf_turn;
+
+  osd_tap_turn #(
+      .ACC_W(ACC_W)
+  ) u_turn (
+      .clk       (clk),
+      .rst       (rst),
+      .taps      (tap_now),
+      .chk_keep  (chk_current && chk_healthy),
+      .chk_dc    (chk_dc),
+      .hold      (match_busy || match_done || turn_busy),
+      .clear     (handover_load),
+      .start     (turn_start),
+      .jones_new (match_out),
+      .precomp_dc(match_precomp_dc),
+      .kept      (turn_kept),
+      .busy      (turn_busy),
+      .turned    (buf_turn)
+  );
+
+  // The seed engine still builds the centred seed beside the turn, and the
+  // load takes the turned set whenever a healthy one was kept.
+  assign turn_start = job_start && job_kind == JOB_RESEED;
+
+  always_ff @(posedge clk) begin
+    if (turn_start) begin
+      turn_used_q <= turn_kept;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tap accumulators, seed load or gradient step
   // ---------------------------------------------------------------------------
   localparam logic signed [ACC_W+1:0] ACC_MAX = (ACC_W + 2)'((1 << (ACC_W - 1)) - 1);
@@ -694,7 +733,9 @@ module osd_tap_update #(
   end
 
   always_ff @(posedge clk) begin
-    if (seed_load) begin
+    if (reseed_load && turn_used_q) begin
+      acc_q <= buf_turn;
+    end else if (seed_load) begin
       acc_q <= load_minus ? buf_minus : buf_plus;
     end else if (grad_write) begin
       acc_q <= acc_step;

@@ -32,6 +32,9 @@ DIVERGE_MAX = 0xC000
 CORDIC_DEG = 0.03
 CORR_CUT = 13
 ESTIMATE_LEAD = 200
+TURN_SPAN = 40
+TURN_LSB = 4
+TURN_REL = 2e-3
 T_PAYLOAD = 32
 NTAPS = 9
 RING_LOW = 157286
@@ -295,8 +298,61 @@ def healthy(load):
     return det2 >= f * q and e <= DIVERGE_MAX * 64
 
 
+def source_matrix(b, est, t):
+    """Re-seed source in use at cycle t, the newest estimate or the handover seed."""
+    source = [e for e in est if e[0] < t]
+    if source:
+        a, c = complex(source[-1][2], source[-1][3]), complex(source[-1][4], source[-1][5])
+    elif b["conf"]:
+        a, c = complex(*b["a"]), complex(*b["b"])
+    else:
+        a, c = 16384, 0
+    return np.array([[a, c], [-np.conj(c), np.conj(a)]])
+
+
+def matched_rows(h, m, p0):
+    """Rows of m ordered and phased to the DC codes h, as the matching CORDIC turns them."""
+    corr = h @ m.conj().T
+    short = np.vectorize(lambda z: complex(sat(int(np.floor(z.real)) >> CORR_CUT, 16),
+                                           sat(int(np.floor(z.imag)) >> CORR_CUT, 16)))(corr)
+    order = [0, 1]
+    if abs(short[0, 1]) ** 2 + abs(short[1, 0]) ** 2 > abs(short[0, 0]) ** 2 + abs(short[1, 1]) ** 2:
+        order = [1, 0]
+    turn = [np.angle(corr[i, order[i]] * np.conj(p0)) for i in range(2)]
+    kept = [abs(short[i, order[i]]) for i in range(2)]
+    rows = np.array([m[order[i]] * np.exp(1j * turn[i]) for i in range(2)])
+    return rows, order, turn, kept
+
+
+def turned_fit(x, stored, in_burst, epoch, latest, m, p0):
+    """Largest tap error of the re-seed x against each healthy tap set in use
+    within TURN_SPAN cycles before latest, turned so that its DC response
+    becomes P0 times the matched source, the best fit first."""
+    if not stored:
+        return None
+    taps = x["re"] + 1j * x["im"]
+    rows = matched_rows(dc_codes(stored[-1]), m, p0)[0]
+    fits = []
+    sets = [y for y in in_burst if y["epoch"] == epoch and y["cycle"] <= latest]
+    for c in range(latest, latest - TURN_SPAN, -1):
+        now = [y for y in sets if y["cycle"] <= c]
+        if not now or not healthy(now[-1]):
+            continue
+        h = dc_codes(now[-1]) / 2048
+        if abs(np.linalg.det(h)) == 0:
+            continue
+        g = (p0 / 4096) * (rows / 16384) @ np.linalg.inv(h)
+        kept = now[-1]["re"] + 1j * now[-1]["im"]
+        want = np.array([g[f // 2, 0] * kept[f % 2] + g[f // 2, 1] * kept[2 + f % 2]
+                         for f in range(4)])
+        limit = TURN_LSB + TURN_REL * np.max(np.abs(want))
+        fits.append((float(np.max(np.abs(taps - want))), limit, c))
+    return min(fits, key=lambda fit: fit[0] - fit[1]) if fits else None
+
+
 def check_reseed_phase(tally, group, stim, b, log, in_burst):
-    """Each re-seed row against the stored DC response, as the matching CORDIC turns it."""
+    """Each re-seed against the turned healthy taps, or without them each row
+    against the stored DC response, as the matching CORDIC turns it."""
     # An estimate can lead its burst's handover, and its epoch tag wraps, so
     # only estimates from shortly before the handover on are the burst's own.
     est = [e for e in log["estimate"]
@@ -312,27 +368,18 @@ def check_reseed_phase(tally, group, stim, b, log, in_burst):
             latest -= 1
         stored = [y for y in in_burst if y["epoch"] == epoch and
                   y["cycle"] <= latest and healthy(y)]
-        source = [e for e in est if e[0] < t]
-        if source:
-            a, c = complex(source[-1][2], source[-1][3]), complex(source[-1][4], source[-1][5])
-        elif b["conf"]:
-            a, c = complex(*b["a"]), complex(*b["b"])
-        else:
-            a, c = 16384, 0
-        m = np.array([[a, c], [-np.conj(c), np.conj(a)]])
+        m = source_matrix(b, est, t)
+        fit = turned_fit(x, stored, in_burst, epoch, latest, m, p.sum() / 2)
+        if fit is not None and fit[0] <= fit[1]:
+            tally(group, True, "re-seed taps turned from the last healthy set",
+                  "%s, re-seed at %d" % (stim, t), "within %.1f LSB" % fit[1],
+                  "%.1f LSB off the set of cycle %d" % (fit[0], fit[2]))
+            continue
 
         # expected exchange and rotation, the order test on the 16-bit correlations
         order, turn, kept = [0, 1], [0.0, 0.0], [np.inf, np.inf]
         if stored:
-            corr = dc_codes(stored[-1]) @ m.conj().T
-            cut = np.vectorize(lambda z: complex(sat(int(np.floor(z.real)) >> CORR_CUT, 16),
-                                                 sat(int(np.floor(z.imag)) >> CORR_CUT, 16)))
-            short = cut(corr)
-            if abs(short[0, 1]) ** 2 + abs(short[1, 0]) ** 2 > \
-                    abs(short[0, 0]) ** 2 + abs(short[1, 1]) ** 2:
-                order = [1, 0]
-            turn = [np.angle(corr[i, order[i]] * np.conj(p.sum())) for i in range(2)]
-            kept = [abs(short[i, order[i]]) for i in range(2)]
+            order, turn, kept = matched_rows(dc_codes(stored[-1]), m, p.sum())[1:]
 
         # loaded rows against the matched rows, each path at its best offset
         taps = x["re"] + 1j * x["im"]
