@@ -60,14 +60,19 @@ rtl/stokes/osd_stokes_seed.sv
 rtl/stokes/osd_stokes_solver.sv
 rtl/stokes/osd_stokes_tree.sv
 rtl/mimo/osd_mimo.sv
+rtl/tap_update/osd_tap_acc.sv
 rtl/tap_update/osd_tap_centre.sv
 rtl/tap_update/osd_tap_cmac.sv
+rtl/tap_update/osd_tap_dd16_bound.sv
+rtl/tap_update/osd_tap_estimate.sv
 rtl/tap_update/osd_tap_grad.sv
+rtl/tap_update/osd_tap_half.sv
 rtl/tap_update/osd_tap_health.sv
 rtl/tap_update/osd_tap_match.sv
 rtl/tap_update/osd_tap_regress.sv
 rtl/tap_update/osd_tap_scale_table.sv
 rtl/tap_update/osd_tap_seed.sv
+rtl/tap_update/osd_tap_step_scale.sv
 rtl/tap_update/osd_tap_trial.sv
 rtl/tap_update/osd_tap_turn.sv
 rtl/tap_update/osd_tap_update.sv

@@ -89,7 +89,7 @@ bind osd_tap_update osd_cov_tap u_cov_tap (
     .rst            (rst),
     .decided        (trial.decided),
     .shift          (trial.shift),
-    .candidate      (u_trial.step_q),
+    .candidate      (u_half.u_trial.step_q),
     .trial_confident(trial.confident),
     .trial_seed     (trial.seed_valid),
     .chk_current    (chk_current),
@@ -105,5 +105,5 @@ bind osd_tap_update osd_cov_tap u_cov_tap (
     .dd_mode        (dd_mode_q),
     .burst_qam      (burst_qam_q),
     .rde_stop       (rde_stop_q),
-    .in_payload     (reseed_cycle >= CYC_W'(T_PAYLOAD))
+    .in_payload     (u_dd16_bound.reseed_cycle >= CYC_W'(T_PAYLOAD))
 );

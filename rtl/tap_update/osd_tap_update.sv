@@ -19,6 +19,7 @@ module osd_tap_update #(
 );
 
   import osd_pkg::*;
+  import osd_tap_arith_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes
@@ -38,30 +39,7 @@ module osd_tap_update #(
   localparam logic [1:0] JOB_HANDOVER = 2'd2;
   localparam logic [1:0] JOB_RESEED = 2'd3;
 
-  typedef logic signed [JONES_W-1:0] jones_t;
   typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [DELTA_W-1:0] delta_t;
-  typedef jones_t [1:0][1:0][1:0] matrix_t;  // [row][column][re, im]
-
-  function automatic jones_t neg_sat(jones_t value);
-    return (value == jones_t'(-(1 << (JONES_W - 1)))) ? jones_t'((1 << (JONES_W - 1)) - 1) : -value;
-  endfunction
-
-  // [[a, b], [-conj(b), conj(a)]]
-  function automatic matrix_t seed_matrix(jones_t a_re, jones_t a_im, jones_t b_re, jones_t b_im);
-    matrix_t m;
-    m[0][0][0] = a_re;
-    m[0][0][1] = a_im;
-    m[0][1][0] = b_re;
-    m[0][1][1] = b_im;
-    m[1][0][0] = neg_sat(b_re);
-    m[1][0][1] = b_im;
-    m[1][1][0] = a_re;
-    m[1][1][1] = neg_sat(a_im);
-    return m;
-  endfunction
-
-  localparam jones_t ONE = jones_t'(1 << JONES_FRAC);
 
   // ---------------------------------------------------------------------------
   // State
@@ -71,7 +49,6 @@ module osd_tap_update #(
   logic                                  dd_mode_q;
   logic                                  burst_qam_q;
   logic                                  rde_stop_q;
-  logic    [  CYC_W-1:0]                 eq_last_q;
   logic    [    CYC_W:0]                 dd16_base_q;
   logic    [EPOCH_W-1:0]                 epoch_q;
   logic    [ HOLD_W-1:0]                 hold_q;
@@ -83,87 +60,22 @@ module osd_tap_update #(
   // Handover and payload estimates
   // ---------------------------------------------------------------------------
   logic                                  hov_valid_q;
-  logic    [EPOCH_W-1:0]                 hov_epoch_q;
-  logic                                  hov_fmt_q;
   logic                                  fmt_next_q;
   matrix_t                               hov_seed_q;
-  matrix_t                               seed0_q;
-  logic                                  rs_valid_q;
-  logic    [EPOCH_W-1:0]                 rs_epoch_q;
-  matrix_t                               rs_seed_q;
-  logic                                  burst_known_q;
-  logic    [EPOCH_W-1:0]                 burst_epoch_q;
-  logic                                  est_valid_q;
-  matrix_t                               est_seed_q;
-  logic                                  next_valid_q;
-  logic    [EPOCH_W-1:0]                 next_epoch_q;
-  matrix_t                               next_seed_q;
+  matrix_t                               src_now;
 
-  always_ff @(posedge clk) begin
-    if (hov.acq.confident) begin
-      hov_seed_q <= seed_matrix(hov.acq.a_re, hov.acq.a_im, hov.acq.b_re, hov.acq.b_im);
-    end else begin
-      hov_seed_q <= seed_matrix(ONE, '0, '0, '0);
-    end
-    hov_epoch_q <= hov.sb.epoch;
-    hov_fmt_q   <= hov.sb.fmt;
-    rs_seed_q   <= seed_matrix(reseed.a_re, reseed.a_im, reseed.b_re, reseed.b_im);
-    rs_epoch_q  <= reseed.epoch;
-    if (hov_valid_q) begin
-      seed0_q    <= hov_seed_q;
-      fmt_next_q <= hov_fmt_q;
-    end
-  end
+  osd_tap_estimate u_estimate (
+      .clk      (clk),
+      .rst      (rst),
+      .hov      (hov),
+      .reseed   (reseed),
+      .hov_valid(hov_valid_q),
+      .fmt_next (fmt_next_q),
+      .hov_seed (hov_seed_q),
+      .source   (src_now)
+  );
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hov_valid_q <= 1'b0;
-      rs_valid_q  <= 1'b0;
-    end else begin
-      hov_valid_q <= hov.valid;
-      rs_valid_q  <= reseed.valid && reseed.confident;
-    end
-  end
-
-  // An estimate that names a burst not yet in the equalizer waits in the
-  // next slot, because the live stream leads the equalizer by the delay line.
-  logic [EPOCH_W-1:0] cur_epoch;
-  logic               cur_known;
-
-  assign cur_epoch = hov_valid_q ? hov_epoch_q : burst_epoch_q;
-  assign cur_known = hov_valid_q || burst_known_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      burst_known_q <= 1'b0;
-      est_valid_q   <= 1'b0;
-      next_valid_q  <= 1'b0;
-    end else begin
-      if (hov_valid_q) begin
-        burst_known_q <= 1'b1;
-        burst_epoch_q <= hov_epoch_q;
-        if (next_valid_q && next_epoch_q == hov_epoch_q) begin
-          est_valid_q  <= 1'b1;
-          est_seed_q   <= next_seed_q;
-          next_valid_q <= 1'b0;
-        end else begin
-          est_valid_q <= 1'b0;
-        end
-      end
-      if (rs_valid_q) begin
-        if (cur_known && rs_epoch_q == cur_epoch) begin
-          est_valid_q <= 1'b1;
-          est_seed_q  <= rs_seed_q;
-        end else begin
-          next_valid_q <= 1'b1;
-          next_epoch_q <= rs_epoch_q;
-          next_seed_q  <= rs_seed_q;
-        end
-      end
-    end
-  end
-
-  // decision of u_trial below
+  // decision of u_half below
   logic                                          decided;
   logic signed [    1:0]                         decided_shift;
 
@@ -286,47 +198,26 @@ module osd_tap_update #(
   );
 
   // ---------------------------------------------------------------------------
-  // Half-symbol decision
+  // Half-symbol decision and the handover's buffer
   // ---------------------------------------------------------------------------
-  // Each half of the replay runs on its own trial load, so an output counts
-  // only with the epoch of the load for its shift.
-  logic                                             trial_load;
-  logic        [EPOCH_W-1:0]                        trial_epoch_q;
-  logic                                             trial_current;
-  logic signed [        1:0][P-1:0][1:0][SYM_W-1:0] trial_y;
+  logic trial_load;
+  logic hov_select;
+  logic half_minus;
 
-  always_ff @(posedge clk) begin
-    if (trial_load) begin
-      trial_epoch_q <= epoch_q + EPOCH_W'(1);
-    end
-  end
-
-  assign trial_current = eq.sb.shift == '0 ? eq.sb.epoch == trial_epoch_q
-                                           : eq.sb.epoch == trial_epoch_q + EPOCH_W'(1);
-
-  always_comb begin
-    for (int l = 0; l < P; l++) begin
-      trial_y[0][l][0] = eq.x_re[l];
-      trial_y[0][l][1] = eq.x_im[l];
-      trial_y[1][l][0] = eq.y_re[l];
-      trial_y[1][l][1] = eq.y_im[l];
-    end
-  end
-
-  osd_tap_trial #(
+  osd_tap_half #(
       .P(P)
-  ) u_trial (
-      .clk        (clk),
-      .rst        (rst),
-      .clear      (trial_load),
-      .eq_valid   (eq.valid),
-      .eq_trial   (eq.sb.trial),
-      .eq_current (trial_current),
-      .eq_snapshot(eq.sb.cycle[0]),
-      .eq_shift   (eq.sb.shift),
-      .eq_y       (trial_y),
-      .decided    (decided),
-      .shift      (decided_shift)
+  ) u_half (
+      .clk          (clk),
+      .rst          (rst),
+      .eq           (eq),
+      .hov_valid    (hov.valid),
+      .trial_start  (trial.start),
+      .trial_load   (trial_load),
+      .epoch        (epoch_q),
+      .decided      (decided),
+      .decided_shift(decided_shift),
+      .hov_select   (hov_select),
+      .half_minus   (half_minus)
   );
 
   // ---------------------------------------------------------------------------
@@ -347,7 +238,6 @@ module osd_tap_update #(
   logic signed [  NFILT-1:0][      2:0]                  offset_healthy_q;
   logic                                                  dc_valid_q;
   logic                                                  chk_current;
-  matrix_t                                               src_now;
 
   always_comb begin
     for (int f = 0; f < NFILT; f++) begin
@@ -358,8 +248,6 @@ module osd_tap_update #(
       end
     end
   end
-
-  assign src_now = est_valid_q ? est_seed_q : seed0_q;
 
   osd_tap_health u_health (
       .clk         (clk),
@@ -409,51 +297,6 @@ module osd_tap_update #(
     if (hov_valid_q) begin
       burst_state_q <= hov_state_q;
       burst_tau_q   <= hov_tau_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Half of the handover
-  // ---------------------------------------------------------------------------
-  // The buffer is chosen HOV_SEED_LAT - 1 cycles after hov.valid, SEL_LEAD
-  // cycles before window cycle 0 reaches the equalizer's window stage. A
-  // decision is taken by the rule of the equalizer, pending for TRIAL_HOLD
-  // cycles, so the buffer and the applied shift always agree.
-  localparam int SEL_CYCLE = HOV_SEED_LAT - 1;
-  localparam int SEL_LEAD = LAT_TIMING + 2 - SEL_CYCLE;
-  localparam int DEC_AGE_MAX = TRIAL_HOLD - 2 - SEL_LEAD;
-  localparam int AGE_W = $clog2(TRIAL_HOLD + 1);
-
-  logic [SEL_CYCLE-1:0] hov_pipe_q;
-  logic                 hov_select;
-  logic                 dec_valid_q;
-  logic                 dec_minus_q;
-  logic [    AGE_W-1:0] dec_age_q;
-  logic                 half_minus;
-
-  assign hov_select = hov_pipe_q[SEL_CYCLE-1];
-  assign half_minus = decided ? decided_shift != '0
-                    : dec_valid_q && dec_minus_q && dec_age_q <= AGE_W'(DEC_AGE_MAX);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hov_pipe_q  <= '0;
-      dec_valid_q <= 1'b0;
-      dec_minus_q <= 1'b0;
-      dec_age_q   <= '0;
-    end else begin
-      hov_pipe_q <= {hov_pipe_q[SEL_CYCLE-2:0], hov.valid};
-      if (dec_age_q != '1) begin
-        dec_age_q <= dec_age_q + AGE_W'(1);
-      end
-      if (decided) begin
-        dec_valid_q <= 1'b1;
-        dec_minus_q <= decided_shift != '0;
-        dec_age_q   <= '0;
-      end
-      if (trial.start || hov_select) begin
-        dec_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -538,14 +381,14 @@ module osd_tap_update #(
     if (trial.confident) begin
       trial_seed = seed_matrix(trial.a_re, trial.a_im, trial.b_re, trial.b_im);
     end else begin
-      trial_seed = seed_matrix(ONE, '0, '0, '0);
+      trial_seed = seed_matrix(JONES_ONE, '0, '0, '0);
     end
   end
 
   always_comb begin
     job_start  = 1'b1;
     job_kind   = JOB_TRIAL;
-    job_jones  = seed_matrix(ONE, '0, '0, '0);
+    job_jones  = seed_matrix(JONES_ONE, '0, '0, '0);
     job_state  = {trial.pmd_p3, trial.pmd_p2, trial.pmd_p1};
     job_tau    = trial.pmd_tau;
     job_filter = !trial.pmd_weak;
@@ -700,47 +543,27 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // Tap accumulators, seed load or gradient step
   // ---------------------------------------------------------------------------
-  localparam logic signed [ACC_W+1:0] ACC_MAX = (ACC_W + 2)'((1 << (ACC_W - 1)) - 1);
-  localparam logic signed [ACC_W+1:0] ACC_MIN = -(ACC_W + 2)'(1 << (ACC_W - 1));
-
-  logic                               grad_write;
-  acc_t   [NFILT-1:0][NTAPS-1:0][1:0] acc_step;
-  delta_t [NFILT-1:0][NTAPS-1:0][1:0] delta_s;
+  logic grad_write;
 
   assign grad_write = delta_valid && delta_epoch == epoch_q && !seed_load;
-  assign delta_s    = delta;
 
-  always_comb begin
-    for (int f = 0; f < NFILT; f++) begin
-      for (int k = 0; k < NTAPS; k++) begin
-        for (int c = 0; c < 2; c++) begin
-          logic signed [ACC_W+1:0] sum;
-          sum = (ACC_W + 2)'(acc_q[f][k][c]) + (ACC_W + 2)'(delta_s[f][k][c]);
-          if (delta_over[f][k][c]) begin
-            acc_step[f][k][c] = ACC_MAX[ACC_W-1:0];
-          end else if (delta_under[f][k][c]) begin
-            acc_step[f][k][c] = ACC_MIN[ACC_W-1:0];
-          end else if (sum > ACC_MAX) begin
-            acc_step[f][k][c] = ACC_MAX[ACC_W-1:0];
-          end else if (sum < ACC_MIN) begin
-            acc_step[f][k][c] = ACC_MIN[ACC_W-1:0];
-          end else begin
-            acc_step[f][k][c] = sum[ACC_W-1:0];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reseed_load && turn_used_q) begin
-      acc_q <= buf_turn;
-    end else if (seed_load) begin
-      acc_q <= load_minus ? buf_minus : buf_plus;
-    end else if (grad_write) begin
-      acc_q <= acc_step;
-    end
-  end
+  osd_tap_acc #(
+      .ACC_W  (ACC_W),
+      .DELTA_W(DELTA_W)
+  ) u_acc (
+      .clk        (clk),
+      .turn_load  (reseed_load && turn_used_q),
+      .seed_load  (seed_load),
+      .load_minus (load_minus),
+      .grad_write (grad_write),
+      .buf_turn   (buf_turn),
+      .buf_plus   (buf_plus),
+      .buf_minus  (buf_minus),
+      .delta      (delta),
+      .delta_over (delta_over),
+      .delta_under(delta_under),
+      .acc        (acc_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Epoch, burst and mode state
@@ -821,35 +644,19 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // Decision-directed start after a re-seed
   // ---------------------------------------------------------------------------
-  // The bound includes the equalizer cycle seen while taps.load shows the
-  // re-seed, so it is registered one cycle after that load. No error of the
-  // new epoch reaches the port in that cycle, so the old bound is never used.
-  logic             eq_burst;
-  logic [CYC_W-1:0] reseed_cycle;
+  logic eq_burst;
 
-  assign eq_burst     = in_burst_q && eq.valid && eq.sb.active && !eq.sb.trial;
-  assign reseed_cycle = eq_burst ? eq.sb.cycle : eq_last_q;
+  assign eq_burst = in_burst_q && eq.valid && eq.sb.active && !eq.sb.trial;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      eq_last_q   <= '0;
-      dd16_base_q <= (CYC_W + 1)'(T_PAYLOAD);
-    end else begin
-      if (eq_burst) begin
-        eq_last_q <= eq.sb.cycle;
-      end
-
-      if (reseed_pulse_q) begin
-        dd16_base_q <= (reseed_cycle < CYC_W'(T_PAYLOAD)) ? (CYC_W + 1)'(T_PAYLOAD)
-                                                           : (CYC_W + 1)'(reseed_cycle);
-      end
-
-      if (handover_load) begin
-        eq_last_q   <= '0;
-        dd16_base_q <= (CYC_W + 1)'(T_PAYLOAD);
-      end
-    end
-  end
+  osd_tap_dd16_bound u_dd16_bound (
+      .clk          (clk),
+      .rst          (rst),
+      .eq_burst     (eq_burst),
+      .eq_cycle     (eq.sb.cycle),
+      .reseed_pulse (reseed_pulse_q),
+      .handover_load(handover_load),
+      .base         (dd16_base_q)
+  );
 
   always_ff @(posedge clk) begin
     if (chk_current && chk_healthy && !match_busy) begin
@@ -861,40 +668,15 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // Step scale from the burst's PDL estimate
   // ---------------------------------------------------------------------------
-  // The index is the estimate rounded to 1/8 dB and held to 0 to 4 dB. A CMA
-  // loop through the payload runs at three quarters of the scale.
-  logic signed [16:0] pdl_round;
-  logic        [ 5:0] pdl_index;
-  logic        [ 8:0] pdl_scale;
-  logic        [ 8:0] scale_next_q;
-  logic        [ 8:0] scale_cma_next_q;
-  logic signed [15:0] hov_pdl_q;
-
-  assign pdl_round = (17'(hov_pdl_q) + 17'sd16) >>> 5;
-  assign pdl_index = (pdl_round < 0) ? 6'd0 : (pdl_round > 17'sd32) ? 6'd32 : pdl_round[5:0];
-
-  osd_tap_scale_table u_scale_table (
-      .index(pdl_index),
-      .scale(pdl_scale)
+  osd_tap_step_scale u_step_scale (
+      .clk          (clk),
+      .rst          (rst),
+      .pdl          (hov.acq.pdl),
+      .hov_valid    (hov_valid_q),
+      .handover_load(handover_load),
+      .scale        (scale_q),
+      .scale_cma    (scale_cma_q)
   );
-
-  always_ff @(posedge clk) begin
-    hov_pdl_q <= hov.acq.pdl;
-    if (hov_valid_q) begin
-      scale_next_q     <= pdl_scale;
-      scale_cma_next_q <= pdl_scale - (pdl_scale >> 2);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      scale_q     <= 9'd256;
-      scale_cma_q <= 9'd192;
-    end else if (handover_load) begin
-      scale_q     <= scale_next_q;
-      scale_cma_q <= scale_cma_next_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Outputs

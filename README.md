@@ -293,9 +293,6 @@ found by a probe or by reasoning, with its reason.
   build's DP-16QAM acquisition is lower.
 - The blind phase search is large: 183,000 cells and 27,400 um2 per
   polarization at P = 8, most of it in the 16 x P squared distances.
-- osd_tap_update.sv holds about 690 lines of logic, above the 600-line
-  split guideline, since the PMD seed's buffers, loads and half selection
-  were added to it. osd_carrier.sv was split and holds 575.
 - The seed is centred on the local oscillator, so at a frequency offset it
   leaves the PMD rotation 2 pi df tau and the dispersion group delay at the
   offset (design-review DR-17). At half a symbol of DGD with an even split
