@@ -947,8 +947,9 @@ A re-seed keeps the burst's half-symbol shift, its skew and its Omega. The
 shift is applied at the equalizer input and is not changed by a seed load.
 The new taps are the kept tap set (7.7.5), turned from the polarization
 that its DC response describes to the matched source matrix, so every path
-keeps the delay and the shape that it had when it was last healthy. A re-seed without a kept set
-falls back to a centred seed, described after the turn.
+keeps the delay and the shape that it had when it was last healthy. A
+re-seed without a kept set falls back to a centred seed, described after the
+turn.
 
 The source matrix is the newest confident payload estimate of the burst,
 built as M = [[a, b], [-conj(b), conj(a)]] from ``reseed``, or the handover
@@ -1002,9 +1003,10 @@ power of two, and the reciprocal of abs(det H)^2 is taken from a 64-entry
 table with one Newton step (relative error about 2^-14). B is saturated to
 +/-8, which the rho >= 0.5 of a healthy response never reaches for an
 equalizer near unit gain. The turn starts with the seed engine's job for the
-re-seed. It has 32 multipliers of its own for G and the taps and 34 for B. G is formed in the first three
-cycles, and tap k is multiplied in cycle s + 4 + k and written in s + 6 + k,
-so the load cycle is that of the seed engine. The engine's centred seed is
+re-seed. It has 32 multipliers of its own for G and the taps and 34 for B.
+G is formed in the first three cycles, and tap k is multiplied in cycle
+s + 4 + k and written in s + 6 + k, so the load cycle is that of the seed
+engine. The engine's centred seed is
 built as well but is loaded only without a kept set.
 
 Centred seed
@@ -1130,14 +1132,15 @@ below the true PDL raises the loop gains by the ratio of the two values of
 The turn of a re-seed is flat over frequency. A change of the principal
 state between the kept taps and the fault is therefore not followed, and
 the loops must remove it after the load. Mixing that the kept taps had
-taken on is undone only where it is flat over frequency. A re-seed without a kept set (a
-fault before the first healthy candidate of the burst, about 20 cycles
-after the handover load) uses the centred seed, which keeps Omega as
-estimated at the handover and any further delay of each path only to the
-nearest tap, so second-order PMD and a turned principal state are lost.
+taken on is undone only where it is flat over frequency. A re-seed without
+a kept set (a fault before the first healthy candidate of the burst, about
+20 cycles after the handover load) uses the centred seed, which keeps Omega
+as estimated at the handover and any further delay of each path only to
+the nearest tap, so second-order PMD and a turned principal state are lost.
 On the skewed half such a re-seed after the principal states have turned
-loses lock, as centring each path to the nearest tap does not keep the skew
-of the turned channel.
+loses lock, because centring each path to the nearest tap does not keep the
+skew of the turned channel. This was measured when every re-seed was
+centred (top-level test half_reseed at P = 8, seed 1).
 
 A handover that has to build its own seed (no ``trial.seed_valid``, when
 the Stokes result comes after t0 + 150) loads at ``hov.valid`` + 17.
