@@ -26,6 +26,8 @@ typedef double complex osd_cplx;
 #define OSD_WAVE_PAD       256      // samples of tail kept either side of a burst
 #define OSD_LAMBDA_M       1550.0e-9
 #define OSD_LIGHT_M_S      299792458.0
+#define OSD_ROT_PI         25736    // pi, Q2.13
+#define OSD_ROT_SIXTH      10923    // 1/6, U0.16
 
 enum { OSD_MODE_NORMAL = 0, OSD_MODE_LINE = 1, OSD_MODE_POINT = 2 };
 
@@ -262,7 +264,7 @@ typedef struct {
   // first-order PMD in the seed
   int    pmd_mode;        // OSD_PMD_OFF, _EXACT or _TRUTH
   int    trial_score;     // 0 summed output power on the PMD filter, 1 each output on the full seed
-  int    offset_fix;      // OSD_FIX_NONE, _ESTIMATE or _CONTEXT
+  int    offset_fix;      // OSD_FIX_NONE, _ESTIMATE, _CONTEXT or _SEED
   int    pmd_table;       // filters from the tap update's table and seed engine, else exact
   int    estimates_only;  // stops after the seed, for estimator studies
 } osd_rx_cfg_t;
@@ -323,13 +325,18 @@ typedef struct {
   double  pmd_dgd_err;      // against the truth, symbols
   double  pmd_angle_deg;    // principal state in the seed against the truth
   double  pmd_est_angle_deg; // the same on the half of the clock phase
+
+  // stored offset of the ONU context in the seed
+  int     offset_valid;
+  int     offset_code;      // LSB 2^-22 turns per symbol
+  int     clk_step_code;    // group delay added to the clock phase, LSB 2^-16 turns
 } osd_rx_result_t;
 
 enum { OSD_PMD_OFF = 0, OSD_PMD_EXACT = 1, OSD_PMD_TRUTH = 2, OSD_PMD_FIXED = 3 };
 #define OSD_PMD_ENTRIES 8
 
 // correction of the PMD rotation and the dispersion group delay at the offset
-enum { OSD_FIX_NONE = 0, OSD_FIX_ESTIMATE = 1, OSD_FIX_CONTEXT = 2 };
+enum { OSD_FIX_NONE = 0, OSD_FIX_ESTIMATE = 1, OSD_FIX_CONTEXT = 2, OSD_FIX_SEED = 3 };
 
 void   osd_freq_default(osd_freq_search_t *s);
 double osd_freq_search(const osd_freq_search_t *s, const osd_cplx *sums);
@@ -358,6 +365,11 @@ void osd_pmd_line_entries(const osd_cplx *x, const osd_cplx *y, int64_t start, i
 void osd_pmd_estimate_fixed(const osd_rx_result_t *res, int *tau_code, int p_code[3]);
 void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const int precomp[OSD_NTAPS][2],
                          int taps[2][4][OSD_NTAPS][2]);
+void osd_pmd_seed_engine_rot(const int m[4][2], const int pv[3], int entry, int rot_cos, int rot_sin,
+                             const int precomp[OSD_NTAPS][2], int taps[2][4][OSD_NTAPS][2]);
+void osd_pmd_rotation(int offset_code, int entry, int *rot_cos, int *rot_sin);
+int  osd_gd_coef(int p, double cd_ps_nm);
+int  osd_clk_step(int offset_code, int gd_coef);
 void osd_pmd_judge(const osd_burst_t *truth, osd_rx_result_t *res);
 double osd_pmd_offset_fix(const osd_rx_result_t *res, int shift, double f_turns, int p, double cd_ps_nm,
                           osd_cplx h[4][OSD_NTAPS]);

@@ -70,33 +70,73 @@ void osd_pmd_table_entry(int i, int a[3], int d[3]) {
 }
 
 // -----------------------------------------------------------------------------
+// Rotation at the stored offset, bit exact
+// -----------------------------------------------------------------------------
+// theta = pi f DGD stays below 0.2 rad, so cos and sin are taken from their
+// series to theta^3 (cos to theta^2), in the steps of the tap update.
+void osd_pmd_rotation(int offset_code, int entry, int *rot_cos, int *rot_sin) {
+  int64_t turns = floor_shift(floor_shift(offset_code, 4) * entry, 7);
+  int64_t theta = floor_shift(turns * OSD_ROT_PI, 15);
+  int64_t square = floor_shift(theta * theta, 17);
+  int64_t sixth = floor_shift(square * OSD_ROT_SIXTH, 16);
+  int64_t cube = floor_shift(theta * sixth, 17);
+  *rot_cos = (int)(16384 - floor_shift(square, 4));
+  *rot_sin = (int)floor_shift(theta - cube, 3);
+}
+
+// Group delay of the pre-compensation per unit offset, lambda^2 D L Rs^2 / c
+// in symbols per turn per symbol, Q3.12 as in DISP_CFG
+int osd_gd_coef(int p, double cd_ps_nm) {
+  double rs = osd_symbol_rate(p);
+  double coef = OSD_LAMBDA_M * OSD_LAMBDA_M * (cd_ps_nm * 1e-3) * rs * rs / OSD_LIGHT_M_S;
+  return (int)saturate(lround(coef * 4096.0), 16);
+}
+
+// clock phase step in 2^-16 turns, modulo one turn
+int osd_clk_step(int offset_code, int gd_coef) {
+  return (int)(floor_shift(floor_shift(offset_code, 4) * gd_coef, 14) & 0xFFFF);
+}
+
+// -----------------------------------------------------------------------------
 // Seed engine of the tap update, bit exact
 // -----------------------------------------------------------------------------
 // m and pv in Jones codes (1.0 = 16384) as re, im pairs, precomp in tap codes,
-// taps[s] for the plus (s = 0) and minus (s = 1) buffers in tap codes
-void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const int precomp[OSD_NTAPS][2],
-                         int taps[2][4][OSD_NTAPS][2]) {
+// taps[s] for the plus (s = 0) and minus (s = 1) buffers in tap codes. The
+// filter pair is turned by the rotation (c, s): a' = c a - j s d and
+// d' = c d - j s a, which right-multiplies the plus taps by
+// exp(-j theta p . sigma) and the minus taps by exp(+j theta p . sigma).
+void osd_pmd_seed_engine_rot(const int m[4][2], const int pv[3], int entry, int rot_cos, int rot_sin,
+                             const int precomp[OSD_NTAPS][2], int taps[2][4][OSD_NTAPS][2]) {
   int ta[3], td[3];
   osd_pmd_table_entry(entry, ta, td);
-  int64_t fa[5], fd[5];
+  int64_t fa[2][5], fd[2][5];
   for (int j = -2; j <= 2; j++) {
-    fa[j + 2] = ta[abs(j)];
-    fd[j + 2] = j < 0 ? -td[-j] : td[j];
+    for (int r = 0; r < 2; r++) {
+      int64_t scale = r ? rot_sin : rot_cos;
+      int64_t da = floor_shift(scale * td[abs(j)], 14);
+      fa[r][j + 2] = floor_shift(scale * ta[abs(j)], 14);
+      fd[r][j + 2] = j < 0 ? -da : da;
+    }
   }
 
-  // filtered pre-compensation
+  // filtered pre-compensation, then the rotation
   int64_t big_a[OSD_NTAPS][2], big_d[OSD_NTAPS][2];
-  for (int k = 0; k < OSD_NTAPS; k++)
-    for (int part = 0; part < 2; part++) {
-      int64_t sa = 0, sd = 0;
+  for (int k = 0; k < OSD_NTAPS; k++) {
+    int64_t ac[2] = {0, 0}, dc[2] = {0, 0}, as[2] = {0, 0}, ds[2] = {0, 0};
+    for (int part = 0; part < 2; part++)
       for (int j = -2; j <= 2; j++) {
         if (k - j < 0 || k - j >= OSD_NTAPS) continue;
-        sa += fa[j + 2] * precomp[k - j][part];
-        sd += fd[j + 2] * precomp[k - j][part];
+        int64_t v = precomp[k - j][part];
+        ac[part] += fa[0][j + 2] * v;
+        dc[part] += fd[0][j + 2] * v;
+        as[part] += fa[1][j + 2] * v;
+        ds[part] += fd[1][j + 2] * v;
       }
-      big_a[k][part] = saturate(floor_shift(sa, 14), 16);
-      big_d[k][part] = saturate(floor_shift(sd, 14), 16);
-    }
+    big_a[k][0] = saturate(floor_shift(ac[0] + ds[1], 14), 16);
+    big_a[k][1] = saturate(floor_shift(ac[1] - ds[0], 14), 16);
+    big_d[k][0] = saturate(floor_shift(dc[0] + as[1], 14), 16);
+    big_d[k][1] = saturate(floor_shift(dc[1] - as[0], 14), 16);
+  }
 
   // K = M (p . sigma)
   const int64_t ps[4][2] = {{pv[0], 0}, {pv[1], -pv[2]}, {pv[1], pv[2]}, {-pv[0], 0}};
@@ -126,6 +166,11 @@ void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const in
         taps[s][f][k][1] = (int)floor_shift(saturate(floor_shift(am_im + sign * dk_im, 6), 24), 8);
       }
     }
+}
+
+void osd_pmd_seed_engine(const int m[4][2], const int pv[3], int entry, const int precomp[OSD_NTAPS][2],
+                         int taps[2][4][OSD_NTAPS][2]) {
+  osd_pmd_seed_engine_rot(m, pv, entry, 16384, 0, precomp, taps);
 }
 
 // -----------------------------------------------------------------------------
@@ -347,7 +392,9 @@ static void seed_from_table(const osd_rx_cfg_t *cfg, const osd_cplx m[4], osd_rx
   if (entry > 128) entry = 128;
   if (cfg->pmd_mode == OSD_PMD_OFF) entry = 0;
   res->pmd_dgd = entry / 256.0;
-  osd_pmd_seed_engine(mc, pv, (int)entry, pc, codes);
+  int rot_cos = 16384, rot_sin = 0;
+  if (res->offset_valid) osd_pmd_rotation(res->offset_code, (int)entry, &rot_cos, &rot_sin);
+  osd_pmd_seed_engine_rot(mc, pv, (int)entry, rot_cos, rot_sin, pc, codes);
   for (int s = 0; s < 2; s++)
     for (int f = 0; f < 4; f++)
       for (int k = 0; k < OSD_NTAPS; k++) taps[s][f][k] = (codes[s][f][k][0] + I * codes[s][f][k][1]) / 8192.0;
@@ -390,6 +437,14 @@ void osd_pmd_seed(const osd_rx_cfg_t *cfg, const osd_burst_t *truth, const osd_c
     return;
   }
   if (cfg->pmd_mode != OSD_PMD_OFF && dgd > 0.0) osd_pmd_filters_exact(cfg->p, cfg->cd_ps_nm, dgd, a, d);
+  if (res->offset_valid && cfg->pmd_mode != OSD_PMD_OFF) {
+    double theta = M_PI * res->offset_code / 4194304.0 * dgd;
+    for (int k = 0; k < OSD_NTAPS; k++) {
+      osd_cplx ak = a[k], dk = d[k];
+      a[k] = cos(theta) * ak - I * sin(theta) * dk;
+      d[k] = cos(theta) * dk - I * sin(theta) * ak;
+    }
+  }
   for (int s = 0; s < 2; s++) {
     osd_pmd_taps(m, a, d, pv, s ? -1 : 1, seed[s]);
     osd_pmd_taps(cfg->trial_score ? m : identity, a, d, pv, s ? -1 : 1, trial[s]);

@@ -421,9 +421,22 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   // ---------------------------------------------------------------------------
   // Farrow output, gained, samples -8 .. nwin * ns + 8 of the window
   // ---------------------------------------------------------------------------
+  // Stored offset of the ONU context, stood in for by the true offset in the
+  // context's format. The group delay moves a measured clock phase only, after
+  // the PMD estimate has been taken on the raw phase.
+  double tau_interp = tau;
+  res->offset_valid = cfg->offset_fix == OSD_FIX_SEED && truth;
+  if (res->offset_valid) {
+    double code = round(osd_burst_true(truth, OSD_TRUE_FREQ) * 4194304.0);
+    res->offset_code = (int)fmax(-524288.0, fmin(524287.0, code));
+    res->clk_step_code = res->clk_weak ? 0 : osd_clk_step(res->offset_code, osd_gd_coef(p, cfg->cd_ps_nm));
+    int phase = (int)(lround(tau * 65536.0) & 0xFFFF);
+    if (res->clk_step_code) tau_interp = ((phase + res->clk_step_code) & 0xFFFF) / 65536.0;
+  }
+
   const int zoff = 8;
   const int zlen = nwin * ns + 16;
-  double farrow_base = (double)(win0 - first) - zoff + 2.0 * tau;
+  double farrow_base = (double)(win0 - first) - zoff + 2.0 * tau_interp;
   for (int pol = 0; pol < 2; pol++) z[pol] = (osd_cplx *)malloc(sizeof(osd_cplx) * (size_t)zlen);
   farrow(cfg, in, len, farrow_base, gain, 0, zlen, z);
 
@@ -442,7 +455,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   int shift = 0;
   if (cfg->trial_enable && !(cfg->oracle_half && truth)) {
     double score[2];
-    shift = osd_pmd_trial(p, in, (t0 + 4) * ns - first, gain, tau, cfg->trial_score, trial_taps, score);
+    shift = osd_pmd_trial(p, in, (t0 + 4) * ns - first, gain, tau_interp, cfg->trial_score, trial_taps, score);
     res->trial_d0 = score[0];
     res->trial_dh = score[1];
     res->trial_done = 1;
@@ -528,7 +541,8 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
       for (int k = 0; k < OSD_NTAPS; k++) h[f][k] += pending[c][f][k];
 
     // PMD rotation and group delay at the frequency offset, once it is known
-    if (cfg->offset_fix && c == (cfg->offset_fix == OSD_FIX_CONTEXT ? 0 : nco_valid)) {
+    if ((cfg->offset_fix == OSD_FIX_ESTIMATE || cfg->offset_fix == OSD_FIX_CONTEXT) &&
+        c == (cfg->offset_fix == OSD_FIX_CONTEXT ? 0 : nco_valid)) {
       double f_turns = cfg->offset_fix == OSD_FIX_CONTEXT && truth ? osd_burst_true(truth, OSD_TRUE_FREQ) : res->freq_est;
       farrow_base += osd_pmd_offset_fix(res, shift, f_turns, p, cfg->cd_ps_nm, h);
       int from = 2 * c * p + zoff - 8;
@@ -857,7 +871,7 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
     res->tau_err = wrap_half(tau + shift / 2.0 - osd_burst_true(truth, OSD_TRUE_TAU));
     osd_pmd_judge(truth, res);
     double pos0 = (double)(truth->start_sample - win0) + truth->frac;
-    double first_true = (pos0 - 2.0 * tau - shift) / 2.0;
+    double first_true = (pos0 - 2.0 * tau_interp - shift) / 2.0;
     double reach = 0.6 + truth->dgd_sym / 2.0;
     res->sync_correct = res->sync_ok && fabs(l0[0] - first_true) <= reach && fabs(l0[1] - first_true) <= reach;
     for (int pol = 0; pol < 2; pol++) {
