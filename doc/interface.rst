@@ -843,10 +843,11 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
    * - 0x004
      - CTRL
      - RW
-     - 000003DF
+     - 000007DF
      - 0 rx_enable, 1 dc_enable, 2 iq_enable, 3 clk_track_enable,
        4 freq_track_enable, 5 freq_prior_enable, 6 dd_enable,
-       7 reseed_enable, 8 payload_stokes_enable, 9 trial_enable
+       7 reseed_enable, 8 payload_stokes_enable, 9 trial_enable,
+       10 offset_seed_enable
    * - 0x008
      - STATUS
      - RO
@@ -935,6 +936,12 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
      - RW
      - 000F0899
      - 3:0 rde_shift, 7:4 dd16_shift, 15:8 rde_cycles, 19:16 bps_half
+   * - 0x06C
+     - DISP_CFG
+     - RW
+     - 0
+     - 15:0 gd_coef, group delay of the pre-compensation per unit
+       frequency offset, signed Q3.12 symbols per turn per symbol
    * - 0x080
      - CNT_GRANT
      - RO
@@ -1083,6 +1090,27 @@ programs it with the transmit pulse's matched filter convolved with the
 compensation of the link's nominal dispersion, scaled for unit symbol power
 at the equalizer output when the gained input has the AGC target power.
 The reset value is the identity.
+
+``gd_coef`` of DISP_CFG is the group delay that the dispersion held in
+PRECOMP gives a signal at a frequency offset, lambda^2 D L Rs^2 / c in
+symbols per turn per symbol, and is programmed together with PRECOMP. The
+following table gives the values for 340 ps/nm at 1550 nm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Symbol rate
+     - ``gd_coef``
+   * - P = 64
+     - 25.6 GBd
+     - 1C92 (1.7856)
+   * - P = 8
+     - 3.2 GBd
+     - 0072 (0.0279)
+
+The reset value 0 leaves the clock phase without a group-delay step, which
+matches the PRECOMP reset value.
 
 10.4 Monitor registers
 ----------------------
@@ -1233,15 +1261,31 @@ on one entry, the outcome is therefore as follows:
 A write-back or APB write to ONU n is also forwarded to every armed grant
 and live acquisition context of ONU n that has not yet consumed the field.
 The gain is consumed when the burst gain is measured (t0 + 16), the clock
-phase when the clock line is judged (t0 + 40), and the frequency at
-handover. A field that was consumed is left alone, so a burst uses either
-the value it was armed with or a newer one, never a mix within one field.
+phase when the clock line is judged (t0 + 40), and the frequency twice, for
+the seed when the clock line is judged and for the NCO at handover. A field
+that was consumed is left alone, so each use takes either the value the
+burst was armed with or a newer one, never a mix within one field.
 
 The gain, clock phase and frequency of the context are used as follows. The
 gain replaces the measured gain when the burst is truncated before its gain
 window ends. The clock phase replaces the measured one when the clock line is
 weak. The frequency is the NCO's starting point when ``freq_prior_enable`` is
 set and the entry is valid.
+
+The frequency also centres the seed on the burst's offset when
+``offset_seed_enable`` is set and the entry is valid (the Receiver
+Microarchitecture Specification, section 7.7.2). The seed is otherwise
+centred on the local oscillator, which leaves two errors at an offset f
+(turns per symbol). The PMD filter of the seed leaves the rotation
+exp(j pi f tau p . sigma), and the dispersion of PRECOMP moves the symbol
+centres by the group delay ``gd_coef`` f, which a clock phase measured on the
+raw signal does not hold. With the stored offset, the group delay is added
+to a measured clock phase (not to a clock phase taken from the context,
+which already holds it), and every seed and trial tap set is
+right-multiplied by exp(-j pi f tau p . sigma) with the signed Omega = tau p
+of its half. The first burst of an ONU after reset finds
+no valid entry and is received without the correction. The correction and
+``freq_prior_enable`` are independent.
 
 12. Performance
 ===============

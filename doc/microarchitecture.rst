@@ -136,7 +136,8 @@ cycle by which its result is ready. The names are the constants of
    * - Clock line accumulation
      - timing
      - t0 + 2 to t0 + 30
-     - phase at t0 + 40 (``T_CLK_DONE``)
+     - phase at t0 + 40 (``T_CLK_DONE``), stored with the group-delay step
+       in the next cycle
    * - First-order PMD estimate (``acq.pmd_valid``)
      - timing
      - t0 + 42 to t0 + 69 on the clock estimate's CORDIC (a cycle earlier at
@@ -150,6 +151,10 @@ cycle by which its result is ready. The names are the constants of
      - burst_seq
      - t0 + 4 and t0 + 5
      - t0 + 6
+   * - Rotation pair at the stored offset (``trial.prepare``)
+     - burst_seq, tap_update
+     - t0 + 128 (``T_TRIAL_PREPARE``) to t0 + 134
+     - t0 + 135
    * - Trial start (``trial.start``) and trial taps
      - burst_seq, tap_update
      - t0 + 136 (``T_TRIAL_START``) to t0 + 150
@@ -227,6 +232,10 @@ of the placed start. The steps are listed in the following table.
      - live cycles copied into the context's snapshot buffer
        (``T_SNAP_FIRST``, ``SNAP_CYCLES``)
      - burst_seq
+   * - t0 + 128
+     - ``trial.prepare`` with the stored offset, principal state and DGD
+       (``T_TRIAL_PREPARE``), rotation pair formed by t0 + 134
+     - burst_seq, tap_update
    * - t0 + 136
      - ``trial.start`` with the burst's principal state and DGD
        (``T_TRIAL_START``), trial job started, re-seeds of the previous
@@ -298,6 +307,16 @@ left the delay line by t0 + 135, and the burst is still found. The tap
 update builds the taps a[j] I + d[j] (p . sigma) and a[j] I - d[j] (p .
 sigma), convolved with the pre-compensation, into its two seed buffers
 (tap update, 7.7.2).
+
+Stored offset. At t0 + 128 the sequencer pulses ``trial.prepare`` with the
+ONU context's stored offset, valid when the entry is valid and
+``offset_seed_enable`` is set, and with the PMD fields. The tap update forms
+one rotation pair (cos theta, sin theta), theta = pi f tau, by t0 + 134 and
+turns the filter pair of every seed of the burst by it, so the trial and
+full seeds of both halves are centred on the burst's offset (tap update,
+7.7.2). The clock phase on ``trial.clk_phase`` and at the handover already
+holds the group delay of the pre-compensation at that offset, added by the
+sequencer when the clock line is judged (burst sequencer, 7.2.2).
 
 Interpolation and replay. At t0 + 137 and t0 + 138 the sequencer places the
 two snapshot cycles on the delay-line bus, with ``valid`` high, ``sb.trial``
@@ -392,13 +411,22 @@ table. The PMD fields have the formats of the handover (``osd_acq_t``).
      - burst_seq
      - while ``dly.sb.trial`` is set
      - gain and clock phase for the snapshot interpolation
+   * - ``prepare``
+     - burst_seq
+     - one-cycle pulse at t0 + 128
+     - rotation pair of the burst requested
+   * - ``offset``, ``offset_valid``
+     - burst_seq
+     - with ``prepare``
+     - stored offset of the ONU context for the seed, format of ``freq``
+       in ``osd_ctx_t``, valid only with ``offset_seed_enable``
    * - ``start``
      - burst_seq
      - one-cycle pulse at t0 + 136
      - trial of the burst starts
    * - ``pmd_tau``, ``pmd_p1``, ``pmd_p2``, ``pmd_p3``, ``pmd_weak``
      - burst_seq
-     - with ``start`` and with ``seed_valid``
+     - from ``prepare`` to ``seed_valid``
      - DGD, principal state and weak-line flag of the burst
    * - ``seed_valid``
      - burst_seq

@@ -89,6 +89,22 @@ loss was placed in a cycle up to t0 + 5 or no measurement came, and the
 frequency prior is marked valid when ``freq_prior_enable`` is set and the
 entry was valid.
 
+When the clock result of a context arrives, the context also takes the
+stored offset for the seed, the entry's frequency with its valid bit and
+``offset_seed_enable``. Each context multiplies the frequency it holds by
+``gd_coef`` in every cycle,
+
+``step = floor(floor(freq / 2^4) gd_coef / 2^14)`` modulo 2^16,
+
+the group delay in 2^-16 turns, and a measured clock phase is stored as
+that phase plus the step of the previous cycle when the offset is valid and
+the correction enabled. The offset taken is the frequency from which that
+step was formed, so the step and the offset always agree. A fallback phase
+from the context is stored without the step, because it was written back
+from the interpolator of an earlier burst and holds its group delay. The
+PMD estimate is still accepted only with the burst's own phase. The
+handover, the trial and the report carry the stored phase.
+
 7.2.3 ONU context table
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -121,8 +137,9 @@ to the first of the requests below.
 
 Every write is broadcast to the head grant, both contexts and the handover
 register. A record of the same ONU takes the fields that it has not consumed.
-The gain is consumed at t0 + 16, the clock phase when the clock result
-arrives or at t0 + 40, and the frequency at handover. An arming read whose
+The gain is consumed at t0 + 16, the clock phase and the offset for the
+seed when the clock result arrives or at t0 + 40, and the frequency prior at
+handover. An arming read whose
 result returns in the cycle of a write to the same ONU takes the written
 entry.
 
@@ -169,6 +186,13 @@ by t0 + 135 and no window cycle is on ``dly`` from t0 + 136 to t0 + 139. The
 burst's own window starts on ``dly`` at t0 + 158 or later. At legal spacing
 the check always passes.
 
+At t0 + 128 ``trial.prepare`` is pulsed for one cycle when the burst is
+found, with ``trial.offset`` and ``trial.offset_valid`` (the stored offset
+for the seed) and the PMD fields of the burst as the handover would give
+them. The PMD fields hold from then until ``trial.seed_valid``. The tap
+update forms the rotation pair of the burst from them before the trial
+starts.
+
 At t0 + 135 the record decides whether the trial runs. It runs when
 ``trial_enable`` is set, the window check passed, and the burst is still
 found by its sequence number in its context or in the handover register. The
@@ -207,6 +231,8 @@ The steps are listed with their cycles in the following table.
      - previous window checked against t0 - 25
    * - t0 + 4, t0 + 5
      - live cycles written to the snapshot buffer
+   * - t0 + 128
+     - ``trial.prepare`` with the offset and the PMD fields
    * - t0 + 135
      - trial decided, gain and clock phase taken, buffer word 0 read
    * - t0 + 136

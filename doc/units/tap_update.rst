@@ -59,7 +59,8 @@ Signals of an interface that are not listed are ignored.
      - CMA source, trial replay and end of burst
    * - ``trial`` (tap)
      - all
-     - trial start, full seed request, half-symbol decision out (7.7.2)
+     - rotation pair, trial start, full seed request, half-symbol decision
+       out (7.7.2)
    * - ``err`` (snk)
      - all
      - decision-directed errors ``d - y`` at the equalizer output
@@ -140,18 +141,72 @@ with 1.0 = 16384. The other taps follow from a[-j] = a[j], d[-j] = -d[j]
 and d[0] = 0. Entry 0 is a[0] = 16384 with every other value 0, which gives
 the seed without PMD.
 
+Rotation at the stored offset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The seed is centred on the local oscillator. At an offset f (turns per
+symbol) its PMD filter leaves the rotation exp(j pi f Omega . sigma), which
+is removed by right-multiplying every tap by
+
+``R = exp(-j theta (p . sigma)) = cos(theta) I - j sin(theta) (p . sigma)``,
+with theta = pi f tau.
+
+Because (p . sigma)^2 = I, the product keeps the form of the seed. The plus
+seed becomes a'[j] M + d'[j] M (p . sigma) and the minus seed, whose
+Omega and rotation are both negated, a'[j] M - d'[j] M (p . sigma), with
+
+``a' = cos(theta) a - j sin(theta) d``, ``d' = cos(theta) d - j sin(theta) a``.
+
+One pair (c, s) per burst therefore serves the trial and full seeds of both
+halves. It is computed from ``trial.offset`` and the table entry i of
+``trial.pmd_tau`` when ``trial.prepare`` is pulsed (t0 + 128), in the steps
+of the following table. All shifts floor, and theta stays below 0.2 rad, so
+the series to theta^3 holds the Jones format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after ``trial.prepare``
+     - Step
+   * - 1
+     - u = floor(floor(``offset`` / 2^4) i / 2^7), f tau in 2^-19 turns
+   * - 2
+     - theta = floor(u 25736 / 2^15) in Q0.17 (25736 is pi in Q2.13)
+   * - 3
+     - q = floor(theta^2 / 2^17)
+   * - 4
+     - c = 16384 - floor(q / 2^4) and v = floor(q 10923 / 2^16)
+       (10923 is 1/6 in U0.16)
+   * - 5
+     - w = floor(theta v / 2^17)
+   * - 6
+     - s = floor((theta - w) / 2^3)
+
+c and s are in the Jones format and are held until the next
+``trial.prepare``. Without ``trial.offset_valid``, or with ``pmd_weak``
+(entry 0), the pair is c = 16384 and s = 0, which leaves every seed as it
+was. The pair is copied for the burst when the handover buffer is chosen,
+so its re-seeds keep it after the next burst's ``trial.prepare``.
+
 Filtered pre-compensation
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The table filters are convolved with ``precomp`` (tap format) within the
-nine taps, with taps of ``precomp`` outside 0 to 8 taken as zero. For tap
-k = 0 to 8 and each part
+The table taps are scaled by the pair when the job starts,
 
-``A[k] = sat16(floor(sum over j of a[j] precomp[k - j] / 2^14))``,
+``ca[j] = floor(c a[j] / 2^14)``, ``cd[j] = floor(c d[j] / 2^14)``,
+``sa[j] = floor(s a[j] / 2^14)``, ``sd[j] = floor(s d[j] / 2^14)``,
 
-``D[k] = sat16(floor(sum over j of d[j] precomp[k - j] / 2^14))``,
+and are convolved with ``precomp`` (tap format) within the nine taps, with
+taps of ``precomp`` outside 0 to 8 taken as zero. With the sums over j of
+``ca[j] precomp[k - j]`` written CA[k], and likewise CD, SA and SD, tap
+k = 0 to 8 of the rotated filter pair is
 
-both in the tap format. Entry 0 gives A = ``precomp`` and D = 0.
+``A[k] = sat16(floor((CA[k] - j SD[k]) / 2^14))``,
+
+``D[k] = sat16(floor((CD[k] - j SA[k]) / 2^14))``,
+
+each part floored and saturated on its own, in the tap format. With c = 16384 and s = 0 this is the filter of the
+table alone, and entry 0 then gives A = ``precomp`` and D = 0.
 
 Seed engine
 ^^^^^^^^^^^
@@ -186,15 +241,16 @@ the cycles given.
    * - Cycle
      - Step
    * - s
-     - M, p . sigma and the table entry registered
+     - M and p . sigma registered, table entry scaled by c and s
    * - s + 1
      - products of M (p . sigma)
    * - s + 2, s + 3
      - K summed, floored and saturated
    * - s + 1 + k
-     - products of the table taps and ``precomp``
+     - products of the scaled table taps and ``precomp``
    * - s + 2 + k, s + 3 + k
-     - A[k] and D[k] summed, floored and saturated
+     - A[k] and D[k] summed in two stages of two adder levels, floored and
+       saturated
    * - s + 4 + k
      - products A[k] M and D[k] K, 32 in all
    * - s + 5 + k
@@ -204,9 +260,13 @@ the cycles given.
        buffers
 
 The last tap is written in cycle s + 14, and a load from the buffers can be
-presented on ``taps`` from s + 16. The engine holds 18 multipliers for the
-filtered pre-compensation and 32 for the tap products, all 16 x 16, and the
-2 x 2 product takes 24 of the 32 for one cycle. A job is in progress from
+presented on ``taps`` from s + 16. The engine holds 10 multipliers for the
+scaled table taps, 36 for the filtered pre-compensation, 32 for the tap
+products and 4 for the rotation pair, all 16 x 16, and the 2 x 2 product
+takes 24 of the 32 for one cycle. The rotation doubles the products of the
+filtered pre-compensation rather than adding a stage, because every cycle
+from ``trial.start`` to the trial loads is taken. The tap products have no
+spare cycle either, since the 2 x 2 product and the nine taps fill them. A job is in progress from
 its start s to its last write in s + 14. A trial, full-seed or handover
 request starts a job in its own cycle and ends the job in progress, whose
 buffers are then incomplete and not loaded. The loads of a job that has
@@ -229,17 +289,19 @@ The jobs are listed in the following table.
    * - Trial
      - ``trial.start``
      - identity
-     - ``trial.pmd_*``
+     - ``trial.pmd_*``, pair of the last ``trial.prepare``
      - plus buffer 16 cycles after the request, minus buffer 18 cycles after
    * - Full seed
      - ``trial.seed_valid``
      - from ``trial.a``, ``trial.b``, ``trial.confident``
-     - ``trial.pmd_*``, entry 0 without a trial start
+     - ``trial.pmd_*`` and the pair of the last ``trial.prepare``, entry 0
+       and no rotation without a trial start
      - none, the handover loads it
    * - Handover
      - ``hov.valid`` without a full seed since the last handover load
      - from ``hov.acq``
-     - ``hov.acq.pmd_*``, entry 0 without a trial start
+     - ``hov.acq.pmd_*`` and the pair of the last ``trial.prepare``, entry 0
+       and no rotation without a trial start
      - the chosen buffer 17 cycles after ``hov.valid``
    * - Re-seed
      - end of the match (7.7.6)

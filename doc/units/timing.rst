@@ -455,6 +455,11 @@ The polynomial of the Farrow structure is therefore evaluated once per cycle,
 three cycles ahead of the products. The window reaches three samples back
 and five ahead, which covers integer parts of o from -2 to 3.
 
+The phase loaded at a handover, and the one on ``trial.clk_phase``, is the
+unit's own estimate plus the group-delay step that the sequencer adds when
+the ONU context holds a valid offset (burst sequencer, 7.2.2). The PMD
+estimate is taken on the unit's own phase without that step.
+
 The clock phase is a 16-bit fraction of a symbol, so o = 2 tau lies in
 [0, 2) at every handover. A phase of exactly one symbol is the code 0 and
 gives o = 0. Tracking keeps o within half a sample of the value loaded at
