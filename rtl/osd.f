@@ -66,6 +66,7 @@ rtl/tap_update/osd_tap_health.sv
 rtl/tap_update/osd_tap_match.sv
 rtl/tap_update/osd_tap_regress.sv
 rtl/tap_update/osd_tap_scale_table.sv
+rtl/tap_update/osd_tap_rotation.sv
 rtl/tap_update/osd_tap_seed.sv
 rtl/tap_update/osd_tap_trial.sv
 rtl/tap_update/osd_tap_update.sv

@@ -25,6 +25,7 @@
 #define OSD_LLR_CFG          0x040u
 #define OSD_PRECOMP(k)       (0x044u + 4u * (k))
 #define OSD_QAM_CFG          0x068u
+#define OSD_DISP_CFG         0x06Cu
 #define OSD_CNT_GRANT        0x080u
 #define OSD_CNT_STATUS(c)    (0x084u + 4u * (c))
 #define OSD_CNT_DETECT       0x0A4u
@@ -65,6 +66,7 @@
 #define OSD_CTRL_RESEED_ENABLE          (1u << 7)
 #define OSD_CTRL_PAYLOAD_STOKES_ENABLE  (1u << 8)
 #define OSD_CTRL_TRIAL_ENABLE           (1u << 9)
+#define OSD_CTRL_OFFSET_SEED_ENABLE     (1u << 10)
 
 /* STATUS */
 #define OSD_STATUS_GRANT_LEVEL_SHIFT    0u
@@ -122,6 +124,10 @@
 #define OSD_QAM_CFG_RDE_CYCLES_MASK     0xFFu
 #define OSD_QAM_CFG_BPS_HALF_SHIFT      16u
 #define OSD_QAM_CFG_BPS_HALF_MASK       0xFu
+
+/* DISP_CFG, signed Q3.12 symbols per turn per symbol */
+#define OSD_DISP_CFG_GD_COEF_SHIFT      0u
+#define OSD_DISP_CFG_GD_COEF_MASK       0xFFFFu
 
 /* PRECOMP, signed 16-bit halves, 1.0 = 8192 */
 #define OSD_PRECOMP_RE_SHIFT            0u

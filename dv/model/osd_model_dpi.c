@@ -229,6 +229,8 @@ double osd_model_true(int h, int what) {
 
 int osd_model_precomp(double cd_ps_nm, int k, int part) { return osd_precomp_code(model.p, cd_ps_nm, k, part); }
 
+int osd_model_gd_coef(double cd_ps_nm) { return osd_gd_coef(model.p, cd_ps_nm); }
+
 static entry_t *predicted(int h) {
   entry_t *e = lookup(h);
   if (!e) return NULL;

@@ -78,6 +78,7 @@ import "DPI-C" function int osd_model_precomp(
   input int  k,
   input int  part
 );
+import "DPI-C" function int osd_model_gd_coef(input real cd_ps_nm);
 import "DPI-C" function int osd_model_predict_lock(input int h);
 
 // -----------------------------------------------------------------------------

@@ -28,6 +28,7 @@ bind osd_top osd_burst_seq_sva #(
     .dly_last        (dly.sb.last),
     .dly_cycle       (dly.sb.cycle),
     .dly_trial       (dly.sb.trial),
+    .trial_prepare   (trial.prepare),
     .trial_start     (trial.start),
     .seed_valid      (trial.seed_valid),
     .trial_enable    (cfg.cfg.trial_enable),

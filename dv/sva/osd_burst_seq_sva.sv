@@ -28,6 +28,7 @@ module osd_burst_seq_sva
     input logic                      dly_last,
     input logic     [     CYC_W-1:0] dly_cycle,
     input logic                      dly_trial,
+    input logic                      trial_prepare,
     input logic                      trial_start,
     input logic                      seed_valid,
     input logic                      trial_enable,
@@ -220,6 +221,11 @@ module osd_burst_seq_sva
   a_start_snap :
   assert property (@(posedge clk) disable iff (rst)
     trial_start |-> ##(T_SNAP_INTERP - T_TRIAL_START) snap_first);
+
+  // The rotation pair of the burst is requested ahead of its trial
+  a_prepare_before_start :
+  assert property (@(posedge clk) disable iff (rst)
+    trial_start |-> $past(trial_prepare, T_TRIAL_START - T_TRIAL_PREPARE));
 
   // Full seed request exactly at t0 + T_TRIAL_SEED
   a_seed_cycle :

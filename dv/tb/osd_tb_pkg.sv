@@ -175,6 +175,9 @@ package osd_tb_pkg;
     real grid_low = -1.0e9;  // offsets from the centre that give the fixed latency
     real grid_high = 1.0e9;
     real grid_offset = 99.0;  // offset of the reported clock phase that fits them
+    // group delay that the stored offset of an earlier burst of the ONU may
+    // add to the clock phase, samples
+    real gd_shift;
     int zero_from = -1;  // first payload symbol of the trailing zero run
     bit any_nonzero;
     int llr_sum_checked;
@@ -267,8 +270,11 @@ package osd_tb_pkg;
         centres.push_back(1.0);
         if (psp == PSP_RANDOM || psp == PSP_EVEN) centres.push_back(-1.0);
       end
-      foreach (centres[i])
-      if (d - centres[i] <= EDGE_TOL && centres[i] - d <= EDGE_TOL) return 1'b1;
+      foreach (centres[i]) begin
+        if (d - centres[i] <= EDGE_TOL && centres[i] - d <= EDGE_TOL) return 1'b1;
+        if (d - centres[i] - gd_shift <= EDGE_TOL && centres[i] + gd_shift - d <= EDGE_TOL)
+          return 1'b1;
+      end
       return 1'b0;
     endfunction
 
@@ -711,8 +717,10 @@ package osd_tb_pkg;
         real tau = b.truth(2);
         real period = b.half ? 0.5 : 1.0;
         real d = real'(r.clk_phase) / 65536.0 - tau;
+        real d_step = d - b.gd_shift / 2.0;
         d = d - period * $floor(d / period + 0.5);
-        if (d > PHASE_TOL || d < -PHASE_TOL)
+        d_step = d_step - period * $floor(d_step / period + 0.5);
+        if ((d > PHASE_TOL || d < -PHASE_TOL) && (d_step > PHASE_TOL || d_step < -PHASE_TOL))
           osd_tb_log::error($sformatf(
                             "%s clock phase %0.3f, model %0.3f modulo %0.1f",
                             b.name(),

@@ -575,11 +575,11 @@ task automatic test_registers();
   int               waits;
   int               ctx_waits = 0;
   int               ctx_count = 0;
-  int               unmapped      [5] = '{12'h06C, 12'h07C, 12'h0AC, 12'h400, 12'h7FC};
+  int               unmapped      [5] = '{12'h070, 12'h07C, 12'h0AC, 12'h400, 12'h7FC};
   int               onus          [4] = '{0, 77, 200, 255};
 
   regs.push_back('{12'h000, 32'h05D0_0001, 32'h0000_0000});
-  regs.push_back('{12'h004, 32'h0000_03DF, 32'h0000_03FF});
+  regs.push_back('{12'h004, 32'h0000_07DF, 32'h0000_07FF});
   regs.push_back('{12'h008, 32'h0000_0000, 32'h0000_0000});
   regs.push_back('{12'h00C, 32'h0000_00CC, 32'h0000_00FF});
   regs.push_back('{12'h010, 32'h0000_0000, 32'hFFFF_FFFF});
@@ -598,6 +598,7 @@ task automatic test_registers();
   for (int k = 0; k < NTAPS; k++)
     regs.push_back('{12'h044 + 4 * k, (k == 4) ? 32'h0000_2000 : 32'h0, 32'hFFFF_FFFF});
   regs.push_back('{12'h068, 32'h000F_0899, 32'h000F_FFFF});
+  regs.push_back('{12'h06C, 32'h0000_0000, 32'h0000_FFFF});
   for (int a = 12'h080; a <= 12'h0A8; a += 4) regs.push_back('{a, 32'h0, 32'h0});
 
   // reset values, no wait states

@@ -9,10 +9,12 @@ module osd_burst_seq_ctx
     parameter  int P      = 64,
     localparam int HALF_W = 2 * P * FE_W
 ) (
-    input logic clk,
-    input logic rst,
-    input logic freq_prior_enable,
-    input logic trial_enable,
+    input logic               clk,
+    input logic               rst,
+    input logic               freq_prior_enable,
+    input logic               trial_enable,
+    input logic               offset_enable,
+    input logic signed [15:0] gd_coef,
 
     // allocation at a match
     input logic                      alloc_valid,
@@ -73,6 +75,9 @@ module osd_burst_seq_ctx
     output logic        [          3:0][HALF_W-1:0] snap_word,
     output logic        [   GAIN_W-1:0]             trial_gain,
     output logic        [  PHASE_W-1:0]             trial_clk_phase,
+    output logic                                    trial_prepare,
+    output logic signed [   FREQ_W-1:0]             trial_offset,
+    output logic                                    trial_use_offset,
     output logic                                    trial_start,
     output logic        [PMD_TAU_W-1:0]             trial_pmd_tau,
     output logic signed [  JONES_W-1:0]             trial_pmd_p1,
@@ -161,9 +166,24 @@ module osd_burst_seq_ctx
   end
 
   for (genvar k = 0; k < NCTX; k++) begin : g_ctx
-    logic fwd_hit;
+    logic                      fwd_hit;
+    logic signed [       31:0] step_product;
+    logic        [PHASE_W-1:0] step;
+    logic signed [ FREQ_W-1:0] step_freq;
+    logic                      step_valid;
 
     assign fwd_hit = fwd_valid && busy[k] && ctx[k].onu == fwd_onu;
+
+    // Group delay of the stored offset, formed every cycle. The offset taken
+    // at the clock result is the one this step came from.
+    assign step_product = {{16{ctx[k].freq[FREQ_W-1]}}, ctx[k].freq[FREQ_W-1:4]}
+                        * {{16{gd_coef[15]}}, gd_coef};
+
+    always_ff @(posedge clk) begin
+      step       <= PHASE_W'(step_product >>> 14);
+      step_freq  <= ctx[k].freq;
+      step_valid <= ctx[k].freq_valid && offset_enable;
+    end
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -206,10 +226,19 @@ module osd_burst_seq_ctx
           ctx[k].gain_meas_valid <= 1'b1;
         end
 
+        // a fallback phase already holds the group delay of its own burst
         if (clk_valid && clk_ctx == 1'(k) && !ctx[k].clk_done) begin
           ctx[k].clk_done     <= 1'b1;
           ctx[k].clk_fallback <= clk_weak && ctx[k].clk_ctx_valid;
-          ctx[k].clk_phase    <= (clk_weak && ctx[k].clk_ctx_valid) ? ctx[k].clk_ctx : clk_phase;
+          ctx[k].offset       <= step_freq;
+          ctx[k].offset_valid <= step_valid;
+          if (clk_weak && ctx[k].clk_ctx_valid) begin
+            ctx[k].clk_phase <= ctx[k].clk_ctx;
+          end else if (step_valid) begin
+            ctx[k].clk_phase <= clk_phase + step;
+          end else begin
+            ctx[k].clk_phase <= clk_phase;
+          end
         end
 
         // Omega = 0 stays unless the estimate used this burst's own phase
@@ -301,6 +330,7 @@ module osd_burst_seq_ctx
   // Half-symbol trial
   // ===========================================================================
   localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
+  localparam int AGE_PREPARE = T_TRIAL_PREPARE - 1;
   localparam int AGE_READ = T_SNAP_INTERP - 2;
   localparam int AGE_SEED = T_TRIAL_SEED - 1;
 
@@ -363,6 +393,7 @@ module osd_burst_seq_ctx
   logic        [  NCTX-1:0]                        rec_trunc;
   logic        [  NCTX-1:0]                        rec_trunc_early;
   logic        [  NCTX-1:0]                        rec_go;
+  logic        [  NCTX-1:0]                        at_prepare;
   logic        [  NCTX-1:0]                        at_read;
   logic        [  NCTX-1:0]                        at_seed;
   logic        [  NCTX-1:0]                        at_snap;
@@ -379,6 +410,7 @@ module osd_burst_seq_ctx
     logic snap_read;
     logic snap_addr;
 
+    assign at_prepare[k] = rec_valid[k] && rec_age[k] == 8'(AGE_PREPARE);
     assign at_read[k] = rec_valid[k] && rec_age[k] == 8'(AGE_READ);
     assign at_seed[k] = rec_valid[k] && rec_age[k] == 8'(AGE_SEED);
     assign at_snap[k]  = rec_go[k] && (rec_age[k] == 8'(AGE_READ + 1) || rec_age[k] == 8'(AGE_READ + 2));
@@ -448,7 +480,7 @@ module osd_burst_seq_ctx
   logic look_hit_hold;
   logic look_stk_now;
 
-  assign look_ctx = at_read[1] || at_seed[1];
+  assign look_ctx = at_prepare[1] || at_read[1] || at_seed[1];
   assign look_hit_ctx = busy[look_ctx] && ctx[look_ctx].seq == rec_seq[look_ctx];
   assign look_hit_hold = hold_valid && hold.seq == rec_seq[look_ctx];
   assign look_found = look_hit_ctx || look_hit_hold;
@@ -470,7 +502,25 @@ module osd_burst_seq_ctx
   end
 
   // ---------------------------------------------------------------------------
-  // Trial start at t0 + T_TRIAL_START, PMD fields with the start and the seed
+  // Rotation pair request at t0 + T_TRIAL_PREPARE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      trial_prepare <= 1'b0;
+    end else begin
+      trial_prepare <= |at_prepare && look_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|at_prepare) begin
+      trial_offset     <= look.offset;
+      trial_use_offset <= look.offset_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trial start at t0 + T_TRIAL_START, PMD fields from the request to the seed
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -481,7 +531,7 @@ module osd_burst_seq_ctx
   end
 
   always_ff @(posedge clk) begin
-    if (|at_read || |at_seed) begin
+    if (|at_prepare || |at_read || |at_seed) begin
       trial_pmd_tau  <= look.pmd_tau;
       trial_pmd_p1   <= look.pmd_p1;
       trial_pmd_p2   <= look.pmd_p2;
@@ -523,6 +573,7 @@ module osd_burst_seq_ctx
   // ---------------------------------------------------------------------------
   logic unused;
   assign unused = ^{src.seq, src.onu, src.clk_ctx, src.clk_ctx_valid, src.clk_done, src.pmd_done,
+                    src.offset, src.offset_valid,
                     alloc_event, look.seq, look.onu, look.clk_ctx, look.clk_ctx_valid, look.clk_done,
                     look.clk_fallback, look.freq, look.freq_valid, look.conf_ratio, look.pdl,
                     look.pmd_done};

@@ -76,6 +76,8 @@ package osd_burst_seq_pkg;
     logic                      pmd_weak;
     logic signed [FREQ_W-1:0]  freq;
     logic                      freq_valid;
+    logic signed [FREQ_W-1:0]  offset;           // stored offset for the seed
+    logic                      offset_valid;
     logic                      stk_done;
     logic signed [JONES_W-1:0] a_re;
     logic signed [JONES_W-1:0] a_im;

@@ -87,6 +87,7 @@ package osd_pkg;
   // Half-symbol trial, cycles after t0 unless stated
   // ---------------------------------------------------------------------------
   localparam int T_SNAP_FIRST = 4;  // first live cycle kept in the snapshot
+  localparam int T_TRIAL_PREPARE = 128;  // trial.prepare, rotation pair requested
   localparam int SNAP_CYCLES = 2;  // live cycles per snapshot
   localparam int T_TRIAL_START = 136;  // trial.start, trial taps built
   localparam int T_SNAP_INTERP = 137;  // snapshot on the delay-line bus
@@ -281,6 +282,7 @@ package osd_pkg;
     // frequency estimator and NCO
     logic freq_track_enable;
     logic freq_prior_enable;
+    logic offset_seed_enable;  // seed and clock phase at the stored offset
     logic [3:0] freq_track_shift;
     // equalizer and tap update
     logic signed [NTAPS-1:0][1:0][TAP_W-1:0] precomp;  // [tap][re,im]
@@ -304,6 +306,8 @@ package osd_pkg;
     logic [3:0] dd16_shift;  // decision-directed LMS step on 16QAM
     logic [7:0] rde_cycles;  // payload cycles of radius-directed LMS
     logic [3:0] bps_half;  // blind phase search half-width, sub-blocks
+    // group delay per unit offset, symbols per turn per symbol, Q3.12
+    logic signed [15:0] gd_coef;
   } osd_cfg_t;
 
 endpackage

@@ -9,10 +9,15 @@ interface osd_trial_if;
   logic        [   GAIN_W-1:0] gain;
   logic        [  PHASE_W-1:0] clk_phase;
 
+  // rotation pair request, one-cycle pulse, with the stored offset
+  logic                        prepare;
+  logic signed [   FREQ_W-1:0] offset;
+  logic                        offset_valid;
+
   // trial start, one-cycle pulse
   logic                        start;
 
-  // PMD of the burst, valid with start and with seed_valid
+  // PMD of the burst, valid from prepare to seed_valid
   logic        [PMD_TAU_W-1:0] pmd_tau;
   logic signed [  JONES_W-1:0] pmd_p1;
   logic signed [  JONES_W-1:0] pmd_p2;
@@ -34,6 +39,9 @@ interface osd_trial_if;
   modport seq(
       output gain,
       output clk_phase,
+      output prepare,
+      output offset,
+      output offset_valid,
       output start,
       output pmd_tau,
       output pmd_p1,
@@ -49,6 +57,9 @@ interface osd_trial_if;
   );
   modport timing(input gain, input clk_phase);
   modport tap(
+      input prepare,
+      input offset,
+      input offset_valid,
       input start,
       input pmd_tau,
       input pmd_p1,

@@ -40,6 +40,7 @@ module osd_regfile
   localparam logic [APB_AW-1:0] ADDR_LLR_CFG = 12'h040;
   localparam logic [APB_AW-1:0] ADDR_PRECOMP = 12'h044;
   localparam logic [APB_AW-1:0] ADDR_QAM_CFG = 12'h068;
+  localparam logic [APB_AW-1:0] ADDR_DISP_CFG = 12'h06C;
   localparam logic [APB_AW-1:0] ADDR_CNT_GRANT = 12'h080;
   localparam logic [APB_AW-1:0] ADDR_CNT_STATUS = 12'h084;
   localparam logic [APB_AW-1:0] ADDR_CNT_DETECT = 12'h0A4;
@@ -61,7 +62,7 @@ module osd_regfile
   localparam logic [APB_AW-1:0] ADDR_CTX_BASE = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h05D0_0001;
-  localparam logic [31:0] RST_CTRL = 32'h0000_03DF;
+  localparam logic [31:0] RST_CTRL = 32'h0000_07DF;
   localparam logic [31:0] RST_FE_CFG = 32'h0000_00CC;
   localparam logic [31:0] RST_AGC_TARGET = 32'h0000_0200;
   localparam logic [31:0] RST_DET_ON = 32'h0000_2000;
@@ -111,6 +112,7 @@ module osd_regfile
   localparam int R_CAR_CFG = 13;
   localparam int R_LLR_CFG = 14;
   localparam int R_QAM_CFG = 15;
+  localparam int R_DISP_CFG = 16;
   localparam int R_PRECOMP = 17;
 
   typedef enum logic [2:0] {
@@ -191,6 +193,7 @@ module osd_regfile
     rw_hit[R_CAR_CFG]    = apb.paddr == ADDR_CAR_CFG;
     rw_hit[R_LLR_CFG]    = apb.paddr == ADDR_LLR_CFG;
     rw_hit[R_QAM_CFG]    = apb.paddr == ADDR_QAM_CFG;
+    rw_hit[R_DISP_CFG]   = apb.paddr == ADDR_DISP_CFG;
     for (int k = 0; k < NTAPS; k++) begin
       rw_hit[R_PRECOMP+k] = apb.paddr == ADDR_PRECOMP + APB_AW'(4 * k);
     end
@@ -383,6 +386,7 @@ module osd_regfile
     cfg.cfg.reseed_enable         = rw_reg[R_CTRL][7];
     cfg.cfg.payload_stokes_enable = rw_reg[R_CTRL][8];
     cfg.cfg.trial_enable          = rw_reg[R_CTRL][9];
+    cfg.cfg.offset_seed_enable    = rw_reg[R_CTRL][10];
     cfg.cfg.dc_shift              = rw_reg[R_FE_CFG][3:0];
     cfg.cfg.iq_shift              = rw_reg[R_FE_CFG][7:4];
     cfg.cfg.deskew[0]             = rw_reg[R_DESKEW_X][15:0];
@@ -415,6 +419,7 @@ module osd_regfile
     cfg.cfg.dd16_shift            = rw_reg[R_QAM_CFG][7:4];
     cfg.cfg.rde_cycles            = rw_reg[R_QAM_CFG][15:8];
     cfg.cfg.bps_half              = rw_reg[R_QAM_CFG][19:16];
+    cfg.cfg.gd_coef               = rw_reg[R_DISP_CFG][15:0];
     for (int k = 0; k < NTAPS; k++) begin
       cfg.cfg.precomp[k][0] = rw_reg[R_PRECOMP+k][15:0];
       cfg.cfg.precomp[k][1] = rw_reg[R_PRECOMP+k][31:16];

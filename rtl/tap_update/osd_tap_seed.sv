@@ -14,6 +14,13 @@ module osd_tap_seed #(
     input logic [osd_pkg::PMD_TAU_W-1:0] tau,
     input logic filter_on,
     input logic signed [osd_pkg::NTAPS-1:0][1:0][osd_pkg::TAP_W-1:0] precomp,
+    input logic prepare,
+    input logic signed [osd_pkg::FREQ_W-1:0] rot_freq,
+    input logic rot_valid,
+    input logic [osd_pkg::PMD_TAU_W-1:0] rot_tau,
+    input logic rot_weak,
+    input logic rot_keep,
+    input logic rot_kept,
     output logic busy,
     output logic ready,
     output logic signed [osd_pkg::NFILT-1:0][osd_pkg::NTAPS-1:0][1:0][ACC_W-1:0] plus,
@@ -30,6 +37,7 @@ module osd_tap_seed #(
   localparam int COEF_FRAC = 14;
   localparam int FP_W = COEF_W + TAP_W;  // filter product
   localparam int FS_W = FP_W + 3;  // filter sums
+  localparam int ROT_W = FS_W + 2;  // rotated filter sums
   localparam int PR_W = TAP_W + JONES_W;  // tap product, 1.0 = 2**27
   localparam int CX_W = PR_W + 1;  // complex part
   localparam int SUM_W = PR_W + 2;  // plus or minus sum
@@ -39,6 +47,7 @@ module osd_tap_seed #(
   localparam int STEP_READY = 15;
   localparam int ENTRY_MAX = PMD_ENTRIES - 1;
   localparam int CENTRE = 2;  // table taps j = -2 to 2
+  localparam logic signed [JONES_W-1:0] ONE = JONES_W'(1 << JONES_FRAC);
 
   typedef logic signed [JONES_W-1:0] jones_t;
   typedef logic signed [TAP_W-1:0] tap_t;
@@ -53,6 +62,9 @@ module osd_tap_seed #(
 
   // a0, a1, a2, d1, d2
   typedef coef_t [4:0] entry_t;
+
+  // entry scaled by cos (0) and sin (1)
+  typedef entry_t [1:0] scaled_t;
 
   function automatic entry_t table_entry(logic [PMD_TAU_W-1:0] index, logic on);
     entry_t value;
@@ -73,12 +85,12 @@ module osd_tap_seed #(
     return taps[index];
   endfunction
 
-  function automatic tap_t sat_tap(logic signed [FS_W:0] value);
-    logic signed [FS_W:0] shifted;
+  function automatic tap_t sat_tap(logic signed [ROT_W-1:0] value);
+    logic signed [ROT_W-1:0] shifted;
     shifted = value >>> COEF_FRAC;
-    if (shifted > (FS_W + 1)'((1 << (TAP_W - 1)) - 1)) begin
+    if (shifted > ROT_W'((1 << (TAP_W - 1)) - 1)) begin
       return tap_t'((1 << (TAP_W - 1)) - 1);
-    end else if (shifted < -(FS_W + 1)'(1 << (TAP_W - 1))) begin
+    end else if (shifted < -ROT_W'(1 << (TAP_W - 1))) begin
       return tap_t'(-(1 << (TAP_W - 1)));
     end
     return tap_t'(shifted);
@@ -120,8 +132,8 @@ module osd_tap_seed #(
     return FS_W'(value);
   endfunction
 
-  function automatic fs_t widen_fs(fs_t value);
-    return value;
+  function automatic logic signed [ROT_W-1:0] widen_fs(fs_t value);
+    return ROT_W'(value);
   endfunction
 
   function automatic sum_t widen_cx(cx_t value);
@@ -130,6 +142,15 @@ module osd_tap_seed #(
 
   function automatic cx_t widen_pr(pr_t value);
     return CX_W'(value);
+  endfunction
+
+  function automatic scaled_t scale_entry(entry_t value, jones_t rot_cos, jones_t rot_sin);
+    scaled_t scaled;
+    for (int i = 0; i < 5; i++) begin
+      scaled[0][i] = coef_t'(mul(rot_cos, value[i]) >>> COEF_FRAC);
+      scaled[1][i] = coef_t'(mul(rot_sin, value[i]) >>> COEF_FRAC);
+    end
+    return scaled;
   endfunction
 
   function automatic jones_t neg_sat(jones_t value);
@@ -144,8 +165,30 @@ module osd_tap_seed #(
   logic        [STEP_W-1:0]           step_q;
   jones_t      [       1:0][1:0][1:0] m_q;
   jones_t      [       1:0][1:0][1:0] sigma_q;  // p . sigma
-  entry_t                             coef_q;
+  scaled_t                            coef_q;
   logic signed [ NFILT-1:0][2:0]      off_q;
+  jones_t                             rot_cos;
+  jones_t                             rot_sin;
+  scaled_t                            start_coef;
+
+  osd_tap_rotation u_rotation (
+      .clk         (clk),
+      .rst         (rst),
+      .prepare     (prepare),
+      .offset      (rot_freq),
+      .offset_valid(rot_valid),
+      .tau         (rot_tau),
+      .tau_weak    (rot_weak),
+      .keep        (rot_keep),
+      .use_kept    (rot_kept),
+      .rot_cos     (rot_cos),
+      .rot_sin     (rot_sin)
+  );
+
+  // A job without the PMD filter takes no rotation either.
+  assign start_coef = scale_entry(
+      table_entry(tau, filter_on), filter_on ? rot_cos : ONE, filter_on ? rot_sin : '0
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -162,7 +205,7 @@ module osd_tap_seed #(
   always_ff @(posedge clk) begin
     if (start) begin
       m_q              <= jones;
-      coef_q           <= table_entry(tau, filter_on);
+      coef_q           <= start_coef;
       off_q            <= offset;
       sigma_q[0][0][0] <= state[0];
       sigma_q[0][0][1] <= '0;
@@ -179,22 +222,22 @@ module osd_tap_seed #(
   assign ready = step_q == STEP_W'(STEP_READY);
 
   // ---------------------------------------------------------------------------
-  // Table taps times precomp, one tap index per cycle
+  // Scaled table taps times precomp, one tap index per cycle
   // ---------------------------------------------------------------------------
-  // Products in the order a0 p[k], a1 p[k-1], a1 p[k+1], a2 p[k-2],
-  // a2 p[k+2], d1 p[k-1], d1 p[k+1], d2 p[k-2], d2 p[k+2].
-  logic                  f2_valid;
-  tap_index_t            f2_tap;
-  fp_t        [8:0][1:0] fprod_q;
-  logic                  f3_valid;
-  tap_index_t            f3_tap;
-  fs_t        [1:0]      near_q;
-  fs_t        [1:0]      far_q;
-  fs_t        [1:0]      odd_q;
-  logic                  f4_valid;
-  tap_index_t            f4_tap;
-  tap_t       [1:0]      a_q;
-  tap_t       [1:0]      d_q;
+  // Products of each scaled set in the order a0 p[k], a1 p[k-1], a1 p[k+1],
+  // a2 p[k-2], a2 p[k+2], d1 p[k-1], d1 p[k+1], d2 p[k-2], d2 p[k+2].
+  logic                       f2_valid;
+  tap_index_t                 f2_tap;
+  fp_t        [1:0][8:0][1:0] fprod_q;
+  logic                       f3_valid;
+  tap_index_t                 f3_tap;
+  fs_t        [1:0][1:0]      near_q;
+  fs_t        [1:0][1:0]      far_q;
+  fs_t        [1:0][1:0]      odd_q;
+  logic                       f4_valid;
+  tap_index_t                 f4_tap;
+  tap_t       [1:0]           a_q;
+  tap_t       [1:0]           d_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -219,43 +262,54 @@ module osd_tap_seed #(
 
   always_ff @(posedge clk) begin
     f2_tap <= tap_index_t'(step_q - STEP_W'(1));
-    for (int c = 0; c < 2; c++) begin
-      fprod_q[0][c] <= mul(coef_q[0], window[2][c]);
-      fprod_q[1][c] <= mul(coef_q[1], window[1][c]);
-      fprod_q[2][c] <= mul(coef_q[1], window[3][c]);
-      fprod_q[3][c] <= mul(coef_q[2], window[0][c]);
-      fprod_q[4][c] <= mul(coef_q[2], window[4][c]);
-      fprod_q[5][c] <= mul(coef_q[3], window[1][c]);
-      fprod_q[6][c] <= mul(coef_q[3], window[3][c]);
-      fprod_q[7][c] <= mul(coef_q[4], window[0][c]);
-      fprod_q[8][c] <= mul(coef_q[4], window[4][c]);
+    for (int set = 0; set < 2; set++) begin
+      for (int c = 0; c < 2; c++) begin
+        fprod_q[set][0][c] <= mul(coef_q[set][0], window[2][c]);
+        fprod_q[set][1][c] <= mul(coef_q[set][1], window[1][c]);
+        fprod_q[set][2][c] <= mul(coef_q[set][1], window[3][c]);
+        fprod_q[set][3][c] <= mul(coef_q[set][2], window[0][c]);
+        fprod_q[set][4][c] <= mul(coef_q[set][2], window[4][c]);
+        fprod_q[set][5][c] <= mul(coef_q[set][3], window[1][c]);
+        fprod_q[set][6][c] <= mul(coef_q[set][3], window[3][c]);
+        fprod_q[set][7][c] <= mul(coef_q[set][4], window[0][c]);
+        fprod_q[set][8][c] <= mul(coef_q[set][4], window[4][c]);
+      end
     end
   end
 
   // d[j] takes p[k - j], so d1 goes with p[k-1] and -d1 with p[k+1]
   always_ff @(posedge clk) begin
     f3_tap <= f2_tap;
-    for (int c = 0; c < 2; c++) begin
-      near_q[c] <= widen_fp(fprod_q[0][c]) + widen_fp(fprod_q[1][c]) + widen_fp(fprod_q[2][c]);
-      far_q[c] <= widen_fp(fprod_q[3][c]) + widen_fp(fprod_q[4][c]);
-      odd_q[c] <= (widen_fp(
-          fprod_q[5][c]
-      ) - widen_fp(
-          fprod_q[6][c]
-      )) + (widen_fp(
-          fprod_q[7][c]
-      ) - widen_fp(
-          fprod_q[8][c]
-      ));
+    for (int set = 0; set < 2; set++) begin
+      for (int c = 0; c < 2; c++) begin
+        near_q[set][c] <= widen_fp(
+            fprod_q[set][0][c]
+        ) + widen_fp(
+            fprod_q[set][1][c]
+        ) + widen_fp(
+            fprod_q[set][2][c]
+        );
+        far_q[set][c] <= widen_fp(fprod_q[set][3][c]) + widen_fp(fprod_q[set][4][c]);
+        odd_q[set][c] <= (widen_fp(
+            fprod_q[set][5][c]
+        ) - widen_fp(
+            fprod_q[set][6][c]
+        )) + (widen_fp(
+            fprod_q[set][7][c]
+        ) - widen_fp(
+            fprod_q[set][8][c]
+        ));
+      end
     end
   end
 
+  // A = c a - j s d and D = c d - j s a, each part on its own
   always_ff @(posedge clk) begin
     f4_tap <= f3_tap;
-    for (int c = 0; c < 2; c++) begin
-      a_q[c] <= sat_tap((FS_W + 1)'(widen_fs(near_q[c])) + (FS_W + 1)'(widen_fs(far_q[c])));
-      d_q[c] <= sat_tap((FS_W + 1)'(widen_fs(odd_q[c])));
-    end
+    a_q[0] <= sat_tap((widen_fs(near_q[0][0]) + widen_fs(far_q[0][0])) + widen_fs(odd_q[1][1]));
+    a_q[1] <= sat_tap((widen_fs(near_q[0][1]) + widen_fs(far_q[0][1])) - widen_fs(odd_q[1][0]));
+    d_q[0] <= sat_tap(widen_fs(odd_q[0][0]) + (widen_fs(near_q[1][1]) + widen_fs(far_q[1][1])));
+    d_q[1] <= sat_tap(widen_fs(odd_q[0][1]) - (widen_fs(near_q[1][0]) + widen_fs(far_q[1][0])));
   end
 
   // ---------------------------------------------------------------------------

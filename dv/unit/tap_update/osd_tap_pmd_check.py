@@ -42,11 +42,20 @@ def seed_matrix(conf, a, b):
     return [a, b, (sat(-b[0], 16), b[1]), (a[0], sat(-a[1], 16))]
 
 
-def model_taps(lib, m, p, entry, precomp):
+def model_rotation(lib, offset, valid, entry):
+    """Rotation pair of the stored offset, (16384, 0) without a valid offset."""
+    if not valid:
+        return 16384, 0
+    c, s = ctypes.c_int(), ctypes.c_int()
+    lib.osd_pmd_rotation(offset, entry, ctypes.byref(c), ctypes.byref(s))
+    return c.value, s.value
+
+
+def model_taps(lib, m, p, entry, precomp, rotation):
     mm = Matrix(*[IntRow(*row) for row in m])
     pc = Precomp(*[IntRow(*row) for row in precomp])
     out = Taps()
-    lib.osd_pmd_seed_engine(mm, Vector(*p), entry, pc, out)
+    lib.osd_pmd_seed_engine_rot(mm, Vector(*p), entry, rotation[0], rotation[1], pc, out)
     return [[[(out[s][f][k][0], out[s][f][k][1]) for k in range(NTAPS)] for f in range(NFILT)]
             for s in range(2)]
 
@@ -69,6 +78,8 @@ def parse(path):
                 pc = [s16(int(x)) for x in w[19:19 + 2 * NTAPS]]
                 v["precomp"] = [(pc[2 * k], pc[2 * k + 1]) for k in range(NTAPS)]
                 v["path"] = int(w[20 + 2 * NTAPS])
+                v["offset"] = int(w[22 + 2 * NTAPS])
+                v["offset_valid"] = int(w[24 + 2 * NTAPS])
                 v["loads"] = []
                 cases.append(v)
             elif w[0] == "LOAD":
@@ -97,10 +108,12 @@ def main():
         # full and handover seeds use entry 0 unless a trial started
         entry = 0 if v["weak"] else min(v["tau"], TABLE_LAST)
         seed_entry = entry if v["path"] == 3 else 0
+        rotation = model_rotation(lib, v["offset"], v["offset_valid"], entry)
+        seed_rotation = rotation if v["path"] == 3 else (16384, 0)
         expected = {"trial": model_taps(lib, seed_matrix(0, v["a"], v["b"]), v["p"], entry,
-                                        v["precomp"]),
+                                        v["precomp"], rotation),
                     "seed": model_taps(lib, seed_matrix(v["conf"], v["a"], v["b"]), v["p"],
-                                       seed_entry, v["precomp"])}
+                                       seed_entry, v["precomp"], seed_rotation)}
         problems = []
         want = LOADS[v["path"]]
         if len(v["loads"]) != len(want):
@@ -122,9 +135,10 @@ def main():
                                 "expected %s" % (name, len(wrong), f, k, seen, exp))
         if problems:
             failed += 1
-            print("FAIL %s: entry %d p %s | %s" % (v["label"], entry, v["p"], "; ".join(problems)))
+            print("FAIL %s: entry %d p %s rotation %s | %s" % (v["label"], entry, v["p"], rotation,
+                                                              "; ".join(problems)))
         else:
-            print("pass %s: entry %d" % (v["label"], entry))
+            print("pass %s: entry %d rotation %d %d" % (v["label"], entry, *rotation))
     print("tap PMD seed: %d of %d cases passed" % (len(cases) - failed, len(cases)))
     return 1 if failed else 0
 

@@ -10,9 +10,10 @@ module osd_tap_pmd_tb #(
 
   localparam int GAP = 120;  // cycles between handovers
   localparam int LOAD_WAIT = 40;
-  localparam int NCASE = 26;
+  localparam int NCASE = 40;
   localparam int TRIAL_TO_FULL = 15;
   localparam int FULL_LEAD = 8;
+  localparam int PREPARE_LEAD = T_TRIAL_START - T_TRIAL_PREPARE;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -61,7 +62,9 @@ module osd_tap_pmd_tb #(
   // full scale so that A and D saturate. path: 0 handover with its own job,
   // 1 full seed 8 cycles ahead of the handover, 2 trial start (identity
   // matrix, plus and minus loads), 3 trial start, full seed 15 cycles later
-  // and the handover 8 cycles after that, as the sequencer gives them
+  // and the handover 8 cycles after that, as the sequencer gives them. Every
+  // request follows trial.prepare with the stored offset by PREPARE_LEAD
+  // cycles, and an offset of 327680 is 2 GHz at P = 64.
   typedef struct {
     string label;
     int    confident;
@@ -72,35 +75,51 @@ module osd_tap_pmd_tb #(
     int    p3;
     int    precomp;
     int    path;
+    int    offset;
+    int    offset_valid;
   } case_t;
 
   case_t cases[NCASE] = '{
-      '{"dgd0_identity", 1, 0, 0, 16384, 0, 0, 0, 0},
-      '{"dgd0_precomp", 1, 0, 0, 0, 16384, 0, 1, 0},
-      '{"half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 0},
-      '{"half_minus_s2", 1, 128, 0, 0, -16384, 0, 1, 0},
-      '{"half_plus_s3", 1, 128, 0, 0, 0, 16384, 1, 0},
-      '{"half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 0},
-      '{"half_plus_s1", 1, 128, 0, 16384, 0, 0, 1, 0},
-      '{"half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 0},
-      '{"quarter_oblique", 1, 64, 0, 9459, -9459, 9459, 1, 0},
-      '{"entry1", 1, 1, 0, 0, 11585, 11585, 1, 0},
-      '{"entry127", 1, 127, 0, 0, 11585, -11585, 1, 0},
-      '{"tau_clamped", 1, 200, 0, 0, 16384, 0, 1, 0},
-      '{"weak_half", 1, 128, 1, 0, 16384, 0, 1, 0},
-      '{"low_conf_half", 0, 128, 0, 0, -16384, 0, 1, 0},
-      '{"saturating", 1, 128, 0, 0, 16384, 0, 2, 0},
-      '{"half_identity", 1, 128, 0, 0, 16384, 0, 0, 0},
-      '{"full_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 1},
-      '{"full_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 1},
-      '{"trial_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 2},
-      '{"trial_half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 2},
-      '{"trial_quarter_oblique", 1, 64, 0, 9459, 9459, -9459, 1, 2},
-      '{"trial_weak", 1, 128, 1, 0, 16384, 0, 1, 2},
-      '{"burst_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 3},
-      '{"burst_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 3},
-      '{"burst_entry64_low_conf", 0, 64, 0, 9459, -9459, 9459, 1, 3},
-      '{"burst_saturating", 1, 128, 0, 0, -16384, 0, 2, 3}
+      '{"dgd0_identity", 1, 0, 0, 16384, 0, 0, 0, 0, 0, 0},
+      '{"dgd0_precomp", 1, 0, 0, 0, 16384, 0, 1, 0, 0, 0},
+      '{"half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 0, 0, 0},
+      '{"half_minus_s2", 1, 128, 0, 0, -16384, 0, 1, 0, 0, 0},
+      '{"half_plus_s3", 1, 128, 0, 0, 0, 16384, 1, 0, 0, 0},
+      '{"half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 0, 0, 0},
+      '{"half_plus_s1", 1, 128, 0, 16384, 0, 0, 1, 0, 0, 0},
+      '{"half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 0, 0, 0},
+      '{"quarter_oblique", 1, 64, 0, 9459, -9459, 9459, 1, 0, 0, 0},
+      '{"entry1", 1, 1, 0, 0, 11585, 11585, 1, 0, 0, 0},
+      '{"entry127", 1, 127, 0, 0, 11585, -11585, 1, 0, 0, 0},
+      '{"tau_clamped", 1, 200, 0, 0, 16384, 0, 1, 0, 0, 0},
+      '{"weak_half", 1, 128, 1, 0, 16384, 0, 1, 0, 0, 0},
+      '{"low_conf_half", 0, 128, 0, 0, -16384, 0, 1, 0, 0, 0},
+      '{"saturating", 1, 128, 0, 0, 16384, 0, 2, 0, 0, 0},
+      '{"half_identity", 1, 128, 0, 0, 16384, 0, 0, 0, 0, 0},
+      '{"full_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 1, 0, 0},
+      '{"full_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 1, 0, 0},
+      '{"trial_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 2, 0, 0},
+      '{"trial_half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 2, 0, 0},
+      '{"trial_quarter_oblique", 1, 64, 0, 9459, 9459, -9459, 1, 2, 0, 0},
+      '{"trial_weak", 1, 128, 1, 0, 16384, 0, 1, 2, 0, 0},
+      '{"burst_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 3, 0, 0},
+      '{"burst_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 3, 0, 0},
+      '{"burst_entry64_low_conf", 0, 64, 0, 9459, -9459, 9459, 1, 3, 0, 0},
+      '{"burst_saturating", 1, 128, 0, 0, -16384, 0, 2, 3, 0, 0},
+      '{"rot_plus2_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 3, 327680, 1},
+      '{"rot_minus2_half_plus_s2", 1, 128, 0, 0, 16384, 0, 1, 3, -327680, 1},
+      '{"rot_plus2_half_minus_s3", 1, 128, 0, 0, 0, -16384, 1, 3, 327680, 1},
+      '{"rot_minus2_half_minus_s1", 1, 128, 0, -16384, 0, 0, 1, 3, -327680, 1},
+      '{"rot_plus2_dgd0", 1, 0, 0, 0, 16384, 0, 1, 3, 327680, 1},
+      '{"rot_minus2_dgd0", 1, 0, 0, 0, 0, 16384, 1, 3, -327680, 1},
+      '{"rot_plus2_invalid", 1, 128, 0, 0, 16384, 0, 1, 3, 327680, 0},
+      '{"rot_minus2_weak", 1, 128, 1, 0, 16384, 0, 1, 3, -327680, 1},
+      '{"rot_trial_minus2_oblique", 1, 64, 0, 9459, 9459, -9459, 1, 2, -327680, 1},
+      '{"rot_trial_plus2_s3", 1, 128, 0, 0, 0, 16384, 1, 2, 327680, 1},
+      '{"rot_full_scale_saturating", 1, 128, 0, 0, 16384, 0, 2, 3, 524287, 1},
+      '{"rot_lowest_offset", 0, 96, 0, 9459, -9459, 9459, 1, 3, -524288, 1},
+      '{"rot_handover_only", 1, 128, 0, 0, 16384, 0, 1, 0, 327680, 1},
+      '{"rot_full_only", 1, 128, 0, 0, 16384, 0, 1, 1, -327680, 1}
   };
 
   int log_file;
@@ -171,6 +190,9 @@ module osd_tap_pmd_tb #(
     err.valid = 1'b0;
     reseed.valid = 1'b0;
     trial.seed_valid = 1'b0;
+    trial.prepare = 1'b0;
+    trial.offset = '0;
+    trial.offset_valid = 1'b0;
     trial.start = 1'b0;
     trial.pmd_tau = '0;
     trial.pmd_p1 = '0;
@@ -210,7 +232,8 @@ module osd_tap_pmd_tb #(
               cfg.cfg.precomp[k][1]
           ))
       );
-      $fwrite(log_file, " path %0d\n", cases[i].path);
+      $fwrite(log_file, " path %0d offset %0d valid %0d\n", cases[i].path, cases[i].offset,
+              cases[i].offset_valid);
 
       // PMD fields on both ports, as the sequencer gives them
       trial.pmd_tau = PMD_TAU_W'(cases[i].tau);
@@ -240,7 +263,13 @@ module osd_tap_pmd_tb #(
       hov.acq.pmd_p3 = JONES_W'(cases[i].p3);
       hov.acq.pmd_weak = cases[i].line_weak[0];
 
-      // request
+      // rotation pair, then the request
+      trial.offset = FREQ_W'(cases[i].offset);
+      trial.offset_valid = cases[i].offset_valid[0];
+      trial.prepare = 1'b1;
+      @(negedge clk);
+      trial.prepare = 1'b0;
+      repeat (PREPARE_LEAD - 1) @(negedge clk);
       case (cases[i].path)
         0: hov.valid = 1'b1;
         1: trial.seed_valid = 1'b1;

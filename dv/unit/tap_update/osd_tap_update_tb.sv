@@ -740,6 +740,10 @@ module osd_tap_update_tb #(
     pending_valid    = 0;
     pending_until    = 0;
     window_shift     = 0;
+    trial.prepare = 1'b0;
+    trial.offset = '0;
+    trial.offset_valid = 1'b0;
+
     trial.start      = 1'b0;
     trial.pmd_tau    = '0;
     trial.pmd_p1     = '0;
