@@ -541,6 +541,35 @@ static void test_pmd(void) {
     }
   check(bad == 0, "PMD seed engine: entry 0 is the seed without PMD", "%.0f taps off", bad);
 
+  // rotation pair: the plus taps times exp(-j theta p . sigma), the minus taps
+  // times exp(+j theta p . sigma), against the engine without the pair
+  int rot_taps[2][4][OSD_NTAPS][2], rot_cos, rot_sin;
+  const int pv_oblique[3] = {9459, -9459, 9459};
+  double rot_err = 0.0;
+  for (int sign = 0; sign < 2; sign++) {
+    osd_pmd_rotation(sign ? -327680 : 327680, 128, &rot_cos, &rot_sin);
+    osd_pmd_seed_engine(mc, pv_oblique, 128, pc, taps);
+    osd_pmd_seed_engine_rot(mc, pv_oblique, 128, rot_cos, rot_sin, pc, rot_taps);
+    double theta = M_PI * (sign ? -327680 : 327680) / 4194304.0 * 0.5, n[3];
+    for (int i = 0; i < 3; i++) n[i] = pv_oblique[i] / 16384.0;
+    const osd_cplx ps[4] = {n[0], n[1] - I * n[2], n[1] + I * n[2], -n[0]};
+    for (int s = 0; s < 2; s++) {
+      osd_cplx r[4];
+      for (int i = 0; i < 4; i++) r[i] = (i == 0 || i == 3 ? cos(theta) : 0.0) - (s ? -1.0 : 1.0) * I * sin(theta) * ps[i];
+      for (int row = 0; row < 2; row++)
+        for (int k = 0; k < OSD_NTAPS; k++) {
+          osd_cplx u = taps[s][2 * row][k][0] + I * taps[s][2 * row][k][1];
+          osd_cplx v = taps[s][2 * row + 1][k][0] + I * taps[s][2 * row + 1][k][1];
+          osd_cplx want[2] = {u * r[0] + v * r[2], u * r[1] + v * r[3]};
+          for (int c = 0; c < 2; c++) {
+            osd_cplx seen = rot_taps[s][2 * row + c][k][0] + I * rot_taps[s][2 * row + c][k][1];
+            rot_err = fmax(rot_err, cabs(seen - want[c]));
+          }
+        }
+    }
+  }
+  check(rot_err < 4.0, "PMD seed engine: rotation pair at +/-2 GHz, both halves", "%.1f tap LSB", rot_err);
+
   // DPI taps: identity when not confident, and Omega dropped on a weak line
   bad = 0;
   for (int k = 0; k < OSD_NTAPS; k++)
