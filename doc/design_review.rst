@@ -374,14 +374,31 @@ The findings are listed in the following table.
        leaves a rotation of 2 pi df tau and the pre-compensation moves the
        symbol centres by the group delay at the offset.
      - medium
-     - Measured in the model first (reference model 7.13). At DGD 0.5 with
-       an even split, DP-QPSK falls from 95.4% at 0 GHz to 88.8% and 89.6%
-       at -2 and +2 GHz, and a seed corrected from the stored offset
-       restores 95.0% and 96.0%. A correction when the frequency estimate
-       lands gains nothing. The correction in the seed is not built, and
-       the miss is listed among the known issues.
-     - reference model runs of 7.13 (tuning seed 113); top-level test
-       ``pmd_offset`` (+/-2 GHz with half a symbol of DGD)
+     - Measured in the model first (reference model 7.13). A correction
+       when the frequency estimate lands gains nothing, so the seed starts
+       from the ONU context's stored offset when the entry is valid and
+       ``offset_seed_enable`` (CTRL bit 10, set at reset) is set. The
+       sequencer adds the group delay ``gd_coef`` f of the new DISP_CFG to
+       a measured clock phase at t0 + 41, so the trial and the
+       interpolator see it (burst sequencer 7.2.2). At t0 + 128 it sends
+       the offset with ``trial.prepare``, and the tap update forms one
+       rotation pair (cos, sin of pi f tau) that turns the seed engine's
+       filter pair for the trial taps and both full seeds, with no change
+       to the timeline or the latency (tap update 7.7.2). The first burst
+       of an ONU has no stored offset and keeps the loss. In the model, as
+       the RTL computes it, DP-QPSK at DGD 0.5 with an even split goes from
+       88.8% and 90.0% at +2 and -2 GHz to 95.0% and 96.0%, and DP-16QAM
+       from 99.6% and 98.6% to 100%.
+     - reference model runs of 7.13, modes 0 and 3 (tuning seed 113);
+       tap-update PMD seed cases ``rot_*`` at +/-2 GHz, DGD 0 and 0.5,
+       both signs of Omega, weak and without a valid offset, bit exact
+       against the model (``make test-unit-tap-pmd``); model self-test of
+       the rotated taps against exp(-/+j theta p . sigma); assertion
+       ``a_prepare_before_start``; top-level tests ``same_onu`` and
+       ``ctx_prior`` (stored offset in use at P = 8, where the group delay
+       is small). The top-level test of a second burst of one ONU at
+       +/-2 GHz and half a symbol of DGD is not written yet, and
+       ``pmd_offset`` sends first bursts only
    * - DR-18
      - A truncated 48-cycle burst followed at the tightest spacing raises
        the error power on its noise tail, and a divergence verdict on its

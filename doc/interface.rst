@@ -1283,9 +1283,11 @@ raw signal does not hold. With the stored offset, the group delay is added
 to a measured clock phase (not to a clock phase taken from the context,
 which already holds it), and every seed and trial tap set is
 right-multiplied by exp(-j pi f tau p . sigma) with the signed Omega = tau p
-of its half. The first burst of an ONU after reset finds
-no valid entry and is received without the correction. The correction and
-``freq_prior_enable`` are independent.
+of its half. The report's ``clk_phase`` and the written-back clock phase
+are the phase used, with the step, so 8.3 holds as stated, and they differ
+from the symbol centre of the raw signal by the group delay. The first
+burst of an ONU after reset finds no valid entry and is received without
+the correction. The correction and ``freq_prior_enable`` are independent.
 
 12. Performance
 ===============

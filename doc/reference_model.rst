@@ -538,8 +538,9 @@ the model only and have no counterpart in the hardware.
        draw
    * - ``--offset-fix``
      - PMD rotation and dispersion group delay at the offset (7.13) left
-       alone (0), corrected at ``T_NCO_VALID`` from the estimate (1), or
-       from the seed on with the true offset (2)
+       alone (0), corrected at ``T_NCO_VALID`` from the estimate (1), from
+       the seed on with the true offset (2), or in the seed and trial as the
+       RTL computes it from a stored offset (3)
    * - ``--no-pdl-scale``
      - every step without the PDL scale (s = 256)
 
@@ -1958,6 +1959,93 @@ therefore start from the ONU context's stored offset when that is valid.
 The first burst of an ONU keeps the loss, which at DGD uniform up to half a
 symbol and uniform offset is a fraction of the figures above, since both
 errors scale with the offset and the rotation with the DGD.
+
+Mode 3 models the correction as the RTL builds it (tap update, 7.7.2, and
+burst sequencer, 7.2.2). The stored offset is the true offset rounded to
+the 20-bit frequency format of the ONU context (LSB 2^-22 turns per
+symbol), standing for the value that an earlier burst of the ONU wrote
+back. The group-delay step floor(floor(f / 2^4) gd_coef / 2^14) is added to
+the 16-bit clock phase after the PMD estimate has been taken on the raw
+phase, so the trial's snapshot interpolation, its half and the
+interpolator all see it. ``gd_coef`` is the DISP_CFG value for the run's
+dispersion and P (7314 at 340 ps/nm and P = 64). The rotation pair is
+formed from the offset and the table index of the PMD estimate in the
+integer steps of the tap update, and the seed engine turns its filter
+pair with it, bit for bit, for the trial taps and both full seeds. The
+mode differs from mode 2 in three ways: the trial sees the correction, the
+offset and the step are quantized, and the principal state is that of the
+estimate rather than its double-precision value.
+
+The runs of mode 3 are given in the following table, on the same 500 bursts
+of tuning seed 113 as above and with the same options
+(``osd_stats -n 500 -s 113 -d 0.5 -D -E --offset F --offset-fix M -j 4``,
+with ``-q -e 14`` for DP-16QAM), measured on this tree for both modes 0
+and 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset, correction
+     - DP-QPSK 7 dB, acquired
+     - DP-QPSK, frequency off by more than 40 MHz
+     - DP-QPSK, effective SNR
+     - DP-16QAM 14 dB, acquired
+     - DP-16QAM, effective SNR
+   * - 0, none
+     - 476 (95.2%)
+     - 20
+     - 7.35 dB
+     - not run
+     - not run
+   * - 0, stored offset (mode 3)
+     - 476 (95.2%)
+     - 20
+     - 7.35 dB
+     - not run
+     - not run
+   * - +2 GHz, none
+     - 444 (88.8%)
+     - 44
+     - 7.14 dB
+     - 498 (99.6%)
+     - 12.92 dB
+   * - +2 GHz, stored offset (mode 3)
+     - 475 (95.0%)
+     - 17
+     - 7.27 dB
+     - 500 (100%)
+     - 13.13 dB
+   * - -2 GHz, none
+     - 450 (90.0%)
+     - 32
+     - 7.13 dB
+     - 493 (98.6%)
+     - 12.89 dB
+   * - -2 GHz, stored offset (mode 3)
+     - 480 (96.0%)
+     - 15
+     - 7.28 dB
+     - 500 (100%)
+     - 13.13 dB
+
+Mode 3 recovers the loss as mode 2 does, 6 points of DP-QPSK acquisition
+at either sign and every DP-16QAM burst, so the quantization and the
+estimate's principal state cost nothing measurable at 500 bursts. At zero
+offset mode 3 gives exactly the bursts of mode 0, because the pair is then
+(16384, 0) and the step zero. The figures without correction differ from
+those of the first table at -2 GHz (450 against 448 DP-QPSK bursts) and in
+the effective SNR, because the tree changed between the two measurements.
+The target of 99% acquisition is not met at this corner with or without the
+correction, and most of what remains is lost to the normal of the Stokes
+fit at half a symbol of DGD (7.10).
+
+The correction needs a valid context entry, so the first burst of an ONU
+after reset, or after its entry was cleared, is received without it and
+keeps the loss of the rows without correction. The correction is gated by
+its own register bit, ``offset_seed_enable`` (CTRL bit 10, set at reset),
+and not by ``freq_prior_enable``. A user who programs DISP_CFG expects the
+stored offset to centre the seed whether or not the NCO starts from it,
+and the NCO prior is off at reset.
 
 7.14 Loop delay 38 and the PDL step scale
 -----------------------------------------

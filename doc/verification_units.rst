@@ -39,7 +39,8 @@ The benches are listed in the following table.
    * - ``test-unit-tap-pmd``
      - ``osd_tap_update``
      - handovers with PMD fields and no full-seed request
-     - the model's seed engine and filter table (``osd_pmd_seed_engine``)
+     - the model's seed engine, filter table and rotation pair
+       (``osd_pmd_seed_engine_rot``, ``osd_pmd_rotation``)
    * - ``test-unit-pmd``
      - ``osd_timing``
      - C reference model over DPI-C, one burst per 150 cycles
@@ -586,9 +587,17 @@ the seed matrix (a random unitary matrix, or the identity when
 the pre-compensation. The cases cover table entries 0, 1, 64, 127 and 128,
 a ``pmd_tau`` of 200 (clamped to 128), both signs of p on each axis and
 oblique p, a weak estimate, a low-confidence seed, the identity
-pre-compensation and taps near full scale that saturate A and D. The check
-takes the 36 taps of every load bit-exactly from the model's seed engine,
-with the load cycles above and one epoch step per load.
+pre-compensation and taps near full scale that saturate A and D. Every
+request follows ``trial.prepare`` by 8 cycles, as the sequencer gives it.
+Fourteen cases carry a stored offset of +/-2 GHz (code +/-327680) or the
+ends of the 20-bit range, at DGD 0, a quarter and half a symbol, on both
+signs of p, on each path, with a weak estimate and with
+``trial.offset_valid`` low. The check takes the 36 taps of every load
+bit-exactly from the model's seed engine with the model's rotation pair of
+the case, and the pair is (16384, 0) for seeds without a trial start,
+with the load cycles above and one epoch step per load. The model self-test
+checks the engine's rotated taps against the unrotated taps times
+exp(-/+j theta p . sigma) in double precision for both halves.
 
 5.2 Estimate
 ------------

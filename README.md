@@ -296,14 +296,14 @@ found by a probe or by reasoning, with its reason.
 - osd_tap_update.sv holds about 690 lines of logic, above the 600-line
   split guideline, since the PMD seed's buffers, loads and half selection
   were added to it. osd_carrier.sv was split and holds 575.
-- The seed is centred on the local oscillator, so at a frequency offset it
-  leaves the PMD rotation 2 pi df tau and the dispersion group delay at the
-  offset (design-review DR-17). At half a symbol of DGD with an even split
-  DP-QPSK falls from 95.4% at 0 GHz to 88.8% and 89.6% at -2 and +2 GHz in
-  the model, and a seed corrected from the ONU context's stored offset
-  restores 95.0% and 96.0% (reference model 7.13, tuning seed 113). The
-  correction is not built. Over the uniform offsets of the acquisition
-  conditions the loss is inside the model's 99.27%.
+- The seed and the clock phase are centred on the ONU context's stored
+  offset (design-review DR-17, ``offset_seed_enable`` and DISP_CFG), but
+  the first burst of an ONU after reset has no stored offset and keeps the
+  loss of an uncorrected seed. At half a symbol of DGD with an even split
+  the model gives DP-QPSK 88.8% and 90.0% at +2 and -2 GHz without the
+  correction and 95.0% and 96.0% with it (reference model 7.13, tuning seed
+  113). No top-level test of a second burst of one ONU at +/-2 GHz has run
+  on the RTL yet.
 - The PMD estimate takes the cross entry of the quadrature line matrix from
   the upper product only. With 340 ps/nm of dispersion this biases the
   principal state by about 9 degrees on noiseless bursts, where an entry
