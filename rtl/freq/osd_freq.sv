@@ -59,12 +59,10 @@ module osd_freq #(
   logic                                       sums_done;
   logic signed [ FRQ_NLAG-1:0][FRQ_ACC_W-1:0] sums_re;
   logic signed [ FRQ_NLAG-1:0][FRQ_ACC_W-1:0] sums_im;
-  logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] norm_re;
-  logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] norm_im;
   logic                                       coarse_valid;
   logic        [FRQ_IDX_W-1:0]                coarse_index;
-  logic signed [ FRQ_NLAG-1:0][ FRQ_TW_W-1:0] coarse_cos;
-  logic signed [ FRQ_NLAG-1:0][ FRQ_TW_W-1:0] coarse_sin;
+  logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] derot_re;
+  logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] derot_im;
   logic                                       fine_valid;
   logic signed [   FREQ_W-1:0]                fine_freq;
   logic                                       est_valid;
@@ -94,23 +92,19 @@ module osd_freq #(
       .in_valid (sums_done),
       .in_re    (sums_re),
       .in_im    (sums_im),
-      .out_re   (norm_re),
-      .out_im   (norm_im),
       .out_valid(coarse_valid),
       .out_index(coarse_index),
-      .out_cos  (coarse_cos),
-      .out_sin  (coarse_sin)
+      .out_re   (derot_re),
+      .out_im   (derot_im)
   );
 
   osd_freq_fine u_fine (
       .clk      (clk),
       .rst      (rst),
       .in_valid (coarse_valid),
-      .in_re    (norm_re),
-      .in_im    (norm_im),
+      .in_re    (derot_re),
+      .in_im    (derot_im),
       .in_index (coarse_index),
-      .in_cos   (coarse_cos),
-      .in_sin   (coarse_sin),
       .out_valid(fine_valid),
       .out_freq (fine_freq)
   );

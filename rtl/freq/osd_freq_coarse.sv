@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_freq_coarse.sv : coarse periodogram grid and peak
+// osd_freq_coarse.sv : coarse periodogram scan, peak and derotation
 // =============================================================================
 
 module osd_freq_coarse
@@ -10,40 +10,70 @@ module osd_freq_coarse
     input  logic                                       in_valid,
     input  logic signed [ FRQ_NLAG-1:0][FRQ_ACC_W-1:0] in_re,
     input  logic signed [ FRQ_NLAG-1:0][FRQ_ACC_W-1:0] in_im,
-    output logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] out_re,
-    output logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] out_im,
     output logic                                       out_valid,
     output logic        [FRQ_IDX_W-1:0]                out_index,
-    output logic signed [ FRQ_NLAG-1:0][ FRQ_TW_W-1:0] out_cos,
-    output logic signed [ FRQ_NLAG-1:0][ FRQ_TW_W-1:0] out_sin
+    output logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] out_re,
+    output logic signed [ FRQ_NLAG-1:0][  FRQ_R_W-1:0] out_im
 );
 
   // ---------------------------------------------------------------------------
   // Sizes and tables
   // ---------------------------------------------------------------------------
   localparam int NLAG = FRQ_NLAG;
-  localparam int SLOTS = 8;  // lag slots of the sum trees
   localparam int NMAG = FRQ_QUARTER + 1;
-  localparam int NPOS = FRQ_IC + 1;  // candidates i >= 0
-  localparam int NC = FRQ_NC;
+  localparam int SLOTS = FRQ_SLOTS;
+  localparam int GROUPS = FRQ_GROUPS;
+  localparam int HALF = NLAG / 2;
   localparam int ACC_W = FRQ_ACC_W;
   localparam int SH_W = $clog2(ACC_W);
   localparam int J_W = FRQ_J_W;
+  localparam int TAB_W = FRQ_R_W + FRQ_TW_W - 2;  // |r| <= 2^14 times a magnitude <= 2^12
+  localparam int DSUM_W = TAB_W + 1;
+  localparam int ENTRIES = SLOTS + 1;  // slots and the running peak
+  localparam int STAGES = FRQ_COARSE_STAGES;
 
   localparam osd_frq_mag_tab_t MAG = frq_mag_table();
   localparam osd_frq_idx_tab_t COS_INDEX = frq_index_table(1'b0);
   localparam osd_frq_idx_tab_t SIN_INDEX = frq_index_table(1'b1);
   localparam osd_frq_neg_tab_t COS_NEG = frq_negative_table(1'b0);
   localparam osd_frq_neg_tab_t SIN_NEG = frq_negative_table(1'b1);
-  localparam osd_frq_derot_tab_t DEROT_COS = frq_derot_table(1'b0);
-  localparam osd_frq_derot_tab_t DEROT_SIN = frq_derot_table(1'b1);
+  localparam osd_frq_derot_idx_tab_t DEROT_COS_INDEX = frq_derot_index_table(1'b0);
+  localparam osd_frq_derot_idx_tab_t DEROT_SIN_INDEX = frq_derot_index_table(1'b1);
+  localparam osd_frq_derot_neg_tab_t DEROT_COS_NEG = frq_derot_negative_table(1'b0);
+  localparam osd_frq_derot_neg_tab_t DEROT_SIN_NEG = frq_derot_negative_table(1'b1);
+
+  if (!frq_uniform_weights()) begin : g_weights
+    $error("osd_freq_coarse: derotation needs its own products when the lag weights differ");
+  end
+
+  if (NLAG != 2 * HALF || HALF > 4) begin : g_lags
+    $error("osd_freq_coarse: the partial sums take two halves of at most four lags");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  // valid_pipe[s] is high in the cycle after stage s + 1 has registered the
+  // window's values. Group g passes the selection stage while
+  // valid_pipe[1 + g] is high.
+  logic [STAGES-1:0] valid_pipe;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[STAGES-2:0], in_valid};
+    end
+  end
+
+  assign out_valid = valid_pipe[STAGES-1];
 
   // ---------------------------------------------------------------------------
   // Stage 1: lag sums normalized with one shift for all lags
   // ---------------------------------------------------------------------------
   // The shift brings the largest component to 2^13 or more and keeps every
-  // component within +/-2^14. The normalized sums are written once per
-  // window and held for the fine step.
+  // component within +/-2^14. The normalized sums are held for the scan and
+  // the derotation.
   logic        [  ACC_W-1:0] magnitude;
   logic        [   SH_W-1:0] shift;
   logic signed [  ACC_W-1:0] shifted_re[NLAG];
@@ -80,176 +110,233 @@ module osd_freq_coarse
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < NLAG; k++) begin
-      out_re[k] = r_re[k];
-      out_im[k] = r_im[k];
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Stage 2: normalized sums times the twiddle magnitudes
   // ---------------------------------------------------------------------------
-  logic signed [   FRQ_Q_W-1:0] s2_re  [NLAG] [NMAG];
-  logic signed [   FRQ_Q_W-1:0] s2_im  [NLAG] [NMAG];
-  logic signed [FRQ_PROD_W-1:0] prod_re[NLAG] [NMAG];
-  logic signed [FRQ_PROD_W-1:0] prod_im[NLAG] [NMAG];
-
-  always_comb begin
-    for (int k = 0; k < NLAG; k++) begin
-      for (int n = 0; n < NMAG; n++) begin
-        prod_re[k][n] = FRQ_PROD_W'(r_re[k]) * FRQ_PROD_W'($signed(MAG[k][n]));
-        prod_im[k][n] = FRQ_PROD_W'(r_im[k]) * FRQ_PROD_W'($signed(MAG[k][n]));
-      end
-    end
-  end
+  // Full products are kept, because the derotation of stage 5 + GROUPS adds
+  // them before truncating.
+  logic signed [TAB_W-1:0] prod_re[NLAG][NMAG];
+  logic signed [TAB_W-1:0] prod_im[NLAG][NMAG];
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NLAG; k++) begin
       for (int n = 0; n < NMAG; n++) begin
-        s2_re[k][n] <= FRQ_Q_W'(prod_re[k][n] >>> FRQ_Q_SH);
-        s2_im[k][n] <= FRQ_Q_W'(prod_im[k][n] >>> FRQ_Q_SH);
+        prod_re[k][n] <= TAB_W'(frq_mul(r_re[k], frq_tw_wide(MAG[k][n])));
+        prod_im[k][n] <= TAB_W'(frq_mul(r_im[k], frq_tw_wide(MAG[k][n])));
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: signed partial sums over half the lags
+  // Stage 3: signed partial sums of each slot over half the lags
   // ---------------------------------------------------------------------------
-  // For i >= 0, C(i) sums Re r_k cos and S(i) sums Im r_k sin over the lags,
-  // with the sign of each twiddle applied to its truncated product. Unused
-  // lag slots are zero.
-  function automatic logic signed [J_W-1:0] pair(input logic signed [J_W-1:0] a, input logic neg_a,
-                                                 input logic signed [J_W-1:0] b, input logic neg_b);
-    unique case ({
-      neg_a, neg_b
-    })
-      2'b00:   return a + b;
-      2'b01:   return a - b;
-      2'b10:   return b - a;
-      default: return -a - b;
-    endcase
+  // For i >= 0, C(i) sums Re r_k cos and S(i) sums Im r_k sin over the lags.
+  // Each truncated product is negated as the sign of its twiddle asks, by
+  // inverting it and adding the count of negated terms.
+  logic [GROUPS-1:0] group_hot;
+  logic              group_first;
+
+  assign group_hot   = valid_pipe[GROUPS:1];
+  assign group_first = valid_pipe[1];
+
+  function automatic logic signed [J_W-1:0] term(input logic signed [TAB_W-1:0] product,
+                                                 input logic negative);
+    logic signed [J_W-1:0] truncated;
+    truncated = J_W'(FRQ_Q_W'(product >>> FRQ_Q_SH));
+    return truncated ^ {J_W{negative}};
   endfunction
 
-  logic signed [J_W-1:0] term_c[NPOS][SLOTS];
-  logic signed [J_W-1:0] term_s[NPOS][SLOTS];
-  logic                  neg_c [NPOS][SLOTS];
-  logic                  neg_s [NPOS][SLOTS];
-  logic signed [J_W-1:0] part_c[NPOS][    2];
-  logic signed [J_W-1:0] part_s[NPOS][    2];
-  logic signed [J_W-1:0] s3_c  [NPOS][    2];
-  logic signed [J_W-1:0] s3_s  [NPOS][    2];
+  logic                        slot_used[SLOTS];
+  logic signed [      J_W-1:0] term_c   [SLOTS] [NLAG];
+  logic signed [      J_W-1:0] term_s   [SLOTS] [NLAG];
+  logic        [          2:0] count_c  [SLOTS] [   2];
+  logic        [          2:0] count_s  [SLOTS] [   2];
+  logic                        s3_used  [SLOTS];
+  logic                        s3_first;
+  logic        [FRQ_IDX_W-1:0] s3_pos   [SLOTS];
+  logic signed [      J_W-1:0] s3_c     [SLOTS] [   2];
+  logic signed [      J_W-1:0] s3_s     [SLOTS] [   2];
 
   always_comb begin
-    for (int i = 0; i < NPOS; i++) begin
-      for (int k = 0; k < SLOTS; k++) begin
-        if (k < NLAG) begin
-          term_c[i][k] = J_W'(s2_re[k][COS_INDEX[i][k]]);
-          term_s[i][k] = J_W'(s2_im[k][SIN_INDEX[i][k]]);
-          neg_c[i][k]  = COS_NEG[i][k];
-          neg_s[i][k]  = SIN_NEG[i][k];
-        end else begin
-          term_c[i][k] = '0;
-          term_s[i][k] = '0;
-          neg_c[i][k]  = 1'b0;
-          neg_s[i][k]  = 1'b0;
-        end
-      end
-      for (int h = 0; h < 2; h++) begin
-        part_c[i][h] = pair(term_c[i][4*h], neg_c[i][4*h], term_c[i][4*h+1], neg_c[i][4*h+1]) +
-            pair(term_c[i][4*h+2], neg_c[i][4*h+2], term_c[i][4*h+3], neg_c[i][4*h+3]);
-        part_s[i][h] = pair(term_s[i][4*h], neg_s[i][4*h], term_s[i][4*h+1], neg_s[i][4*h+1]) +
-            pair(term_s[i][4*h+2], neg_s[i][4*h+2], term_s[i][4*h+3], neg_s[i][4*h+3]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s3_c <= part_c;
-    s3_s <= part_s;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: periodogram at position p = i + FRQ_IC
-  // ---------------------------------------------------------------------------
-  logic signed [J_W-1:0] sum_c[NPOS];
-  logic signed [J_W-1:0] sum_s[NPOS];
-  logic signed [J_W-1:0] s4_j [  NC];
-
-  always_comb begin
-    for (int i = 0; i < NPOS; i++) begin
-      sum_c[i] = s3_c[i][0] + s3_c[i][1];
-      sum_s[i] = s3_s[i][0] + s3_s[i][1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NPOS; i++) begin
-      s4_j[FRQ_IC+i] <= sum_c[i] + sum_s[i];
-      s4_j[FRQ_IC-i] <= sum_c[i] - sum_s[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: coarse peak, index and derotation twiddles
-  // ---------------------------------------------------------------------------
-  // Every pair is compared once, in parallel. A candidate beats a lower
-  // position only if it is larger, so ties go to the lower index.
-  logic                 upper_wins [  NC] [NC];
-  logic [       NC-1:0] peak_hot;
-  logic [FRQ_IDX_W-1:0] peak_index;
-  logic [ FRQ_TW_W-1:0] peak_cos   [NLAG];
-  logic [ FRQ_TW_W-1:0] peak_sin   [NLAG];
-
-  always_comb begin
-    upper_wins = '{default: 1'b0};
-    for (int a = 0; a < NC; a++) begin
-      for (int b = a + 1; b < NC; b++) begin
-        upper_wins[a][b] = s4_j[b] > s4_j[a];
-      end
-    end
-
-    peak_index = '0;
-    peak_cos   = '{default: '0};
-    peak_sin   = '{default: '0};
-    for (int a = 0; a < NC; a++) begin
-      peak_hot[a] = 1'b1;
-      for (int b = 0; b < NC; b++) begin
-        if (b < a) begin
-          peak_hot[a] &= upper_wins[b][a];
-        end else if (b > a) begin
-          peak_hot[a] &= !upper_wins[a][b];
-        end
-      end
-      peak_index |= peak_hot[a] ? FRQ_IDX_W'(a) : '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_used[s] = 1'b0;
+      count_c[s]   = '{default: '0};
+      count_s[s]   = '{default: '0};
       for (int k = 0; k < NLAG; k++) begin
-        peak_cos[k] |= peak_hot[a] ? DEROT_COS[a][k] : '0;
-        peak_sin[k] |= peak_hot[a] ? DEROT_SIN[a][k] : '0;
+        term_c[s][k] = '0;
+        term_s[s][k] = '0;
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_hot[g] && (s + SLOTS * g <= FRQ_IC)) begin
+          slot_used[s] = 1'b1;
+          for (int k = 0; k < NLAG; k++) begin
+            term_c[s][k] = term(prod_re[k][COS_INDEX[s+SLOTS*g][k]], COS_NEG[s+SLOTS*g][k]);
+            term_s[s][k] = term(prod_im[k][SIN_INDEX[s+SLOTS*g][k]], SIN_NEG[s+SLOTS*g][k]);
+            count_c[s][k/HALF] += 3'(COS_NEG[s+SLOTS*g][k]);
+            count_s[s][k/HALF] += 3'(SIN_NEG[s+SLOTS*g][k]);
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    out_index <= peak_index;
-    for (int k = 0; k < NLAG; k++) begin
-      out_cos[k] <= $signed(peak_cos[k]);
-      out_sin[k] <= $signed(peak_sin[k]);
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int h = 0; h < 2; h++) begin
+        s3_c[s][h] <= (term_c[s][HALF*h] + term_c[s][HALF*h+1])
+            + (term_c[s][HALF*h+2] + term_c[s][HALF*h+3]) + J_W'(count_c[s][h]);
+        s3_s[s][h] <= (term_s[s][HALF*h] + term_s[s][HALF*h+1])
+            + (term_s[s][HALF*h+2] + term_s[s][HALF*h+3]) + J_W'(count_s[s][h]);
+      end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Valid
-  // ---------------------------------------------------------------------------
-  logic [FRQ_COARSE_STAGES-1:0] valid_pipe;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      valid_pipe <= '0;
-    end else begin
-      valid_pipe <= {valid_pipe[FRQ_COARSE_STAGES-2:0], in_valid};
+    s3_first <= group_first;
+    for (int s = 0; s < SLOTS; s++) begin
+      s3_used[s] <= slot_used[s];
+      s3_pos[s]  <= '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_hot[g]) begin
+          s3_pos[s] <= FRQ_IDX_W'(s + SLOTS * g);
+        end
+      end
     end
   end
 
-  assign out_valid = valid_pipe[FRQ_COARSE_STAGES-1];
+  // ---------------------------------------------------------------------------
+  // Stage 4: larger periodogram value of each slot, J(i) or J(-i)
+  // ---------------------------------------------------------------------------
+  // J(i) - J(-i) = 2 S(i), so J(i) wins only when S(i) > 0 and a tie goes to
+  // -i, the lower index. C and S stay within +/-2^20, so nothing wraps.
+  logic signed [      J_W-1:0] sum_c    [SLOTS];
+  logic signed [      J_W-1:0] sum_s    [SLOTS];
+  logic                        s4_used  [SLOTS];
+  logic                        s4_first;
+  logic signed [      J_W-1:0] s4_value [SLOTS];
+  logic        [FRQ_IDX_W-1:0] s4_index [SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      sum_c[s] = s3_c[s][0] + s3_c[s][1];
+      sum_s[s] = s3_s[s][0] + s3_s[s][1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_first <= s3_first;
+    for (int s = 0; s < SLOTS; s++) begin
+      s4_used[s] <= s3_used[s];
+      if (sum_s[s] > 0) begin
+        s4_value[s] <= sum_c[s] + sum_s[s];
+        s4_index[s] <= FRQ_IDX_W'(FRQ_IC) + s3_pos[s];
+      end else begin
+        s4_value[s] <= sum_c[s] - sum_s[s];
+        s4_index[s] <= FRQ_IDX_W'(FRQ_IC) - s3_pos[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: running peak over the groups
+  // ---------------------------------------------------------------------------
+  // The slots and the peak so far are compared in pairs, in parallel. A larger
+  // value wins, and of two equal values the lower index wins, as in a search
+  // from the lowest index.
+  logic                        entry_used [ENTRIES];
+  logic signed [      J_W-1:0] entry_value[ENTRIES];
+  logic        [FRQ_IDX_W-1:0] entry_index[ENTRIES];
+  logic                        beats      [ENTRIES] [ENTRIES];
+  logic        [  ENTRIES-1:0] winner;
+  logic signed [      J_W-1:0] win_value;
+  logic        [FRQ_IDX_W-1:0] win_index;
+  logic signed [      J_W-1:0] peak_value;
+  logic        [FRQ_IDX_W-1:0] peak_index;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      entry_used[s]  = s4_used[s];
+      entry_value[s] = s4_value[s];
+      entry_index[s] = s4_index[s];
+    end
+    entry_used[SLOTS] = !s4_first;
+    entry_value[SLOTS] = peak_value;
+    entry_index[SLOTS] = peak_index;
+
+    beats = '{default: 1'b0};
+    for (int a = 0; a < ENTRIES; a++) begin
+      for (int b = 0; b < ENTRIES; b++) begin
+        if (a != b) begin
+          beats[a][b] = entry_used[a] && (!entry_used[b] || (entry_value[a] > entry_value[b])
+              || ((entry_value[a] == entry_value[b]) && (entry_index[a] < entry_index[b])));
+        end
+      end
+    end
+
+    win_value = '0;
+    win_index = '0;
+    for (int a = 0; a < ENTRIES; a++) begin
+      winner[a] = entry_used[a];
+      for (int b = 0; b < ENTRIES; b++) begin
+        if (a != b) begin
+          winner[a] &= beats[a][b];
+        end
+      end
+      win_value |= winner[a] ? entry_value[a] : '0;
+      win_index |= winner[a] ? entry_index[a] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|valid_pipe[GROUPS+2:3]) begin
+      peak_value <= win_value;
+      peak_index <= win_index;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5 + GROUPS: lag sums derotated by the coarse peak, r exp(-j theta)
+  // ---------------------------------------------------------------------------
+  // cos theta and sin theta are signed coarse magnitudes, so the products are
+  // taken from stage 2 and only added here.
+  function automatic logic signed [DSUM_W-1:0] signed_sum(
+      input logic signed [TAB_W-1:0] left, input logic left_negative,
+      input logic signed [TAB_W-1:0] right, input logic right_negative);
+    logic signed [DSUM_W-1:0] left_wide;
+    logic signed [DSUM_W-1:0] right_wide;
+    left_wide  = DSUM_W'(left) ^ {DSUM_W{left_negative}};
+    right_wide = DSUM_W'(right) ^ {DSUM_W{right_negative}};
+    return left_wide + right_wide + DSUM_W'(left_negative) + DSUM_W'(right_negative);
+  endfunction
+
+  logic        [FRQ_MAG_IDX_W-1:0] cos_index[NLAG];
+  logic        [FRQ_MAG_IDX_W-1:0] sin_index[NLAG];
+  logic                            cos_neg  [NLAG];
+  logic                            sin_neg  [NLAG];
+  logic signed [       DSUM_W-1:0] derot_re [NLAG];
+  logic signed [       DSUM_W-1:0] derot_im [NLAG];
+
+  always_comb begin
+    for (int k = 0; k < NLAG; k++) begin
+      cos_index[k] = DEROT_COS_INDEX[peak_index][k];
+      sin_index[k] = DEROT_SIN_INDEX[peak_index][k];
+      cos_neg[k] = DEROT_COS_NEG[peak_index][k];
+      sin_neg[k] = DEROT_SIN_NEG[peak_index][k];
+      derot_re[k] =
+          signed_sum(prod_re[k][cos_index[k]], cos_neg[k], prod_im[k][sin_index[k]], sin_neg[k]);
+      derot_im[k] =
+          signed_sum(prod_im[k][cos_index[k]], cos_neg[k], prod_re[k][sin_index[k]], !sin_neg[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[STAGES-2]) begin
+      out_index <= peak_index;
+      for (int k = 0; k < NLAG; k++) begin
+        out_re[k] <= FRQ_R_W'(derot_re[k] >>> FRQ_TW_FRAC);
+        out_im[k] <= FRQ_R_W'(derot_im[k] >>> FRQ_TW_FRAC);
+      end
+    end
+  end
 
 endmodule

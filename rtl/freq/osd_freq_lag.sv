@@ -26,130 +26,35 @@ module osd_freq_lag
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int NPOL = 2;
+  localparam int NPOL = FRQ_NPOL;
   localparam int NLAG = FRQ_NLAG;
   localparam int ACC_W = FRQ_ACC_W;
   localparam int HIST = FRQ_HIST;
-  localparam int SQ_W = 2 * SYM_W;  // symbol squared
-  localparam int POW_W = 16;  // normalized z^2 and z^4
-  localparam int POW_SH = 8;  // normalizing shift per squaring
-  localparam int PROD_W = 2 * POW_W;
-  localparam int LAG_SH = 12;  // lag product scaling
-  localparam int LANE_W = PROD_W - LAG_SH + 2;  // one lane, both polarizations
+  localparam int POW_W = FRQ_POW_W;
+  localparam int LANE_W = FRQ_LANE_W;
   localparam int TREE_N = 64;  // tree inputs, lanes past P are zero
   localparam int TREE_ST = 3;  // two levels per stage
   localparam int FAN = 4;
   localparam int SUM_W = LANE_W + 2 * TREE_ST;
   localparam int NSTAGE = 9;  // input to tree output
 
-  localparam logic signed [POW_W-1:0] POW_MAX = {1'b0, {(POW_W - 1) {1'b1}}};
-  localparam logic signed [POW_W-1:0] POW_MIN = {1'b1, {(POW_W - 1) {1'b0}}};
-
   // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  // Scale a squared value to POW_W bits and clip it. Clipping only touches
-  // samples of more than eight times the nominal fourth-power magnitude.
-  function automatic logic signed [POW_W-1:0] clip(input logic signed [PROD_W:0] value);
-    if (value > (PROD_W + 1)'(POW_MAX)) begin
-      return POW_MAX;
-    end else if (value < (PROD_W + 1)'(POW_MIN)) begin
-      return POW_MIN;
-    end
-    return value[POW_W-1:0];
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Stage 1: symbol squares
-  // ---------------------------------------------------------------------------
-  logic signed [SYM_W-1:0] sym_re[NPOL][P];
-  logic signed [SYM_W-1:0] sym_im[NPOL][P];
-
-  always_comb begin
-    for (int lane = 0; lane < P; lane++) begin
-      sym_re[0][lane] = $signed(in_x_re[lane]);
-      sym_im[0][lane] = $signed(in_x_im[lane]);
-      sym_re[1][lane] = $signed(in_y_re[lane]);
-      sym_im[1][lane] = $signed(in_y_im[lane]);
-    end
-  end
-
-  logic signed [SQ_W-1:0] s1_rr[NPOL][P];
-  logic signed [SQ_W-1:0] s1_ii[NPOL][P];
-  logic signed [SQ_W-1:0] s1_ri[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        s1_rr[pol][lane] <= SQ_W'(sym_re[pol][lane]) * SQ_W'(sym_re[pol][lane]);
-        s1_ii[pol][lane] <= SQ_W'(sym_im[pol][lane]) * SQ_W'(sym_im[pol][lane]);
-        s1_ri[pol][lane] <= SQ_W'(sym_re[pol][lane]) * SQ_W'(sym_im[pol][lane]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: z^2, nominal magnitude 2^10
-  // ---------------------------------------------------------------------------
-  logic signed [POW_W-1:0] s2_re[NPOL][P];
-  logic signed [POW_W-1:0] s2_im[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        s2_re[pol][lane] <= clip((PROD_W + 1)'(s1_rr[pol][lane] - s1_ii[pol][lane]) >>> POW_SH);
-        s2_im[pol][lane] <= clip((PROD_W + 1)'(s1_ri[pol][lane]) >>> (POW_SH - 1));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: squares of z^2
-  // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] s3_rr[NPOL][P];
-  logic signed [PROD_W-1:0] s3_ii[NPOL][P];
-  logic signed [PROD_W-1:0] s3_ri[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        s3_rr[pol][lane] <= PROD_W'(s2_re[pol][lane]) * PROD_W'(s2_re[pol][lane]);
-        s3_ii[pol][lane] <= PROD_W'(s2_im[pol][lane]) * PROD_W'(s2_im[pol][lane]);
-        s3_ri[pol][lane] <= PROD_W'(s2_re[pol][lane]) * PROD_W'(s2_im[pol][lane]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: z^4, nominal magnitude 2^12
-  // ---------------------------------------------------------------------------
-  logic signed [POW_W-1:0] s4_re[NPOL][P];
-  logic signed [POW_W-1:0] s4_im[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        s4_re[pol][lane] <= clip(
-            ((PROD_W + 1)'(s3_rr[pol][lane]) - (PROD_W + 1)'(s3_ii[pol][lane])) >>> POW_SH
-        );
-        s4_im[pol][lane] <= clip((PROD_W + 1)'(s3_ri[pol][lane]) >>> (POW_SH - 1));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Fourth-power history
+  // Stages 1 to 6: one lane module per lane
   // ---------------------------------------------------------------------------
   // The stream is continuous, so lane m at lag L pairs with symbol m - L of
   // the stream, reaching back into the previous cycle (two cycles at P = 8).
   // Trial cycles come in with in_valid low and never enter the history.
   localparam int HIST_STAGE = 4;
 
-  logic        [HIST_STAGE-1:0] valid_pipe;
-  logic signed [     POW_W-1:0] hist_re    [NPOL][  HIST];
-  logic signed [     POW_W-1:0] hist_im    [NPOL][  HIST];
-  logic signed [     POW_W-1:0] ext_re     [NPOL][HIST+P];
-  logic signed [     POW_W-1:0] ext_im     [NPOL][HIST+P];
+  logic        [HIST_STAGE-1:0]                       valid_pipe;
+  logic signed [         P-1:0][NPOL-1:0][ POW_W-1:0] pow_re;
+  logic signed [         P-1:0][NPOL-1:0][ POW_W-1:0] pow_im;
+  logic signed [         P-1:0][NLAG-1:0][LANE_W-1:0] term_re;
+  logic signed [         P-1:0][NLAG-1:0][LANE_W-1:0] term_im;
+  logic signed [     POW_W-1:0]                       hist_re    [NPOL][  HIST];
+  logic signed [     POW_W-1:0]                       hist_im    [NPOL][  HIST];
+  logic signed [     POW_W-1:0]                       ext_re     [NPOL][HIST+P];
+  logic signed [     POW_W-1:0]                       ext_im     [NPOL][HIST+P];
 
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
@@ -158,8 +63,8 @@ module osd_freq_lag
         ext_im[pol][j] = hist_im[pol][j];
       end
       for (int lane = 0; lane < P; lane++) begin
-        ext_re[pol][HIST+lane] = s4_re[pol][lane];
-        ext_im[pol][HIST+lane] = s4_im[pol][lane];
+        ext_re[pol][HIST+lane] = $signed(pow_re[lane][pol]);
+        ext_im[pol][HIST+lane] = $signed(pow_im[lane][pol]);
       end
     end
   end
@@ -175,52 +80,46 @@ module osd_freq_lag
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 5: lag products w[m] conj(w[m - m_k])
-  // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] s5_rr[NLAG][NPOL][P];
-  logic signed [PROD_W-1:0] s5_ii[NLAG][NPOL][P];
-  logic signed [PROD_W-1:0] s5_ir[NLAG][NPOL][P];
-  logic signed [PROD_W-1:0] s5_ri[NLAG][NPOL][P];
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    logic signed [NLAG-1:0][NPOL-1:0][POW_W-1:0] past_re;
+    logic signed [NLAG-1:0][NPOL-1:0][POW_W-1:0] past_im;
 
-  always_ff @(posedge clk) begin
-    for (int lag = 0; lag < NLAG; lag++) begin
-      for (int pol = 0; pol < NPOL; pol++) begin
-        for (int lane = 0; lane < P; lane++) begin
-          s5_rr[lag][pol][lane] <= PROD_W'(ext_re[pol][HIST+lane])
-              * PROD_W'(ext_re[pol][HIST+lane-FRQ_LAG[lag]]);
-          s5_ii[lag][pol][lane] <= PROD_W'(ext_im[pol][HIST+lane])
-              * PROD_W'(ext_im[pol][HIST+lane-FRQ_LAG[lag]]);
-          s5_ir[lag][pol][lane] <= PROD_W'(ext_im[pol][HIST+lane])
-              * PROD_W'(ext_re[pol][HIST+lane-FRQ_LAG[lag]]);
-          s5_ri[lag][pol][lane] <= PROD_W'(ext_re[pol][HIST+lane])
-              * PROD_W'(ext_im[pol][HIST+lane-FRQ_LAG[lag]]);
+    always_comb begin
+      for (int lag = 0; lag < NLAG; lag++) begin
+        for (int pol = 0; pol < NPOL; pol++) begin
+          past_re[lag][pol] = ext_re[pol][HIST+lane-FRQ_LAG[lag]];
+          past_im[lag][pol] = ext_im[pol][HIST+lane-FRQ_LAG[lag]];
         end
       end
     end
+
+    osd_freq_lane u_lane (
+        .clk        (clk),
+        .in_x_re    (in_x_re[lane]),
+        .in_x_im    (in_x_im[lane]),
+        .in_y_re    (in_y_re[lane]),
+        .in_y_im    (in_y_im[lane]),
+        .out_pow_re (pow_re[lane]),
+        .out_pow_im (pow_im[lane]),
+        .in_past_re (past_re),
+        .in_past_im (past_im),
+        .out_term_re(term_re[lane]),
+        .out_term_im(term_im[lane])
+    );
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 6: lane terms, both polarizations
-  // ---------------------------------------------------------------------------
   logic signed [LANE_W-1:0] s6_re[NLAG][TREE_N];
   logic signed [LANE_W-1:0] s6_im[NLAG][TREE_N];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lag = 0; lag < NLAG; lag++) begin
       for (int lane = 0; lane < TREE_N; lane++) begin
         if (lane < P) begin
-          s6_re[lag][lane] <= (LANE_W'(s5_rr[lag][0][lane] >>> LAG_SH)
-              + LANE_W'(s5_ii[lag][0][lane] >>> LAG_SH))
-              + (LANE_W'(s5_rr[lag][1][lane] >>> LAG_SH)
-              + LANE_W'(s5_ii[lag][1][lane] >>> LAG_SH));
-          s6_im[lag][lane] <= (LANE_W'(s5_ir[lag][0][lane] >>> LAG_SH)
-              - LANE_W'(s5_ri[lag][0][lane] >>> LAG_SH))
-              + (LANE_W'(s5_ir[lag][1][lane] >>> LAG_SH)
-              - LANE_W'(s5_ri[lag][1][lane] >>> LAG_SH));
+          s6_re[lag][lane] = $signed(term_re[lane][lag]);
+          s6_im[lag][lane] = $signed(term_im[lane][lag]);
         end else begin
-          s6_re[lag][lane] <= '0;
-          s6_im[lag][lane] <= '0;
+          s6_re[lag][lane] = '0;
+          s6_im[lag][lane] = '0;
         end
       end
     end

@@ -35,16 +35,48 @@ package osd_freq_pkg;
   localparam int FRQ_Q_W = 18;  // truncated product
   localparam int FRQ_J_W = 21;  // periodogram value
   localparam int FRQ_PROD_W = FRQ_R_W + FRQ_TW_W;
+  localparam int FRQ_NPOL = 2;
+  localparam int FRQ_POW_W = 16;  // normalized z^2 and z^4
+  localparam int FRQ_LAG_SH = 12;  // lag product scaling
+  localparam int FRQ_LANE_W = 2 * FRQ_POW_W - FRQ_LAG_SH + 2;  // lag term of one lane
+  localparam int FRQ_MUL_W = 16;
+
+  // Coarse positions i >= 0 are scanned FRQ_SLOTS at a time over FRQ_GROUPS
+  // cycles. Slot s takes position s + FRQ_SLOTS * g in group g.
+  localparam int FRQ_SLOTS = 11;
+  localparam int FRQ_GROUPS = (FRQ_IC + FRQ_SLOTS) / FRQ_SLOTS;
 
   // Pipeline stages from the lag sums to the fine periodogram registers.
-  localparam int FRQ_COARSE_STAGES = 5;
-  localparam int FRQ_FINE_STAGES = 5;
+  localparam int FRQ_COARSE_STAGES = 5 + FRQ_GROUPS;
+  localparam int FRQ_FINE_STAGES = 3;
 
   typedef logic [FRQ_LAG_W-1:0] osd_frq_lag_t;
   typedef logic signed [FRQ_TW_W-1:0] osd_frq_tw_t;
   typedef logic signed [FREQ_W-1:0] osd_frq_est_t;
 
   localparam real FRQ_PI = 3.14159265358979323846;
+
+  // ---------------------------------------------------------------------------
+  // Products
+  // ---------------------------------------------------------------------------
+  // The operands are sign-extended by hand. With signed typed operands some
+  // products came out unsigned in Verilator 5.052.
+  function automatic logic signed [2*FRQ_MUL_W-1:0] frq_mul(input logic [FRQ_MUL_W-1:0] left,
+                                                            input logic [FRQ_MUL_W-1:0] right);
+    logic signed [2*FRQ_MUL_W-1:0] left_wide;
+    logic signed [2*FRQ_MUL_W-1:0] right_wide;
+    left_wide  = {{FRQ_MUL_W{left[FRQ_MUL_W-1]}}, left};
+    right_wide = {{FRQ_MUL_W{right[FRQ_MUL_W-1]}}, right};
+    return left_wide * right_wide;
+  endfunction
+
+  function automatic logic [FRQ_MUL_W-1:0] frq_sym_wide(input logic [SYM_W-1:0] value);
+    return {{(FRQ_MUL_W - SYM_W) {value[SYM_W-1]}}, value};
+  endfunction
+
+  function automatic logic [FRQ_MUL_W-1:0] frq_tw_wide(input logic [FRQ_TW_W-1:0] value);
+    return {{(FRQ_MUL_W - FRQ_TW_W) {value[FRQ_TW_W-1]}}, value};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Longest lag and largest weight
@@ -105,17 +137,12 @@ package osd_freq_pkg;
     return (a + 3 * FRQ_QUARTER) % FRQ_GC;
   endfunction
 
+  function automatic int frq_twiddle_phase(input int i, input osd_frq_lag_t k, input bit sin_part);
+    return sin_part ? frq_sin_phase(frq_phase(i, k)) : frq_phase(i, k);
+  endfunction
+
   function automatic osd_frq_tw_t frq_coarse_mag(input osd_frq_lag_t k, input int n);
     return frq_cos(frq_weight(k), real'(n) / real'(FRQ_GC));
-  endfunction
-
-  // derotation by the coarse peak, unweighted
-  function automatic osd_frq_tw_t frq_derot_cos(input int i, input osd_frq_lag_t k);
-    return frq_cos(1.0, real'(frq_phase(i, k)) / real'(FRQ_GC));
-  endfunction
-
-  function automatic osd_frq_tw_t frq_derot_sin(input int i, input osd_frq_lag_t k);
-    return frq_sin(1.0, real'(frq_phase(i, k)) / real'(FRQ_GC));
   endfunction
 
   // fine twiddles for j = 0 to FRQ_JF, negative j by symmetry
@@ -135,7 +162,8 @@ package osd_freq_pkg;
   typedef logic [FRQ_NLAG-1:0][FRQ_QUARTER:0][FRQ_TW_W-1:0] osd_frq_mag_tab_t;
   typedef logic [FRQ_IC:0][FRQ_NLAG-1:0][FRQ_MAG_IDX_W-1:0] osd_frq_idx_tab_t;
   typedef logic [FRQ_IC:0][FRQ_NLAG-1:0] osd_frq_neg_tab_t;
-  typedef logic [FRQ_NC-1:0][FRQ_NLAG-1:0][FRQ_TW_W-1:0] osd_frq_derot_tab_t;
+  typedef logic [FRQ_NC-1:0][FRQ_NLAG-1:0][FRQ_MAG_IDX_W-1:0] osd_frq_derot_idx_tab_t;
+  typedef logic [FRQ_NC-1:0][FRQ_NLAG-1:0] osd_frq_derot_neg_tab_t;
   typedef logic [FRQ_JF:0][FRQ_NLAG-1:0][FRQ_TW_W-1:0] osd_frq_fine_tab_t;
   typedef logic [FRQ_NC-1:0][FRQ_NF-1:0][FREQ_W-1:0] osd_frq_est_tab_t;
 
@@ -157,8 +185,7 @@ package osd_freq_pkg;
     int a;
     for (int i = 0; i <= FRQ_IC; i++) begin
       for (int k = 0; k < FRQ_NLAG; k++) begin
-        a = sin_part ? frq_sin_phase(frq_phase(i, osd_frq_lag_t'(k))) :
-            frq_phase(i, osd_frq_lag_t'(k));
+        a = frq_twiddle_phase(i, osd_frq_lag_t'(k), sin_part);
         table_value[i][k] = FRQ_MAG_IDX_W'(frq_quarter_index(a));
       end
     end
@@ -170,24 +197,47 @@ package osd_freq_pkg;
     int a;
     for (int i = 0; i <= FRQ_IC; i++) begin
       for (int k = 0; k < FRQ_NLAG; k++) begin
-        a = sin_part ? frq_sin_phase(frq_phase(i, osd_frq_lag_t'(k))) :
-            frq_phase(i, osd_frq_lag_t'(k));
+        a = frq_twiddle_phase(i, osd_frq_lag_t'(k), sin_part);
         table_value[i][k] = frq_quarter_negative(a);
       end
     end
     return table_value;
   endfunction
 
-  // derotation twiddles of coarse candidate position p = i + FRQ_IC
-  function automatic osd_frq_derot_tab_t frq_derot_table(input bit sin_part);
-    osd_frq_derot_tab_t table_value;
+  // Derotation by the coarse peak reuses the coarse products, which holds
+  // only while every weight is the same. Magnitude index and sign of the cos
+  // (sin_part = 0) or sin twiddle of coarse position p = i + FRQ_IC at lag k.
+  function automatic osd_frq_derot_idx_tab_t frq_derot_index_table(input bit sin_part);
+    osd_frq_derot_idx_tab_t table_value;
+    int a;
     for (int p = 0; p < FRQ_NC; p++) begin
       for (int k = 0; k < FRQ_NLAG; k++) begin
-        table_value[p][k] = sin_part ? frq_derot_sin(p - FRQ_IC, osd_frq_lag_t'(k)) :
-            frq_derot_cos(p - FRQ_IC, osd_frq_lag_t'(k));
+        a = frq_twiddle_phase(p - FRQ_IC, osd_frq_lag_t'(k), sin_part);
+        table_value[p][k] = FRQ_MAG_IDX_W'(frq_quarter_index(a));
       end
     end
     return table_value;
+  endfunction
+
+  function automatic osd_frq_derot_neg_tab_t frq_derot_negative_table(input bit sin_part);
+    osd_frq_derot_neg_tab_t table_value;
+    int a;
+    for (int p = 0; p < FRQ_NC; p++) begin
+      for (int k = 0; k < FRQ_NLAG; k++) begin
+        a = frq_twiddle_phase(p - FRQ_IC, osd_frq_lag_t'(k), sin_part);
+        table_value[p][k] = frq_quarter_negative(a);
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic bit frq_uniform_weights();
+    for (int k = 1; k < FRQ_NLAG; k++) begin
+      if (FRQ_WEIGHT[k] != FRQ_WEIGHT[0]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // weighted fine twiddles, j = 0 to FRQ_JF
