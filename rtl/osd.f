@@ -75,6 +75,7 @@ rtl/freq/osd_freq_fine.sv
 rtl/freq/osd_freq_lag.sv
 rtl/freq/osd_freq_lane.sv
 rtl/freq/osd_freq_nco.sv
+rtl/freq/osd_freq_nco_lane.sv
 rtl/freq/osd_freq_sin_rom.sv
 rtl/carrier/osd_car_atan.sv
 rtl/carrier/osd_car_bps.sv

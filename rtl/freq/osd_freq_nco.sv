@@ -4,6 +4,7 @@
 
 module osd_freq_nco
   import osd_pkg::*;
+  import osd_freq_pkg::*;
 #(
     parameter int P        = 64,
     parameter int NCO_FRAC = 24,         // phase accumulator, fractional turns
@@ -38,20 +39,9 @@ module osd_freq_nco
   localparam int NPOL = 2;
   localparam int SUB = 8;  // lanes per group
   localparam int NGROUP = P / SUB;
-  localparam int TABLE_W = 10;  // phase bits used by the table
-  localparam int ROM_ADDR_W = TABLE_W - 2;
-  localparam int ROM_W = 12;  // table value, 1.0 = 2^11
-  localparam int ROM_FRAC = ROM_W - 1;
-  localparam int ROT_W = SYM_W + 1;  // quadrant-rotated symbol
-  localparam int PROD_W = ROT_W + ROM_W + 1;
-  localparam int SUM_W = PROD_W + 1;
-  localparam int SCALED_W = SUM_W - ROM_FRAC;
+  localparam int TABLE_W = FRQ_NCO_TABLE_W;
   localparam int PSTEP_SH = $clog2(P);  // P * freq as a shift
   localparam int SUB_SH = $clog2(SUB);
-
-  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (ROM_FRAC - 1);
-  localparam logic signed [SYM_W-1:0] SYM_MAX = {1'b0, {(SYM_W - 1) {1'b1}}};
-  localparam logic signed [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Small constant multiples of the frequency
@@ -126,22 +116,14 @@ module osd_freq_nco
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: quadrant rotation of the data and table lookup
+  // Stages 3 to 5: one derotation module per lane
   // ---------------------------------------------------------------------------
-  // The quadrant q is removed by multiplying the symbol by (-j)^q, and the
-  // table supplies cos and sin of the rest, which lies in [0, 90) degrees.
-  logic signed [SYM_W-1:0] sym_re [NPOL] [P];
-  logic signed [SYM_W-1:0] sym_im [NPOL] [P];
-  logic signed [SYM_W-1:0] s1_re  [NPOL] [P];
-  logic signed [SYM_W-1:0] s1_im  [NPOL] [P];
-  logic signed [SYM_W-1:0] s2_re  [NPOL] [P];
-  logic signed [SYM_W-1:0] s2_im  [NPOL] [P];
-  logic signed [ROT_W-1:0] s3_re  [NPOL] [P];
-  logic signed [ROT_W-1:0] s3_im  [NPOL] [P];
-  logic        [ROM_W-1:0] s3_cos [   P];
-  logic        [ROM_W-1:0] s3_sin [   P];
-  logic        [ROM_W-1:0] rom_cos[   P];
-  logic        [ROM_W-1:0] rom_sin[   P];
+  logic signed [SYM_W-1:0] sym_re[NPOL][P];
+  logic signed [SYM_W-1:0] sym_im[NPOL][P];
+  logic signed [SYM_W-1:0] s1_re [NPOL][P];
+  logic signed [SYM_W-1:0] s1_im [NPOL][P];
+  logic signed [SYM_W-1:0] s2_re [NPOL][P];
+  logic signed [SYM_W-1:0] s2_im [NPOL][P];
 
   always_comb begin
     for (int lane = 0; lane < P; lane++) begin
@@ -159,102 +141,19 @@ module osd_freq_nco
     s2_im <= s1_im;
   end
 
-  for (genvar lane = 0; lane < P; lane++) begin : g_rom
-    osd_freq_sin_rom u_sin (
-        .addr (s2_phase[lane][ROM_ADDR_W-1:0]),
-        .value(rom_sin[lane])
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    osd_freq_nco_lane u_lane (
+        .clk     (clk),
+        .in_phase(s2_phase[lane]),
+        .in_x_re (s2_re[0][lane]),
+        .in_x_im (s2_im[0][lane]),
+        .in_y_re (s2_re[1][lane]),
+        .in_y_im (s2_im[1][lane]),
+        .out_x_re(out_x_re[lane]),
+        .out_x_im(out_x_im[lane]),
+        .out_y_re(out_y_re[lane]),
+        .out_y_im(out_y_im[lane])
     );
-
-    osd_freq_sin_rom u_cos (
-        .addr (~s2_phase[lane][ROM_ADDR_W-1:0]),
-        .value(rom_cos[lane])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      s3_cos[lane] <= rom_cos[lane];
-      s3_sin[lane] <= rom_sin[lane];
-      for (int pol = 0; pol < NPOL; pol++) begin
-        unique case (s2_phase[lane][TABLE_W-1-:2])
-          2'd0: begin
-            s3_re[pol][lane] <= ROT_W'(s2_re[pol][lane]);
-            s3_im[pol][lane] <= ROT_W'(s2_im[pol][lane]);
-          end
-          2'd1: begin
-            s3_re[pol][lane] <= ROT_W'(s2_im[pol][lane]);
-            s3_im[pol][lane] <= -ROT_W'(s2_re[pol][lane]);
-          end
-          2'd2: begin
-            s3_re[pol][lane] <= -ROT_W'(s2_re[pol][lane]);
-            s3_im[pol][lane] <= -ROT_W'(s2_im[pol][lane]);
-          end
-          default: begin
-            s3_re[pol][lane] <= -ROT_W'(s2_im[pol][lane]);
-            s3_im[pol][lane] <= ROT_W'(s2_re[pol][lane]);
-          end
-        endcase
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: products
-  // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] s4_re_cos[NPOL][P];
-  logic signed [PROD_W-1:0] s4_im_sin[NPOL][P];
-  logic signed [PROD_W-1:0] s4_im_cos[NPOL][P];
-  logic signed [PROD_W-1:0] s4_re_sin[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        s4_re_cos[pol][lane] <= PROD_W'(s3_re[pol][lane]) * PROD_W'($signed({1'b0, s3_cos[lane]}));
-        s4_im_sin[pol][lane] <= PROD_W'(s3_im[pol][lane]) * PROD_W'($signed({1'b0, s3_sin[lane]}));
-        s4_im_cos[pol][lane] <= PROD_W'(s3_im[pol][lane]) * PROD_W'($signed({1'b0, s3_cos[lane]}));
-        s4_re_sin[pol][lane] <= PROD_W'(s3_re[pol][lane]) * PROD_W'($signed({1'b0, s3_sin[lane]}));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: sum, rounding and saturation into the output register
-  // ---------------------------------------------------------------------------
-  // z exp(-j phi) = (re cos + im sin) + j (im cos - re sin)
-  function automatic logic signed [SYM_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    logic signed [SCALED_W-1:0] scaled;
-    scaled = SCALED_W'(value >>> ROM_FRAC);
-    if (scaled > SCALED_W'(SYM_MAX)) begin
-      return SYM_MAX;
-    end else if (scaled < SCALED_W'(SYM_MIN)) begin
-      return SYM_MIN;
-    end
-    return scaled[SYM_W-1:0];
-  endfunction
-
-  logic signed [SYM_W-1:0] s5_re[NPOL][P];
-  logic signed [SYM_W-1:0] s5_im[NPOL][P];
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        s5_re[pol][lane] <= saturate(
-            SUM_W'(s4_re_cos[pol][lane]) + SUM_W'(s4_im_sin[pol][lane]) + HALF
-        );
-        s5_im[pol][lane] <= saturate(
-            SUM_W'(s4_im_cos[pol][lane]) - SUM_W'(s4_re_sin[pol][lane]) + HALF
-        );
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < P; lane++) begin
-      out_x_re[lane] = s5_re[0][lane];
-      out_x_im[lane] = s5_im[0][lane];
-      out_y_re[lane] = s5_re[1][lane];
-      out_y_im[lane] = s5_im[1][lane];
-    end
   end
 
   // ---------------------------------------------------------------------------

@@ -40,6 +40,7 @@ package osd_freq_pkg;
   localparam int FRQ_LAG_SH = 12;  // lag product scaling
   localparam int FRQ_LANE_W = 2 * FRQ_POW_W - FRQ_LAG_SH + 2;  // lag term of one lane
   localparam int FRQ_MUL_W = 16;
+  localparam int FRQ_NCO_TABLE_W = 10;  // phase bits used by the NCO table
 
   // Coarse positions i >= 0 are scanned FRQ_SLOTS at a time over FRQ_GROUPS
   // cycles. Slot s takes position s + FRQ_SLOTS * g in group g.
