@@ -240,9 +240,9 @@ module osd_freq_coarse
   // ---------------------------------------------------------------------------
   // Stage 5: running peak over the groups
   // ---------------------------------------------------------------------------
-  // The slots and the peak so far are compared in pairs, in parallel. A larger
-  // value wins, and of two equal values the lower index wins, as in a search
-  // from the lowest index.
+  // The slots and the peak so far are compared once per pair, in parallel. A
+  // larger value wins, and of two equal values the lower index wins, as in a
+  // search from the lowest index.
   logic                        entry_used [ENTRIES];
   logic signed [      J_W-1:0] entry_value[ENTRIES];
   logic        [FRQ_IDX_W-1:0] entry_index[ENTRIES];
@@ -265,11 +265,10 @@ module osd_freq_coarse
 
     beats = '{default: 1'b0};
     for (int a = 0; a < ENTRIES; a++) begin
-      for (int b = 0; b < ENTRIES; b++) begin
-        if (a != b) begin
-          beats[a][b] = entry_used[a] && (!entry_used[b] || (entry_value[a] > entry_value[b])
-              || ((entry_value[a] == entry_value[b]) && (entry_index[a] < entry_index[b])));
-        end
+      for (int b = a + 1; b < ENTRIES; b++) begin
+        beats[a][b] = entry_used[a] && (!entry_used[b] || (entry_value[a] > entry_value[b])
+            || ((entry_value[a] == entry_value[b]) && (entry_index[a] < entry_index[b])));
+        beats[b][a] = entry_used[b] && !beats[a][b];
       end
     end
 
