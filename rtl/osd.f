@@ -77,6 +77,7 @@ rtl/freq/osd_freq_nco.sv
 rtl/freq/osd_freq_sin_rom.sv
 rtl/carrier/osd_car_atan.sv
 rtl/carrier/osd_car_bps.sv
+rtl/carrier/osd_car_bps_lane.sv
 rtl/carrier/osd_car_class.sv
 rtl/carrier/osd_car_delay.sv
 rtl/carrier/osd_car_derot.sv

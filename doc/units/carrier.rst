@@ -307,12 +307,18 @@ Every symbol z (symbol format, 1.0 = 512) is rotated by -k/64 turn:
 
 The rotated components stay within +/-2896 and are not saturated. Note that
 ``C_(16-k) = S_k`` exactly, so the rotations of k and 16 - k share their
-four products.
+four products. Each product is a sum of shifted symbols over the canonical
+signed digits of its constant (``TEST_PLUS`` and ``TEST_MINUS``), with at
+most five digits per constant.
 
 **Distance.** For each component, with ``a = |r_re|`` or ``|r_im|``, the
 level is 162 when ``a < 324`` and 486 otherwise at a data position, and 362
 at a QPSK position. The distance is ``d = min(|a - level|, 255)``, and the
-metric of the symbol is ``m = d_re^2 + d_im^2``.
+metric of the symbol is ``m = d_re^2 + d_im^2``. The offset ``a - level`` is
+formed by one adder from the ones' complement of a negative component, and
+the square of a negative offset takes the missing one as an extra row of
+the squarer. The rotations and metrics of one symbol form a lane module
+(``osd_car_bps_lane``), which is instantiated P times per output.
 
 **Sub-block sums.** The metric of sub-block b at test phase k is
 
@@ -600,17 +606,17 @@ symbol enters on ``in``.
    * - Differential products for frame sync
      - 2
    * - Rotated test symbols of the blind phase search
-     - 2
+     - 3
    * - Symbol classes of the search taken from frame sync (``S_CLASS``)
      - 3
    * - Squared search distances
-     - 6
+     - 5
    * - Search sub-block sums
-     - 8
+     - 7
    * - Noise estimator and known preamble tap (``S_NOISE``)
      - 10 (8 with T = 28)
    * - Search window sums
-     - 13
+     - 12
    * - Raw phase of either source, search winner (``S_ANGLE``)
      - 16
    * - Quadrant correlation tap

@@ -28,7 +28,6 @@ PROOFS = {
     "M27": ("osd_car_vv", False, (8,)),
     "M36": ("osd_car_bps", False, (8, 64)),
     "M38": ("osd_monitor", True, (8,)),
-    "M39": ("osd_car_bps", False, (8, 64)),
     "M40": ("osd_car_bps", False, (8, 64)),
 }
 
@@ -48,16 +47,15 @@ INDUCTION = {
     "M23": (None, []),
     "M25": (None, []),
     "M36": (None, []),
-    "M39": (None, []),
     "M40": (None, []),
 }
 
 # These rows read every array as registers rather than as a memory, and let
 # equiv_struct merge internal cells as well. Most of their arrays are indexed
 # by loop constants, which need no mux once the loops are unrolled. Read as
-# memories, the M39 proof merged one mux level per iteration and had not
-# finished after 40 minutes.
-FLAT_ARRAYS = ("M25", "M36", "M39", "M40")
+# memories, the proof of a lane loop of osd_car_bps merged one mux level per
+# iteration and had not finished after 40 minutes.
+FLAT_ARRAYS = ("M25", "M36", "M40")
 
 # M38 is proved on a cut through the always block it touches. The decision
 # error of the monitor is only read by its square, so the cut takes the

@@ -5,7 +5,6 @@
 module osd_car_bps
   import osd_pkg::*;
   import osd_car_pkg::*;
-  import osd_car_tables_pkg::*;
 #(
     parameter int P = 64
 ) (
@@ -22,14 +21,10 @@ module osd_car_bps
   localparam int NB = P / SUB_SYMS;
   localparam int HALF_MAX = (NB < 15) ? NB : 15;
   localparam int K = TEST_PHASES;
-  localparam int ROT_W = SYM_W + 1;
-  localparam int MAG_W = SYM_W;
-  localparam int PROD_W = SYM_W + TEST_FRAC + 2;
-  localparam int SQ_W = 2 * DIST_W;
-  localparam int PAIR_W = SQ_W + 2;
+  localparam int PAIR_W = SQUARE_W + 2;
   localparam int SUB_W = PAIR_W + 1 - METRIC_SHIFT;
-  localparam int S_SUB = 8;
-  localparam int DIST_MAX = 2 ** DIST_W - 1;
+  localparam int S_SUB = 7;
+  localparam int S_SAVED = 1;
 
   // gate applies to the sub-block sums
   logic [NB-1:0] gate_d[S_SUB-1:1];
@@ -48,118 +43,23 @@ module osd_car_bps
   end
 
   // ===========================================================================
-  // Test rotations
-  // ===========================================================================
-  // Test phases k and K - k share their four products, because the cosine of
-  // one is the sine of the other.
-  function automatic logic signed [PROD_W-1:0] times(logic [SYM_W-1:0] value, int k);
-    return PROD_W'($signed(value)) * PROD_W'($signed({1'b0, TEST_COS[k]}));
-  endfunction
-
-  function automatic logic signed [ROT_W-1:0] round_rot(logic signed [PROD_W-1:0] value);
-    return ROT_W'((value + PROD_W'(2 ** (TEST_FRAC - 1))) >>> TEST_FRAC);
-  endfunction
-
-  logic signed [PROD_W-1:0] prod_rc [1:K/2] [P];
-  logic signed [PROD_W-1:0] prod_is [1:K/2] [P];
-  logic signed [PROD_W-1:0] prod_ic [1:K/2] [P];
-  logic signed [PROD_W-1:0] prod_rs [1:K/2] [P];
-  logic signed [ SYM_W-1:0] plain_re[    P];
-  logic signed [ SYM_W-1:0] plain_im[    P];
-  logic signed [ ROT_W-1:0] rot_re  [    K] [P];
-  logic signed [ ROT_W-1:0] rot_im  [    K] [P];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < P; i++) begin
-      plain_re[i] <= z_re[i];
-      plain_im[i] <= z_im[i];
-      for (int k = 1; k <= K / 2; k++) begin
-        prod_rc[k][i] <= times(z_re[i], k);
-        prod_is[k][i] <= times(z_im[i], K - k);
-        prod_ic[k][i] <= times(z_im[i], k);
-        prod_rs[k][i] <= times(z_re[i], K - k);
-      end
-    end
-  end
-
-  // r = z (C_k - j S_k), and for K - k the same products with C and S exchanged
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < P; i++) begin
-      rot_re[0][i] <= ROT_W'(plain_re[i]);
-      rot_im[0][i] <= ROT_W'(plain_im[i]);
-      for (int k = 1; k <= K / 2; k++) begin
-        rot_re[k][i] <= round_rot(prod_rc[k][i] + prod_is[k][i]);
-        rot_im[k][i] <= round_rot(prod_ic[k][i] - prod_rs[k][i]);
-      end
-      for (int k = 1; k < K / 2; k++) begin
-        rot_re[K-k][i] <= round_rot(prod_rs[k][i] + prod_ic[k][i]);
-        rot_im[K-k][i] <= round_rot(prod_is[k][i] - prod_rc[k][i]);
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Distances to the nearest point
-  // ===========================================================================
-  logic [MAG_W-1:0] mag_re[K][P];
-  logic [MAG_W-1:0] mag_im[K][P];
-
-  function automatic logic [MAG_W-1:0] magnitude(logic signed [ROT_W-1:0] value);
-    return (value < 0) ? MAG_W'(-value) : MAG_W'(value);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < K; k++) begin
-      for (int i = 0; i < P; i++) begin
-        mag_re[k][i] <= magnitude(rot_re[k][i]);
-        mag_im[k][i] <= magnitude(rot_im[k][i]);
-      end
-    end
-  end
-
-  // offset from the nearest level, the two 16QAM levels and QPSK in parallel
-  function automatic logic signed [MAG_W:0] offset(logic [MAG_W-1:0] value, logic qam);
-    logic signed [MAG_W:0] inner;
-    logic signed [MAG_W:0] outer;
-    logic signed [MAG_W:0] qpsk;
-    inner = (MAG_W + 1)'(value) - (MAG_W + 1)'(QAM_INNER);
-    outer = (MAG_W + 1)'(value) - (MAG_W + 1)'(QAM_OUTER);
-    qpsk  = (MAG_W + 1)'(value) - (MAG_W + 1)'(QPSK_AMP);
-    if (!qam) begin
-      return qpsk;
-    end
-    return (value < MAG_W'(QAM_EDGE)) ? inner : outer;
-  endfunction
-
-  function automatic logic [DIST_W-1:0] distance(logic signed [MAG_W:0] value);
-    logic [MAG_W:0] size;
-    size = (value < 0) ? (MAG_W + 1)'(-value) : (MAG_W + 1)'(value);
-    return (size > (MAG_W + 1)'(DIST_MAX)) ? DIST_W'(DIST_MAX) : size[DIST_W-1:0];
-  endfunction
-
-  logic signed [   MAG_W:0] off_re [K][P];
-  logic signed [   MAG_W:0] off_im [K][P];
-  logic        [DIST_W-1:0] dist_re[K][P];
-  logic        [DIST_W-1:0] dist_im[K][P];
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < K; k++) begin
-      for (int i = 0; i < P; i++) begin
-        off_re[k][i]  <= offset(mag_re[k][i], dense[i]);
-        off_im[k][i]  <= offset(mag_im[k][i], dense[i]);
-        dist_re[k][i] <= distance(off_re[k][i]);
-        dist_im[k][i] <= distance(off_im[k][i]);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Squared distances and sub-block sums
   // ===========================================================================
-  logic [  SQ_W-1:0] sq_re[K][  P];
-  logic [  SQ_W-1:0] sq_im[K][  P];
-  logic [PAIR_W-1:0] pair [K][P/2];
-  logic [ SUB_W-1:0] sub  [K][ NB];
+  logic [K-1:0][SQUARE_W-1:0] sq_re[P];
+  logic [K-1:0][SQUARE_W-1:0] sq_im[P];
+  logic [  PAIR_W-1:0] pair [K][P/2];
+  logic [   SUB_W-1:0] sub  [K][ NB];
+
+  for (genvar i = 0; i < P; i++) begin : g_lane
+    osd_car_bps_lane u_lane (
+        .clk  (clk),
+        .z_re (z_re[i]),
+        .z_im (z_im[i]),
+        .dense(dense[i]),
+        .sq_re(sq_re[i]),
+        .sq_im(sq_im[i])
+    );
+  end
 
   function automatic logic [SUB_W-1:0] sub_metric(logic [PAIR_W-1:0] low, logic [PAIR_W-1:0] high);
     logic [PAIR_W:0] sum;
@@ -169,13 +69,9 @@ module osd_car_bps
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < K; k++) begin
-      for (int i = 0; i < P; i++) begin
-        sq_re[k][i] <= dist_re[k][i] * dist_re[k][i];
-        sq_im[k][i] <= dist_im[k][i] * dist_im[k][i];
-      end
       for (int i = 0; i < P / 2; i++) begin
-        pair[k][i] <= PAIR_W'(sq_re[k][2*i]) + PAIR_W'(sq_im[k][2*i])
-            + PAIR_W'(sq_re[k][2*i+1]) + PAIR_W'(sq_im[k][2*i+1]);
+        pair[k][i] <= PAIR_W'(sq_re[2*i][k]) + PAIR_W'(sq_im[2*i][k])
+            + PAIR_W'(sq_re[2*i+1][k]) + PAIR_W'(sq_im[2*i+1][k]);
       end
     end
   end
@@ -322,11 +218,20 @@ module osd_car_bps
     end
   end
 
-  always_comb begin
+  // The lanes take one stage fewer than the arctangent, so the index waits
+  // S_SAVED cycles to stay in step with it.
+  logic [NB-1:0][TEST_W-1:0] index_d[S_SAVED];
+
+  always_ff @(posedge clk) begin
     for (int b = 0; b < NB; b++) begin
-      index[b] = level4[b].index;
+      index_d[0][b] <= level4[b].index;
+    end
+    for (int s = 1; s < S_SAVED; s++) begin
+      index_d[s] <= index_d[s-1];
     end
   end
+
+  assign index = index_d[S_SAVED-1];
 
   if (NB > 16 || P % SUB_SYMS != 0 || K != 16) begin : g_check
     $error("osd_car_bps: P must be a multiple of 4 and at most 64, with 16 test phases");

@@ -33,6 +33,7 @@ package osd_car_pkg;
   localparam int TEST_W = 4;
   localparam int TEST_FRAC = 8;  // test rotation constants, 1.0 = 256
   localparam int DIST_W = 8;  // distance per component, saturated
+  localparam int SQUARE_W = 2 * DIST_W;
   localparam int METRIC_SHIFT = 4;  // sub-block metric sums
   localparam int SEARCH_W = 20;  // running sum of sub-block metrics
 

@@ -30,6 +30,23 @@ def table(name, width, values, per_line=1):
     return "\n".join(lines)
 
 
+def signed_digits(value):
+    """Canonical signed digits of value as (plus, minus) bit masks."""
+    plus = minus = 0
+    bit = 0
+    while value:
+        if value & 1:
+            digit = 2 - (value & 3)
+            if digit > 0:
+                plus |= 1 << bit
+            else:
+                minus |= 1 << bit
+            value -= digit
+        value >>= 1
+        bit += 1
+    return plus, minus
+
+
 def main():
     sine = [round(SIN_ONE * math.sin(math.pi / 2 * i / SIN_STEPS))
             for i in range(SIN_STEPS + 1)]
@@ -37,6 +54,7 @@ def main():
     atan = [round(TURN * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(ATAN_STEPS)]
     test = [round(TEST_ONE * math.cos(math.pi / 2 * k / TEST_PHASES))
             for k in range(TEST_PHASES + 1)]
+    digits = [signed_digits(c) for c in test]
 
     text = f"""// =============================================================================
 // osd_car_tables_pkg.sv : generated carrier constant tables
@@ -56,6 +74,11 @@ package osd_car_tables_pkg;
 
   // cos(k / {4 * TEST_PHASES} turn), 1.0 = {TEST_ONE}; entry {TEST_PHASES} - k is the sine
 {table("TEST_COS", 9, test)}
+
+  // TEST_COS in canonical signed digits, TEST_PLUS - TEST_MINUS
+{table("TEST_PLUS", 9, [d[0] for d in digits])}
+
+{table("TEST_MINUS", 9, [d[1] for d in digits])}
 
 endpackage
 """

@@ -564,4 +564,45 @@ package osd_car_tables_pkg;
     9'd256
   };
 
+  // TEST_COS in canonical signed digits, TEST_PLUS - TEST_MINUS
+  localparam logic [16:0][8:0] TEST_PLUS = {
+    9'd0,
+    9'd33,
+    9'd66,
+    9'd74,
+    9'd130,
+    9'd129,
+    9'd144,
+    9'd162,
+    9'd261,
+    9'd264,
+    9'd277,
+    9'd258,
+    9'd257,
+    9'd261,
+    9'd256,
+    9'd256,
+    9'd256
+  };
+
+  localparam logic [16:0][8:0] TEST_MINUS = {
+    9'd0,
+    9'd8,
+    9'd16,
+    9'd0,
+    9'd32,
+    9'd8,
+    9'd2,
+    9'd0,
+    9'd80,
+    9'd66,
+    9'd64,
+    9'd32,
+    9'd20,
+    9'd16,
+    9'd5,
+    9'd1,
+    9'd0
+  };
+
 endpackage
