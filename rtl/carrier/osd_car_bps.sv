@@ -23,6 +23,8 @@ module osd_car_bps
   localparam int K = TEST_PHASES;
   localparam int PAIR_W = SQUARE_W + 2;
   localparam int SUB_W = PAIR_W + 1 - METRIC_SHIFT;
+  localparam int SUB_MAX = (2 * SUB_SYMS * (2 ** DIST_W - 1) ** 2) >> METRIC_SHIFT;
+  localparam int WINDOW_W = $clog2((2 * HALF_MAX + 1) * SUB_MAX + 1);
   localparam int S_SUB = 7;
   localparam int S_SAVED = 1;
 
@@ -87,25 +89,26 @@ module osd_car_bps
   // ===========================================================================
   // Window sums from running prefix sums
   // ===========================================================================
-  // The prefix wraps at SEARCH_W bits, which is harmless because a window of
-  // at most 31 sub-blocks stays below 2^20 and is a difference of two prefixes.
-  logic [SEARCH_W-1:0] ks1      [K] [  NB];
-  logic [SEARCH_W-1:0] ks2      [K] [  NB];
-  logic [SEARCH_W-1:0] ks3      [K] [  NB];
-  logic [SEARCH_W-1:0] ks4      [K] [  NB];
-  logic [SEARCH_W-1:0] lvl2     [K] [  NB];
-  logic [SEARCH_W-1:0] lvl4     [K] [  NB];
-  logic [SEARCH_W-1:0] run      [K];
-  logic [SEARCH_W-1:0] pre      [4] [   K] [NB];
-  logic [SEARCH_W-1:0] flat     [K] [4*NB];
-  logic [SEARCH_W-1:0] window   [K] [  NB];
+  // The prefix wraps at WINDOW_W bits, which is harmless because the widest
+  // window (2 HALF_MAX + 1 sub-blocks at SUB_MAX) stays below 2^WINDOW_W and
+  // is a difference of two prefixes. WINDOW_W is 18 at P = 8 and 20 at P = 64.
+  logic [WINDOW_W-1:0] ks1      [K] [  NB];
+  logic [WINDOW_W-1:0] ks2      [K] [  NB];
+  logic [WINDOW_W-1:0] ks3      [K] [  NB];
+  logic [WINDOW_W-1:0] ks4      [K] [  NB];
+  logic [WINDOW_W-1:0] lvl2     [K] [  NB];
+  logic [WINDOW_W-1:0] lvl4     [K] [  NB];
+  logic [WINDOW_W-1:0] run      [K];
+  logic [WINDOW_W-1:0] pre      [4] [   K] [NB];
+  logic [WINDOW_W-1:0] flat     [K] [4*NB];
+  logic [WINDOW_W-1:0] window   [K] [  NB];
   logic [         3:0] half_eff;
 
   // Kogge-Stone prefix, distances 1 and 2 then 4 and 8
   always_comb begin
     for (int k = 0; k < K; k++) begin
       for (int b = 0; b < NB; b++) begin
-        ks1[k][b] = SEARCH_W'(sub[k][b]) + ((b >= 1) ? SEARCH_W'(sub[k][(b>=1)?b-1 : 0]) : '0);
+        ks1[k][b] = WINDOW_W'(sub[k][b]) + ((b >= 1) ? WINDOW_W'(sub[k][(b>=1)?b-1 : 0]) : '0);
       end
       for (int b = 0; b < NB; b++) begin
         ks2[k][b] = ks1[k][b] + ((b >= 2) ? ks1[k][(b>=2)?b-2 : 0] : '0);
@@ -183,7 +186,7 @@ module osd_car_bps
   // The higher test phase wins only when strictly smaller, so a tie goes to
   // the smallest k.
   typedef struct packed {
-    logic [SEARCH_W-1:0] value;
+    logic [WINDOW_W-1:0] value;
     logic [TEST_W-1:0]   index;
   } best_t;
 

@@ -18,7 +18,7 @@ module osd_car_bps_lane
   localparam int K = TEST_PHASES;
   localparam int ROT_W = SYM_W + 1;
   localparam int GAP_W = SYM_W + 1;
-  localparam int PROD_W = SYM_W + TEST_FRAC + 2;
+  localparam int PROD_W = SYM_W + TEST_FRAC;
   localparam int DIST_MAX = 2 ** DIST_W - 1;
 
   // ===========================================================================
@@ -43,8 +43,12 @@ module osd_car_bps_lane
     return sum;
   endfunction
 
-  function automatic logic signed [ROT_W-1:0] round_rot(logic signed [PROD_W-1:0] value);
-    return ROT_W'((value + PROD_W'(2 ** (TEST_FRAC - 1))) >>> TEST_FRAC);
+  function automatic logic signed [ROT_W-1:0] round_rot(
+      logic signed [PROD_W-1:0] left, logic signed [PROD_W-1:0] right, logic subtract);
+    logic signed [PROD_W:0] sum;
+    sum = subtract ? (PROD_W + 1)'(left) - (PROD_W + 1)'(right)
+        : (PROD_W + 1)'(left) + (PROD_W + 1)'(right);
+    return ROT_W'((sum + (PROD_W + 1)'(2 ** (TEST_FRAC - 1))) >>> TEST_FRAC);
   endfunction
 
   // The input is held one cycle, so that the offsets meet the symbol class
@@ -78,12 +82,12 @@ module osd_car_bps_lane
     rot_re[0] <= ROT_W'(plain_re);
     rot_im[0] <= ROT_W'(plain_im);
     for (int k = 1; k <= K / 2; k++) begin
-      rot_re[k] <= round_rot(prod_rc[k] + prod_is[k]);
-      rot_im[k] <= round_rot(prod_ic[k] - prod_rs[k]);
+      rot_re[k] <= round_rot(prod_rc[k], prod_is[k], 1'b0);
+      rot_im[k] <= round_rot(prod_ic[k], prod_rs[k], 1'b1);
     end
     for (int k = 1; k < K / 2; k++) begin
-      rot_re[K-k] <= round_rot(prod_rs[k] + prod_ic[k]);
-      rot_im[K-k] <= round_rot(prod_is[k] - prod_rc[k]);
+      rot_re[K-k] <= round_rot(prod_rs[k], prod_ic[k], 1'b0);
+      rot_im[K-k] <= round_rot(prod_is[k], prod_rc[k], 1'b1);
     end
   end
 
@@ -109,13 +113,32 @@ module osd_car_bps_lane
     return folded + GAP_W'(int'(sign) - level);
   endfunction
 
-  logic signed [GAP_W-1:0] off_re[K];
-  logic signed [GAP_W-1:0] off_im[K];
+  // An offset beyond the distance limit is kept as a flag beside its low
+  // bits.
+  function automatic logic outside(logic signed [GAP_W-1:0] value);
+    return value > GAP_W'(DIST_MAX) || value < -GAP_W'(DIST_MAX);
+  endfunction
+
+  logic signed [GAP_W-1:0] gap_re [K];
+  logic signed [GAP_W-1:0] gap_im [K];
+  logic signed [ DIST_W:0] off_re [K];
+  logic signed [ DIST_W:0] off_im [K];
+  logic        [    K-1:0] far_re;
+  logic        [    K-1:0] far_im;
+
+  always_comb begin
+    for (int k = 0; k < K; k++) begin
+      gap_re[k] = offset(rot_re[k], dense);
+      gap_im[k] = offset(rot_im[k], dense);
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < K; k++) begin
-      off_re[k] <= offset(rot_re[k], dense);
-      off_im[k] <= offset(rot_im[k], dense);
+      off_re[k] <= gap_re[k][DIST_W:0];
+      off_im[k] <= gap_im[k][DIST_W:0];
+      far_re[k] <= outside(gap_re[k]);
+      far_im[k] <= outside(gap_im[k]);
     end
   end
 
@@ -124,15 +147,15 @@ module osd_car_bps_lane
   // ===========================================================================
   // A negative offset enters as its ones' complement u, and (u + 1)^2 is
   // u^2 + 2u + 1, one more row of the squarer instead of a negation.
-  function automatic logic [SQUARE_W-1:0] square(logic signed [GAP_W-1:0] value);
+  function automatic logic [SQUARE_W-1:0] square(logic far, logic signed [DIST_W:0] value);
     logic                sign;
     logic [  DIST_W-1:0] u;
     logic [SQUARE_W-1:0] row;
     logic [SQUARE_W-1:0] sum;
-    if (value > GAP_W'(DIST_MAX) || value < -GAP_W'(DIST_MAX)) begin
+    if (far) begin
       return SQUARE_W'(DIST_MAX * DIST_MAX);
     end
-    sign = value[GAP_W-1];
+    sign = value[DIST_W];
     u = value[DIST_W-1:0] ^ {DIST_W{sign}};
     sum = SQUARE_W'({u, 1'b1}) & {SQUARE_W{sign}};
     for (int i = 0; i < DIST_W; i++) begin
@@ -144,8 +167,8 @@ module osd_car_bps_lane
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < K; k++) begin
-      sq_re[k] <= square(off_re[k]);
-      sq_im[k] <= square(off_im[k]);
+      sq_re[k] <= square(far_re[k], off_re[k]);
+      sq_im[k] <= square(far_im[k], off_im[k]);
     end
   end
 

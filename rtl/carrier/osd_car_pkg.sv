@@ -35,7 +35,6 @@ package osd_car_pkg;
   localparam int DIST_W = 8;  // distance per component, saturated
   localparam int SQUARE_W = 2 * DIST_W;
   localparam int METRIC_SHIFT = 4;  // sub-block metric sums
-  localparam int SEARCH_W = 20;  // running sum of sub-block metrics
 
   // ---------------------------------------------------------------------------
   // Pipeline stages, cycles after the input
