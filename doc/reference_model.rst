@@ -2190,6 +2190,56 @@ cycles for the bursts whose seed normal is poor. The model therefore keeps
 the full preamble step by default, the switch stays for further studies,
 and the preamble CMA loop keeps its margin of 0.99.
 
+7.17 L1 metric of the blind phase search
+----------------------------------------
+
+An L1 metric (the sum of the two component distances) in place of the
+squared distance would remove the squarers of the search. It was measured
+in a copy of the model in which only that line of ``bps_metric`` differs,
+beside the unchanged model on the same bursts of tuning seeds. Each run was
+made with ``--qam-cfg 0x000F0899 -j 2`` (the penalty runs also with
+``-t 0``), and nothing was run on the sign-off seeds 1 and 2. The results
+are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Options
+     - Squared distance
+     - L1 distance
+   * - Penalty channel, 14 dB, seed 101
+     - ``-q -n 300 -l 128 -w 0 -d 0.25 -L 500e3 -e 14 -s 101``
+     - 13.23 dB, BER 1.893e-2
+     - 13.23 dB, BER 1.902e-2
+   * - the same, 15 dB
+     - ``-e 15``
+     - 14.11 dB, BER 1.090e-2
+     - 14.10 dB, BER 1.097e-2
+   * - the same, 16 dB
+     - ``-e 16``
+     - 14.95 dB, BER 5.793e-3
+     - 14.95 dB, BER 5.833e-3
+   * - the same, 17 dB
+     - ``-e 17``
+     - 15.76 dB, BER 2.850e-3
+     - 15.76 dB, BER 2.869e-3
+   * - Acquisition, 14 dB, seed 102
+     - ``-q -e 14 -n 2000 -s 102``
+     - 1,999 of 2,000 acquired, 1 slip
+     - 1,997 of 2,000 acquired, 3 slips
+   * - Tracking, 15 dB, 1 Mrad/s, seed 103
+     - ``-q -e 15 -n 400 -l 512 --rotation 1e6 -s 103``
+     - 400 of 400, 13.85 dB
+     - 400 of 400, 13.84 dB
+
+The figures in dB are the pooled effective SNR. The L1 metric costs at most
+0.01 dB of effective SNR from 14 to 17 dB and in the tracking run, but it
+lost two more bursts to slips on seed 102. Two bursts of 2,000 are within
+the noise of one run, yet no acquisition loss was accepted for this change,
+so the squared distance was kept. A longer acquisition run on further
+tuning seeds would be needed to adopt the L1 metric.
+
 8. Limitations
 ==============
 
