@@ -62,7 +62,7 @@ endef
 # status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
 SYNTH_P       ?= $(PRODUCT_P)
 SYNTH_UNITS   ?= $(SYN_UNITS)
-SYNTH_MEM_KB  ?= 9000000
+SYNTH_MEM_KB  ?= 8000000
 SYNTH_TIMEOUT ?= 7200
 SYNTH_DIR      = $(SYN_DIR)/top_p$(SYNTH_P)
 SYNTH_SPLIT    = $(SYNTH_DIR)/split
