@@ -209,7 +209,7 @@ tree's model.
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` stopped with a segmentation fault at 8.37 GB under its 9 GB cap before any unit was cut out; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the other units not run | `make synth SYNTH_WRAP=1` |
 | Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: regfile reached detailed routing and was stopped there after 2 h 30 min on a loaded host (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers); demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
-| Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait) | `make netlist-test` |
+| Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait); no top-level netlist: P = 8 is the smallest build of `osd_top`, about 6.84 million cells, which Icarus would need about 54 GB to compile and about 15 s per cycle to run (scaled from the register file netlist, `syn/README.rst` section 7.1) | `make netlist-test` |
 
 ## Known issues
 
@@ -355,7 +355,9 @@ found by a probe or by reasoning, with its reason.
   demapper, sequencer and monitor have not been started.
 - The netlist test runs the register file netlist with a directed test of
   that unit. The requirement asks for one top-level test on the synthesized
-  netlist, which no synthesized top-level netlist allows yet.
+  netlist. No top-level netlist has been synthesized, Icarus would need more
+  memory than the host has for one at P = 8, the smallest build, and the
+  top-level testbench needs DPI-C, which Icarus does not take.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
 - Formal proofs (`make formal`) cover the sequencer's grant order, fill
