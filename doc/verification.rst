@@ -471,6 +471,22 @@ following table.
      - LOW_CONF or SYNC_FAIL, exactly one re-seed, no slip run, and on a
        LOW_CONF burst a BER at most 1e-3 from payload cycle 340
      - BER after the re-seed
+   * - ``offset_seed``
+     - eight ONUs at +2 GHz or -2 GHz, half a symbol of DGD with an even
+       split, both halves and both signs of Omega, ``offset_seed_enable``
+       set and DISP_CFG programmed for the dispersion. Each ONU sends a
+       first burst on an empty context and, after its write-back, a second
+       burst on the same channel with the same fraction and half. The
+       model receiver of the second burst holds the stored offset
+     - the first burst as ``pmd_offset``, the context valid after it, and
+       both bursts with the model's lock, FREQ_PRIOR clear, ``freq_acq``
+       within one fine frequency step of the model's estimate and a BER
+       of wrong signs at most twice the model receiver's. The second
+       burst's clock phase is stepped by the group delay of the stored
+       offset, within 0.05 symbol of the first burst's phase plus the step,
+       and its latency is exact at the stepped phase
+     - clock phases, stored offsets, frequency estimates, BER and SNR per
+       burst
    * - ``payload_degenerate``
      - 512-cycle burst with a 45-degree Jones matrix whose payload data
        symbols are line-shaped from payload cycle 40 to 400 (pilots kept),
@@ -696,6 +712,13 @@ Where the specification leaves room, the tests take the readings below.
      - the COLLISION condition of section 7.3 of the interface specification
        holds while the burst is active, so a step seen after window cycle 0
        must still reach the report
+   * - Stored offset in the model
+     - the model receiver takes the burst's true offset in place of the
+       context's value, which differs from it by the first burst's frequency
+       error of a few MHz. That moves the rotation and the clock step far
+       less than the tolerances. The expected step is computed from the
+       true offset by the rule of DISP_CFG, and at P = 8 it is about 0.002
+       symbol, so only the product build tests the group delay
 
 5. Running
 ==========

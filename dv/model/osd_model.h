@@ -341,6 +341,8 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
                        const osd_burst_t *truth, osd_rx_result_t *res);
 int  osd_rx_predict(const osd_burst_t *b, uint32_t seed, osd_rx_result_t *res);
 int  osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, osd_rx_result_t *res);
+int  osd_rx_predict_offset(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, int dd_enable, int offset_fix,
+                           osd_rx_result_t *res);
 osd_cplx osd_interp_cubic(const osd_cplx *v, int64_t len, double pos);
 
 // first-order PMD

@@ -17,6 +17,7 @@ typedef struct {
   osd_burst_t     burst;
   int             finished;
   int             predicted;
+  int             offset_fix;
   osd_rx_result_t rx;
 } entry_t;
 
@@ -236,11 +237,20 @@ static entry_t *predicted(int h) {
     osd_burst_t *b = &e->burst;
     int had_wave = b->wave[0] != NULL;
     osd_burst_generate(b);
-    osd_rx_predict_ctrl(b, model.seed, model.qam_cfg, model.dd_enable, &e->rx);
+    osd_rx_predict_offset(b, model.seed, model.qam_cfg, model.dd_enable, e->offset_fix, &e->rx);
     if (!had_wave && e->finished) osd_burst_free_wave(b);
     e->predicted = 1;
   }
   return e;
+}
+
+// The receiver's ONU context holds a valid offset for this burst. The model
+// takes the true offset in its place, so set it before any prediction.
+void osd_model_set_stored_offset(int h, int valid) {
+  entry_t *e = lookup(h);
+  if (!e) return;
+  e->offset_fix = valid ? OSD_FIX_CONTEXT : OSD_FIX_NONE;
+  e->predicted = 0;
 }
 
 int osd_model_predict_lock(int h) {

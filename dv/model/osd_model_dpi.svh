@@ -120,3 +120,7 @@ import "DPI-C" function int osd_model_pmd_tap(
   input int  part
 );
 import "DPI-C" function void osd_model_set_dd_enable(input int enable);
+import "DPI-C" function void osd_model_set_stored_offset(
+  input int h,
+  input int valid
+);

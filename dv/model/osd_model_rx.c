@@ -947,6 +947,12 @@ int osd_rx_predict_qam(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, os
 }
 
 int osd_rx_predict_ctrl(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, int dd_enable, osd_rx_result_t *res) {
+  return osd_rx_predict_offset(b, seed, qam_cfg, dd_enable, OSD_FIX_NONE, res);
+}
+
+// offset_fix stands for a valid offset in the ONU context when it is OSD_FIX_CONTEXT
+int osd_rx_predict_offset(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, int dd_enable, int offset_fix,
+                          osd_rx_result_t *res) {
   int ns = 2 * b->p;
   int64_t first = (floor_div(b->start_sample, ns) - 40) * ns;
   int len = (b->length + 48) * ns + 40 * ns;
@@ -960,6 +966,7 @@ int osd_rx_predict_ctrl(const osd_burst_t *b, uint32_t seed, uint32_t qam_cfg, i
   cfg.fmt = b->fmt;
   osd_rx_set_qam_cfg(&cfg, qam_cfg);
   cfg.dd_enable = dd_enable;
+  cfg.offset_fix = offset_fix;
   cfg.ctx_tau = osd_burst_true(b, OSD_TRUE_TAU);
   for (int i = 0; i < 4; i++) cfg.skew[i] = b->skew[i];
   osd_rx_run(&cfg, b->length, lanes, first, len, b, res);

@@ -155,6 +155,7 @@ package osd_tb_pkg;
     bit check_bounds;  // monitor estimates against their bounds, counted per test
     bit ber_from_model;  // bit errors limited by the model receiver's own count
     real llr_sum = -1.0;  // |L0| + L2 of a 16QAM dimension at a fixed scale, or off
+    real clk_step;  // group-delay step expected on the clock phase, symbols
 
     // LLR stream results
     bit llr_started;
@@ -281,7 +282,7 @@ package osd_tb_pkg;
       d0 = d0 - 2.0 * $floor((d0 + 1.0) / 2.0);
       for (int k = -1; k <= 1; k++) begin
         real d = d0 + 2.0 * real'(k);
-        if (d >= grid_low && d < grid_high && offset_allowed(d, fallback)) begin
+        if (d >= grid_low && d < grid_high && offset_allowed(d - 2.0 * clk_step, fallback)) begin
           grid_offset = d;
           return 1'b1;
         end
@@ -710,7 +711,7 @@ package osd_tb_pkg;
       if (!r.flags[FLAG_CLK_FBK]) begin
         real tau = b.truth(2);
         real period = b.half ? 0.5 : 1.0;
-        real d = real'(r.clk_phase) / 65536.0 - tau;
+        real d = real'(r.clk_phase) / 65536.0 - tau - b.clk_step;
         d = d - period * $floor(d / period + 0.5);
         if (d > PHASE_TOL || d < -PHASE_TOL)
           osd_tb_log::error($sformatf(

@@ -1209,6 +1209,7 @@ task automatic run_test(string name);
     "pmd_reset_early":     test_pmd_reset_early();
     "pmd_collide":         test_pmd_collide();
     "pmd_lowconf":         test_pmd_lowconf();
+    "offset_seed":         test_offset_seed();
     default:               osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -506,6 +506,7 @@ module osd_tb_top #(
   `include "osd_tb_mutdirected.svh"
   `include "osd_tb_cover.svh"
   `include "osd_tb_pmd.svh"
+  `include "osd_tb_offset.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
