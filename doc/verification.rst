@@ -1705,6 +1705,13 @@ are given in the following table.
 ``pmd_reseed`` and ``pmd_lowconf``, which failed at P = 64 in the PMD seed
 and trial tests (7.5), now pass.
 
+After the test changes of 7.1, ``pmd_weak`` and ``pmd_reset_early`` were run
+alone at P = 64 (``make tb-p64 TB_JOBS=2``, then ``dv/tb/run_tests.sh -j 2
+-s 1 build/tb_p64 pmd_weak pmd_reset_early``), and both passed. The fourth
+burst of ``pmd_weak`` reported CLK_FALLBACK with the entry's phase (0.880),
+and every burst of both tests was received with BER 0. The rest of the
+default list was not rerun at P = 64.
+
 8. Formal proofs
 =========
 .. list-table::
