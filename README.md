@@ -203,7 +203,7 @@ tree's model.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 56 of 62 at P = 8 with the turned re-seed (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p8 dv/tb/tests.txt`) and 54 of 62 at P = 64 before it (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 dv/tb/tests.txt`): `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound, `pmd_weak` and `pmd_reset_early` as listed, and at P = 64 `half_reseed` and `pmd_solver` on a slip run after the centred re-seed | `make test` |
+| Default top-level list | every test passes | 56 of 62 at P = 8 with the turned re-seed (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p8 dv/tb/tests.txt`) and 54 of 62 at P = 64 before it (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 dv/tb/tests.txt`): `monitor_short`, `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the SNR bound, `pmd_weak` and `pmd_reset_early` as listed, and at P = 64 `half_reseed` and `pmd_solver` failed on a slip run after the centred re-seed; with the turned re-seed both pass at P = 64 (`dv/tb/run_tests.sh -j 2 -s 1 build/tb_p64 half_reseed pmd_solver`), and the rest of the P = 64 list was not rerun | `make test` |
 | Mutants | every mutant killed | 35 of 50 rows killed (M19 and M43 left the table, see `dv/mutants/README.rst`); 18 rows run on this tree at P = 8 (seed 1), the 11 new rows and the 7 re-pointed ones, and the other 32 verdicts are from the previous tree; M37 is killed by the tap-update unit testbench; M01, M45, M47 and M51 survive and are listed as known issues; M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants`, `scripts/osd_mutants.py run --ids` |
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.7% (6,504 of 6,871) and branches 96.9% (1,377 of 1,421) of `rtl/` at P = 8, after 236 line and 93 branch exclusions with their reasons; 81 of 88 cover points hit, the 7 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
