@@ -228,6 +228,14 @@ module osd_tap_grad #(
   // stage keeps one multiplier.
   localparam int SP_W = SYM_W + SC_W + 1;
 
+  function automatic logic signed [SP_W-1:0] scaled(logic [SYM_W-1:0] value, logic [SC_W:0] factor);
+    logic signed [SP_W-1:0] value_wide;
+    logic signed [SP_W-1:0] factor_wide;
+    value_wide  = {{(SP_W - SYM_W) {value[SYM_W-1]}}, value};
+    factor_wide = {{(SP_W - SC_W - 1) {factor[SC_W]}}, factor};
+    return value_wide * factor_wide;
+  endfunction
+
   logic signed [  SC_W:0] scale;
   logic signed [SP_W-1:0] y_scaled  [2][NG][2];
   logic signed [SP_W-1:0] err_scaled[2][NG][2];
@@ -238,8 +246,8 @@ module osd_tap_grad #(
     for (int a = 0; a < 2; a++) begin
       for (int g = 0; g < NG; g++) begin
         for (int c = 0; c < 2; c++) begin
-          y_scaled[a][g][c]   = y_in[a][g][c] * scale;
-          err_scaled[a][g][c] = err_in[a][g][c] * scale;
+          y_scaled[a][g][c]   = scaled(y_in[a][g][c], scale);
+          err_scaled[a][g][c] = scaled(err_in[a][g][c], scale);
         end
       end
     end
@@ -268,14 +276,22 @@ module osd_tap_grad #(
 
   pr_t [NFILT-1:0][NTAPS-1:0][NG-1:0][3:0] prod_4;
 
+  function automatic pr_t term(logic [E_W-1:0] error, logic [GX_W-1:0] sample);
+    pr_t error_wide;
+    pr_t sample_wide;
+    error_wide  = {{(PR_W - E_W) {error[E_W-1]}}, error};
+    sample_wide = {{(PR_W - GX_W) {sample[GX_W-1]}}, sample};
+    return error_wide * sample_wide;
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int f = 0; f < NFILT; f++) begin
       for (int k = 0; k < NTAPS; k++) begin
         for (int g = 0; g < NG; g++) begin
-          prod_4[f][k][g][0] <= PR_W'(e_sel[f/2][g][0] * xw[2*(f%2)][2*g*LSTEP+8-k]);
-          prod_4[f][k][g][1] <= PR_W'(e_sel[f/2][g][1] * xw[2*(f%2)+1][2*g*LSTEP+8-k]);
-          prod_4[f][k][g][2] <= PR_W'(e_sel[f/2][g][1] * xw[2*(f%2)][2*g*LSTEP+8-k]);
-          prod_4[f][k][g][3] <= PR_W'(e_sel[f/2][g][0] * xw[2*(f%2)+1][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][0] <= term(e_sel[f/2][g][0], xw[2*(f%2)][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][1] <= term(e_sel[f/2][g][1], xw[2*(f%2)+1][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][2] <= term(e_sel[f/2][g][1], xw[2*(f%2)][2*g*LSTEP+8-k]);
+          prod_4[f][k][g][3] <= term(e_sel[f/2][g][0], xw[2*(f%2)+1][2*g*LSTEP+8-k]);
         end
       end
     end

@@ -95,11 +95,18 @@ module osd_tap_trial #(
 
   assign y_in = eq_y;
 
+  // The operand is sign-extended by hand, as in osd_tap_arith_pkg.
+  function automatic sq_t square(logic [SYM_W-1:0] value);
+    logic signed [2*SYM_W-1:0] wide;
+    wide = {{SYM_W{value[SYM_W-1]}}, value};
+    return SQ_W'(wide * wide);
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int o = 0; o < 2; o++) begin
       for (int l = 0; l < P; l++) begin
         for (int c = 0; c < 2; c++) begin
-          sq_1[o][l][c] <= SQ_W'(y_in[o][l][c] * y_in[o][l][c]);
+          sq_1[o][l][c] <= square(y_in[o][l][c]);
         end
       end
     end
