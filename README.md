@@ -177,29 +177,28 @@ coverage is given in the following table.
 The figures below were measured at seed 1 (seed 2 for `make model-dgd`) on
 this tree unless a row says otherwise. The target is the requirements'
 figure, and the make target named is the one that measured it. The RTL
-target runs used the product build of commit 2db7c62 with its testbench and
-reference model, so the per-burst predictions come from the model of the
-same settings. Later commits of this tree changed the PMD estimate's valid
-cycle (two cycles earlier, to the specified t0 + 70), the context table's
-order of a write-back and an APB write on one entry, and the tap update's
-products of the re-seed match, the health check and the CMA error, whose
-operands are now sign-extended because this Verilator build multiplied
-some signed packed-array elements as unsigned (the CMA steps at P = 64 and
-every re-seed matrix were wrong in the target runs). The target runs were
-not repeated after these changes, so the RTL figures below belong to
-2db7c62 and may move on this tree. The model figures are those of this
-tree's model.
+target runs (`make test-acq`, `test-acq16`, `test-penalty`,
+`test-penalty16`, `test-tracking`, `test-tracking16` and `test-pdl-long`)
+used one product build of commit ec3c735 with its testbench and reference
+model, so the per-burst predictions come from the model of the same
+settings. That commit holds the PMD estimate valid at t0 + 70, the context
+table's order of a write-back and an APB write on one entry, and the tap
+update's sign-extended products of the re-seed match, the health check and
+the CMA error. Every count, BER and lost burst of these runs is the same as
+in the earlier runs on commit 2db7c62, which predate those changes. The
+model figures are those of this tree's model.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | met: 99.6% (498 of 500) without a slip; the model predicts 499 and agrees on 499; frequency error 2.4 MHz rms, gain error 0.10 dB rms; the test fails on the latency of one burst (see the known issues) | `make test-acq` |
+| Acquisition, DP-QPSK, RTL | at least 99% of 500 bursts at 7 dB | met: 99.6% (498 of 500) without a slip; the model predicts 499 and agrees on 499; frequency error 2.4 MHz rms, gain error 0.10 dB rms; the test fails on the latency of one burst (see the known issues) | `make test-acq`, seed 1, ec3c735 |
 | Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | met: 99.27% (19,853 of 20,000); 97.35% in the worst DGD decile; 93.6% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`, seed 2), where the normal of the Stokes fit loses 60 | `make model-stats` |
-| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | met: 99.8% (499 of 500) without a slip; the model predicts 500 and agrees on 499; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16` |
+| Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | met: 99.8% (499 of 500) without a slip; the model predicts 500 and agrees on 499; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16`, seed 1, ec3c735 |
 | Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | met: 99.96% (19,992 of 20,000); 99.90% in the worst DGD decile | `make model-stats16` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB); the model gives 0.51 dB (`make model-penalty`) | `make test-penalty` |
-| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB); the model gives 1.74 dB at the same conditions (`make model-penalty16`) | `make test-penalty16` |
-| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 8.7e-3 | `make test-tracking` |
-| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol, as the model receiver does, and two had a slip run where the model receiver holds | `make test-tracking16` |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB); BER 4.4e-3, 1.6e-3, 4.4e-4 and 1.1e-4 at 9 to 12 dB; the model gives 0.51 dB (`make model-penalty`) | `make test-penalty`, seed 1, ec3c735 |
+| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB), BER 6.1e-3 at 16 dB to 2.2e-4 at 20 dB; the model gives 1.74 dB at the same conditions (`make model-penalty16`) | `make test-penalty16`, seed 1, ec3c735 |
+| Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 7.8e-3 to 1.0e-2 (8.7e-3 over all bursts) | `make test-tracking`, seed 1, ec3c735 |
+| Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol with 54 to 68 reported slips, as the model receiver does, and two (DGD 0.45 and 0.49) had a slip run without a reported slip where the model receiver holds | `make test-tracking16`, seed 1, ec3c735 |
+| Long bursts at 3 dB PDL | none of its own, each burst held to its end | 10 bursts of 4,095 cycles per test: DP-QPSK held 9 of 10 at 8 dB (`pdl_long`), 9 of 10 under rotation (`pdl_long_rot`), 10 of 10 at 20 dB (`pdl_long_high`) and 10 of 10 with `dd_enable` low (`pdl_long_cma`); DP-16QAM held 8 of 10 at 15 dB (`pdl_long16`), 6 of 10 under rotation (`pdl_long16_rot`), 7 of 10 with `dd_enable` low (`pdl_long16_cma`) and 9 of 10 at 22 dB under rotation (`pdl_long16_high_rot`); the model receiver loses every lost burst except that of `pdl_long_rot` | `make test-pdl-long`, seed 1, ec3c735 |
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
@@ -217,19 +216,22 @@ Each line is a test that fails, a target that is missed, or a weakness
 found by a probe or by reasoning, with its reason.
 
 - DP-QPSK acquisition meets the 99% target in the RTL, 99.6% of 500 bursts
-  (`make test-acq`), but the test fails on one burst at DGD 0.345 symbol,
-  delivered LOCKED without a slip on a grid about one sample (half a symbol)
-  from the model's clock phase, so 224 to 225 cycles after the true centre.
+  (`make test-acq`, seed 1, commit ec3c735), but the test fails on one
+  burst at DGD 0.345 symbol, delivered LOCKED without a slip on a grid
+  about one sample (half a symbol) from the model's clock phase, so 224 to
+  225 cycles after the true centre.
   The grid one sample off is allowed only near half a symbol of DGD. The
   model acquires 99.27% of 20,000 bursts (`make model-stats`, seed 1) on
   this tree's model.
 - DP-16QAM acquisition meets the 99% target in the RTL, 99.8% of 500 bursts
-  (`make test-acq16`), against 94.4% before the PMD estimator, and the
-  model acquires 99.96% of 20,000 bursts (`make model-stats16`, seed 1).
+  (`make test-acq16`, seed 1, commit ec3c735), against 94.4% before the
+  PMD estimator, and the model acquires 99.96% of 20,000 bursts
+  (`make model-stats16`, seed 1).
   This line is kept because the earlier miss was listed here.
 - DP-16QAM tracking misses its target after two attempts: 45 of 50 bursts
-  of 4,095 cycles held lock at 1 Mrad/s and 15 dB (`make test-tracking16`),
-  on this tree as on the tree before the PMD estimator, against 20 of 50
+  of 4,095 cycles held lock at 1 Mrad/s and 15 dB (`make test-tracking16`,
+  seed 1, commit ec3c735), on this tree as on the tree before the PMD
+  estimator, against 20 of 50
   before the second attempt. That attempt shortened the decision-directed
   loop to 44 cycles and doubled its step (`dd16_shift` 9, lag 0.046 rad),
   and this tree's loop of 38 cycles with the PDL step scale and the PMD seed
@@ -241,7 +243,7 @@ found by a probe or by reasoning, with its reason.
   radius-directed error through the payload was tried in the model and
   loses lock in nearly every burst, because it leaves the row phases free.
 - DP-16QAM penalty misses the 1.0 dB target after three attempts: 1.77 dB
-  (`make test-penalty16`), 1.90 dB on the tree before the PMD estimator and
+  (`make test-penalty16`, seed 1, commit ec3c735), 1.90 dB on the tree before the PMD estimator and
   2.09 dB before the shorter loop delay. The model gives 1.74 dB on this
   tree (`make model-penalty16`) and attributes the rest to the receiver
   floor below (at the penalty test's conditions the ADC floor, dispersion
@@ -275,8 +277,8 @@ found by a probe or by reasoning, with its reason.
   Closed for only 18 cycles, it grows by at most 14% and does not diverge.
   One scale for both principal states halves the gain of the weak state
   at 3 dB PDL and doubles its lag under rotation (R-27). `make
-  test-pdl-long` (seed 1, 10 bursts of 4,095 cycles at 3 dB PDL, tree
-  2db7c62): `pdl_long_high` (DP-QPSK at 20 dB) and `pdl_long_cma` hold 10
+  test-pdl-long` (seed 1, 10 bursts of 4,095 cycles at 3 dB PDL, commit
+  ec3c735, the same figures as on 2db7c62): `pdl_long_high` (DP-QPSK at 20 dB) and `pdl_long_cma` hold 10
   of 10 bursts with no re-seed and no bit error, where the earlier tree lost
   5 of 10 with 9 re-seeds. The DP-16QAM tests hold 8 of 10 at 15 dB
   (`pdl_long16`), 6 of 10 under rotation (`pdl_long16_rot`, 5 re-seeds on
