@@ -1705,6 +1705,50 @@ are given in the following table.
 ``pmd_reseed`` and ``pmd_lowconf``, which failed at P = 64 in the PMD seed
 and trial tests (7.5), now pass.
 
+7.9 Target runs on commit ec3c735
+----------------------------------
+
+The target runs of 7.8 were repeated at seed 1 on commit ec3c735, which
+adds the tap update's sign-extended products, the PMD estimate valid at
+t0 + 70 and the context table's order of a write-back and an APB write.
+The product build was made once with ``make tb-p64 TB_JOBS=2``, and the
+seven make targets ran on it with at most three simulations at a time. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+     - Figures
+   * - ``make test-acq``
+     - met, test FAIL on latency
+     - 498 of 500, the model predicts 499 and agrees on 499, grant 374 off
+       the model's grid by one sample
+   * - ``make test-acq16``
+     - met, test PASS
+     - 499 of 500, the model predicts 500 and agrees on 499
+   * - ``make test-penalty``
+     - met, test PASS
+     - 0.576 dB
+   * - ``make test-penalty16``
+     - missed, test FAIL
+     - 1.77 dB
+   * - ``make test-tracking``
+     - met, test PASS
+     - 50 of 50, BER 8.7e-3
+   * - ``make test-tracking16``
+     - missed, test FAIL
+     - 45 of 50, the same five bursts lost
+   * - ``make test-pdl-long``
+     - two PASS, six FAIL
+     - the counts of 7.8, with the same lost bursts
+
+Every count, BER point, frequency and gain error and lost burst equals the
+figure of 7.8, so the changes since 2db7c62 moved no result of these runs
+at seed 1. The acquisition runs took about 11 minutes each, ``tracking``
+18 minutes and ``tracking16`` 46 minutes on a host at a load of 25 to 35.
+
 8. Formal proofs
 =========
 .. list-table::
