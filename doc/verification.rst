@@ -1749,6 +1749,37 @@ figure of 7.8, so the changes since 2db7c62 moved no result of these runs
 at seed 1. The acquisition runs took about 11 minutes each, ``tracking``
 18 minutes and ``tracking16`` 46 minutes on a host at a load of 25 to 35.
 
+7.10 Stored-offset seed test
+----------------------------
+
+``offset_seed`` was run by ``dv/tb/run_tests.sh`` on this tree and on a
+scratch merge of this tree with the branch that builds the correction, with
+the model receiver of the second bursts in the bit-exact stored-offset mode
+of that branch. The tolerance of the clock step was set on tuning seeds 101
+and 102 at P = 8, where the step between the two bursts of an ONU scattered
+by 0.01 symbol at most. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Build
+     - Seeds
+     - Result
+   * - this tree
+     - P = 8
+     - 1, 101, 102
+     - FAIL, PSLVERR on the DISP_CFG write and no other error, every burst
+       OK, LOCKED and error-free
+   * - merge with the correction
+     - P = 8
+     - 1, 2, 101, 102
+     - PASS, every burst OK, LOCKED and error-free, ``freq_acq`` equal to
+       the model's estimate or one fine step from it
+
+The step at P = 8 is 0.002 symbol, so these runs check the rotation of the
+seed and the flags, not the group delay.
+
 8. Formal proofs
 =========
 .. list-table::

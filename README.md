@@ -304,8 +304,10 @@ found by a probe or by reasoning, with its reason.
   DP-QPSK falls from 95.4% at 0 GHz to 88.8% and 89.6% at -2 and +2 GHz in
   the model, and a seed corrected from the ONU context's stored offset
   restores 95.0% and 96.0% (reference model 7.13, tuning seed 113). The
-  correction is not built. Over the uniform offsets of the acquisition
-  conditions the loss is inside the model's 99.27%.
+  correction is not built, so the top-level test `offset_seed`, which
+  expects it on the second burst of an ONU, fails on this tree. Over the
+  uniform offsets of the acquisition conditions the loss is inside the
+  model's 99.27%.
 - The PMD estimate takes the cross entry of the quadrature line matrix from
   the upper product only. With 340 ps/nm of dispersion this biases the
   principal state by about 9 degrees on noiseless bursts, where an entry
