@@ -1777,8 +1777,10 @@ by 0.01 symbol at most. The results are given in the following table.
      - PASS, every burst OK, LOCKED and error-free, ``freq_acq`` equal to
        the model's estimate or one fine step from it
 
-The step at P = 8 is 0.002 symbol, so these runs check the rotation of the
-seed and the flags, not the group delay.
+The step at P = 8 is 0.002 symbol, so these runs do not test the group
+delay. Nor do they tell a missing rotation apart, because at Es/N0 20 dB the
+second bursts on this tree, which have no correction, pass every check but
+the register write.
 
 8. Formal proofs
 =========
