@@ -1755,9 +1755,9 @@ at seed 1. The acquisition runs took about 11 minutes each, ``tracking``
 ``offset_seed`` was run by ``dv/tb/run_tests.sh`` on this tree and on a
 scratch merge of this tree with the branch that builds the correction, with
 the model receiver of the second bursts in the bit-exact stored-offset mode
-of that branch. The tolerance of the clock step was set on tuning seeds 101
+of that branch. The tolerance of the clock step, 0.05 symbol, was checked on tuning seeds 101
 and 102 at P = 8, where the step between the two bursts of an ONU scattered
-by 0.01 symbol at most. The results are given in the following table.
+by 0.01 symbol at most, and it was 0.02 symbol at most at P = 64 (seed 101). The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1776,11 +1776,21 @@ by 0.01 symbol at most. The results are given in the following table.
      - 1, 2, 101, 102
      - PASS, every burst OK, LOCKED and error-free, ``freq_acq`` equal to
        the model's estimate or one fine step from it
+   * - merge with the correction
+     - P = 64
+     - 1, 101
+     - PASS, as at P = 8. The clock phase of every second burst is stepped
+       by 0.120 to 0.159 symbol against its first burst at +2 GHz and by
+       -0.149 to -0.130 symbol at -2 GHz, where 0.1395 and -0.1395 are
+       expected. The reported SNR of the second bursts is 18.1 to 18.5 dB
+       against 17.6 to 18.2 dB for the first bursts (seed 1)
 
-The step at P = 8 is 0.002 symbol, so these runs do not test the group
-delay. Nor do they tell a missing rotation apart, because at Es/N0 20 dB the
-second bursts on this tree, which have no correction, pass every check but
-the register write.
+The step at P = 8 is 0.002 symbol, so the runs at that size do not test the
+group delay. Neither size tells a missing rotation apart, because at Es/N0
+20 dB the second bursts on this tree, which have no correction, pass every
+check but the register write at P = 8, and the rotation alone costs no bit
+and no lock. The test was not run at P = 64 on this tree, where the missing
+step of 0.14 symbol would fail the 0.05-symbol check.
 
 8. Formal proofs
 =========
