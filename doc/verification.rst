@@ -1755,9 +1755,10 @@ at seed 1. The acquisition runs took about 11 minutes each, ``tracking``
 ``offset_seed`` was run by ``dv/tb/run_tests.sh`` on this tree and on a
 scratch merge of this tree with the branch that builds the correction, with
 the model receiver of the second bursts in the bit-exact stored-offset mode
-of that branch. The tolerance of the clock step, 0.05 symbol, was checked on tuning seeds 101
-and 102 at P = 8, where the step between the two bursts of an ONU scattered
-by 0.01 symbol at most, and it was 0.02 symbol at most at P = 64 (seed 101). The results are given in the following table.
+of that branch. The tolerance of the clock step, 0.05 symbol, was checked
+on tuning seeds 101 and 102 at P = 8, where the step between the two bursts
+of an ONU scattered by 0.01 symbol at most, and by 0.02 symbol at most at
+P = 64 (seed 101). The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
