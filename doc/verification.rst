@@ -1740,6 +1740,93 @@ alone at P = 64 (``make tb-p64 TB_JOBS=2``, then ``dv/tb/run_tests.sh -j 2
 burst of ``pmd_weak`` reported CLK_FALLBACK with the entry's phase (0.880),
 and every burst of both tests was received with BER 0. The rest of the
 default list was not rerun at P = 64.
+7.9 Target runs on commit ec3c735
+----------------------------------
+
+The target runs of 7.8 were repeated at seed 1 on commit ec3c735, which
+adds the tap update's sign-extended products, the PMD estimate valid at
+t0 + 70 and the context table's order of a write-back and an APB write.
+The product build was made once with ``make tb-p64 TB_JOBS=2``, and the
+seven make targets ran on it with at most three simulations at a time. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+     - Figures
+   * - ``make test-acq``
+     - met, test FAIL on latency
+     - 498 of 500, the model predicts 499 and agrees on 499, grant 374 off
+       the model's grid by one sample
+   * - ``make test-acq16``
+     - met, test PASS
+     - 499 of 500, the model predicts 500 and agrees on 499
+   * - ``make test-penalty``
+     - met, test PASS
+     - 0.576 dB
+   * - ``make test-penalty16``
+     - missed, test FAIL
+     - 1.77 dB
+   * - ``make test-tracking``
+     - met, test PASS
+     - 50 of 50, BER 8.7e-3
+   * - ``make test-tracking16``
+     - missed, test FAIL
+     - 45 of 50, the same five bursts lost
+   * - ``make test-pdl-long``
+     - two PASS, six FAIL
+     - the counts of 7.8, with the same lost bursts
+
+Every count, BER point, frequency and gain error and lost burst equals the
+figure of 7.8, so the changes since 2db7c62 moved no result of these runs
+at seed 1. The acquisition runs took about 11 minutes each, ``tracking``
+18 minutes and ``tracking16`` 46 minutes on a host at a load of 25 to 35.
+
+7.10 Stored-offset seed test
+----------------------------
+
+``offset_seed`` was run by ``dv/tb/run_tests.sh`` on this tree and on a
+scratch merge of this tree with the branch that builds the correction, with
+the model receiver of the second bursts in the bit-exact stored-offset mode
+of that branch. The tolerance of the clock step, 0.05 symbol, was checked
+on tuning seeds 101 and 102 at P = 8, where the step between the two bursts
+of an ONU scattered by 0.01 symbol at most, and by 0.02 symbol at most at
+P = 64 (seed 101). The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Build
+     - Seeds
+     - Result
+   * - this tree
+     - P = 8
+     - 1, 101, 102
+     - FAIL, PSLVERR on the DISP_CFG write and no other error, every burst
+       OK, LOCKED and error-free
+   * - merge with the correction
+     - P = 8
+     - 1, 2, 101, 102
+     - PASS, every burst OK, LOCKED and error-free, ``freq_acq`` equal to
+       the model's estimate or one fine step from it
+   * - merge with the correction
+     - P = 64
+     - 1, 101
+     - PASS, as at P = 8. The clock phase of every second burst is stepped
+       by 0.120 to 0.159 symbol against its first burst at +2 GHz and by
+       -0.149 to -0.130 symbol at -2 GHz, where 0.1395 and -0.1395 are
+       expected. The reported SNR of the second bursts is 18.1 to 18.5 dB
+       against 17.6 to 18.2 dB for the first bursts (seed 1)
+
+The step at P = 8 is 0.002 symbol, so the runs at that size do not test the
+group delay. Neither size tells a missing rotation apart, because at Es/N0
+20 dB the second bursts on this tree, which have no correction, pass every
+check but the register write at P = 8, and the rotation alone costs no bit
+and no lock. The test was not run at P = 64 on this tree, where the missing
+step of 0.14 symbol would fail the 0.05-symbol check.
 
 8. Formal proofs
 ================
