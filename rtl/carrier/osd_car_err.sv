@@ -154,15 +154,25 @@ module osd_car_err
   dprod_t                       dp_rs[2] [NG];
   logic   [NG-1:0][PHASE_W-1:0] angle[2];
 
+  // The operands are elements of packed arrays of signed types. Some products
+  // of such elements came out unsigned in the tap update under Verilator
+  // 5.052, so both are sign-extended by hand.
+  function automatic dprod_t times(logic [SYM_W-1:0] value, logic [COS_W-1:0] factor);
+    dprod_t value_wide;
+    dprod_t factor_wide;
+    value_wide  = {{(DPROD_W - SYM_W) {value[SYM_W-1]}}, value};
+    factor_wide = {{(DPROD_W - COS_W) {factor[COS_W-1]}}, factor};
+    return value_wide * factor_wide;
+  endfunction
 
   // u = z (cos - j sin)
   always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       for (int g = 0; g < NG; g++) begin
-        dp_rc[p][g] <= z_re[p][g] * raw_cos[p][(g*STRIDE)/SUB_SYMS];
-        dp_is[p][g] <= z_im[p][g] * raw_sin[p][(g*STRIDE)/SUB_SYMS];
-        dp_ic[p][g] <= z_im[p][g] * raw_cos[p][(g*STRIDE)/SUB_SYMS];
-        dp_rs[p][g] <= z_re[p][g] * raw_sin[p][(g*STRIDE)/SUB_SYMS];
+        dp_rc[p][g] <= times(z_re[p][g], raw_cos[p][(g*STRIDE)/SUB_SYMS]);
+        dp_is[p][g] <= times(z_im[p][g], raw_sin[p][(g*STRIDE)/SUB_SYMS]);
+        dp_ic[p][g] <= times(z_im[p][g], raw_cos[p][(g*STRIDE)/SUB_SYMS]);
+        dp_rs[p][g] <= times(z_re[p][g], raw_sin[p][(g*STRIDE)/SUB_SYMS]);
         angle[p][g] <= PHASE_W'(theta_lane[p][g]) + lane_nco[g];
       end
     end
