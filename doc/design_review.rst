@@ -395,10 +395,11 @@ The findings are listed in the following table.
        against the model (``make test-unit-tap-pmd``); model self-test of
        the rotated taps against exp(-/+j theta p . sigma); assertion
        ``a_prepare_before_start``; top-level tests ``same_onu`` and
-       ``ctx_prior`` (stored offset in use at P = 8, where the group delay
-       is small). The top-level test of a second burst of one ONU at
-       +/-2 GHz and half a symbol of DGD is not written yet, and
-       ``pmd_offset`` sends first bursts only
+       ``ctx_prior`` (stored offset and rotation in use, DISP_CFG at its
+       reset value, so no group-delay step). The top-level test of a
+       second burst of one ONU at +/-2 GHz and half a symbol of DGD, with
+       ``program_group_delay``, is not written yet, and ``pmd_offset``
+       sends first bursts only
    * - DR-18
      - A truncated 48-cycle burst followed at the tightest spacing raises
        the error power on its noise tail, and a divergence verdict on its

@@ -114,6 +114,8 @@ module osd_tb_top #(
   real                                 ch_dgd_max = 0.25;
   real                                 ch_pdl = 0.0;
   real                                 ch_cd = 340.0;
+  int                                  disp_gd_coef;  // DISP_CFG as programmed
+  bit                                  onu_sent        [NONU];  // ONUs sent since reset
   real                                 ch_floor = 1.0;
 
   // ---------------------------------------------------------------------------
@@ -312,6 +314,7 @@ module osd_tb_top #(
     grants_accepted = 0;
     reports_done    = 0;
     onu_sent        = '{default: 1'b0};
+    disp_gd_coef    = 0;
     rst = 1'b0;
     repeat (3) @(negedge clk);
   endtask
@@ -416,11 +419,9 @@ module osd_tb_top #(
 
   // A later burst of an ONU may find its context written back, and then its
   // clock phase holds the group delay of the stored offset.
-  bit onu_sent[NONU];
-
   function automatic void send(osd_tb_burst b);
     if (b.h >= 0 && onu_sent[b.grant.onu])
-      b.gd_shift = 2.0 * real'(osd_model_gd_coef(ch_cd)) / 4096.0 * b.truth(0);
+      b.gd_shift = 2.0 * real'(disp_gd_coef) / 4096.0 * b.truth(0);
     onu_sent[b.grant.onu] = 1'b1;
     void'(grant_mb.try_put(b));
   endfunction
@@ -434,16 +435,19 @@ module osd_tb_top #(
   endfunction
 
   // program the pre-compensation for the channel dispersion
-  // DISP_CFG is written quietly, so the bursts of every test keep the random
-  // draws they had before the register existed.
   task automatic program_precomp(real cd_ps_nm);
-    logic [31:0] rdata;
     for (int k = 0; k < NTAPS; k++) begin
       int re = osd_model_precomp(cd_ps_nm, k, 0);
       int im = osd_model_precomp(cd_ps_nm, k, 1);
       reg_write(12'h044 + 4 * k, {im[15:0], re[15:0]});
     end
-    quiet_access(1'b1, 12'h06C, 32'(osd_model_gd_coef(cd_ps_nm)) & 32'h0000_FFFF, rdata);
+  endtask
+
+  // DISP_CFG for the channel dispersion. The default setup leaves it at its
+  // reset value, because any extra access moves the bursts of every test.
+  task automatic program_group_delay(real cd_ps_nm);
+    disp_gd_coef = osd_model_gd_coef(cd_ps_nm);
+    reg_write(12'h06C, 32'(disp_gd_coef) & 32'h0000_FFFF);
   endtask
 
   // wait until every grant is reported and its LLRs are complete
