@@ -540,7 +540,8 @@ the model only and have no counterpart in the hardware.
      - PMD rotation and dispersion group delay at the offset (7.13) left
        alone (0), corrected at ``T_NCO_VALID`` from the estimate (1), from
        the seed on with the true offset (2), or in the seed and trial as the
-       RTL computes it from a stored offset (3)
+       RTL computes it from a stored offset (3), which is the burst's own
+       offset unless ``--stored-offset`` gives it in Hz
    * - ``--no-pdl-scale``
      - every step without the PDL scale (s = 256)
 
@@ -2039,13 +2040,45 @@ The target of 99% acquisition is not met at this corner with or without the
 correction, and most of what remains is lost to the normal of the Stokes
 fit at half a symbol of DGD (7.10).
 
+The runs above store the burst's own offset. A stored offset that differs
+from the burst's own was run with ``--stored-offset`` (the same command
+with ``--offset -2e9 --offset-fix 3 --stored-offset S``), with the results
+of the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst offset, stored offset
+     - DP-QPSK 7 dB, acquired
+     - DP-QPSK, frequency off by more than 40 MHz
+     - DP-QPSK, effective SNR
+   * - -2 GHz, none (mode 0)
+     - 450 (90.0%)
+     - 32
+     - 7.13 dB
+   * - -2 GHz, -1.8 GHz
+     - 480 (96.0%)
+     - 16
+     - 7.27 dB
+   * - -2 GHz, +2 GHz
+     - 168 (33.6%)
+     - 227
+     - 6.51 dB
+
+A stored offset 200 MHz from the burst's own keeps the whole gain, and one
+of the opposite sign loses most bursts, because the seed is then turned
+and the clock phase moved the wrong way by twice the offset. Offsets
+between these were not run, so the largest change at which the correction
+still gains is not known. The DP-16QAM runs with a stale offset were not
+made.
+
 The correction needs a valid context entry, so the first burst of an ONU
 after reset, or after its entry was cleared, is received without it and
 keeps the loss of the rows without correction. The correction is gated by
-its own register bit, ``offset_seed_enable`` (CTRL bit 10, set at reset),
-and not by ``freq_prior_enable``. A user who programs DISP_CFG expects the
-stored offset to centre the seed whether or not the NCO starts from it,
-and the NCO prior is off at reset.
+its own register bit, ``offset_seed_enable`` (CTRL bit 10), and not by
+``freq_prior_enable``, so the NCO prior and the seed can be chosen apart.
+The bit is clear at reset, because the gain depends on the ONU's offset
+changing little between bursts, which the requirements do not promise.
 
 7.14 Loop delay 38 and the PDL step scale
 -----------------------------------------

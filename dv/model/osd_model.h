@@ -265,6 +265,8 @@ typedef struct {
   int    pmd_mode;        // OSD_PMD_OFF, _EXACT or _TRUTH
   int    trial_score;     // 0 summed output power on the PMD filter, 1 each output on the full seed
   int    offset_fix;      // OSD_FIX_NONE, _ESTIMATE, _CONTEXT or _SEED
+  int    stored_set;      // _SEED takes stored_turns in place of the true offset
+  double stored_turns;
   int    pmd_table;       // filters from the tap update's table and seed engine, else exact
   int    estimates_only;  // stops after the seed, for estimator studies
 } osd_rx_cfg_t;

@@ -427,7 +427,8 @@ void osd_rx_run_analog(const osd_rx_cfg_t *cfg, int length, double *const lanes[
   double tau_interp = tau;
   res->offset_valid = cfg->offset_fix == OSD_FIX_SEED && truth;
   if (res->offset_valid) {
-    double code = round(osd_burst_true(truth, OSD_TRUE_FREQ) * 4194304.0);
+    double stored = cfg->stored_set ? cfg->stored_turns : osd_burst_true(truth, OSD_TRUE_FREQ);
+    double code = round(stored * 4194304.0);
     res->offset_code = (int)fmax(-524288.0, fmin(524287.0, code));
     res->clk_step_code = res->clk_weak ? 0 : osd_clk_step(res->offset_code, osd_gd_coef(p, cfg->cd_ps_nm));
     int phase = (int)(lround(tau * 65536.0) & 0xFFFF);

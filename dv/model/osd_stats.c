@@ -77,6 +77,8 @@ typedef struct {
   int      pmd_mode;
   int      trial_score;
   int      offset_fix;
+  int      stored_set;
+  double   stored_hz;
   int      offset_fixed;
   int      pmd_table;
   int      estimates_only;
@@ -168,6 +170,8 @@ static void run_one(int index, record_t *rec) {
   if (cfg.pmd_mode >= 0) rx.pmd_mode = cfg.pmd_mode;
   if (cfg.trial_score >= 0) rx.trial_score = cfg.trial_score;
   rx.offset_fix = cfg.offset_fix;
+  rx.stored_set = cfg.stored_set;
+  rx.stored_turns = cfg.stored_hz / osd_symbol_rate(cfg.p);
   if (cfg.pmd_table >= 0) rx.pmd_table = cfg.pmd_table;
   rx.estimates_only = cfg.estimates_only;
   rx.trial_enable = !cfg.trial_off;
@@ -450,7 +454,7 @@ static void usage(void) {
           "  PMD in the seed: [--pmd 0|1|2|3] off, exact estimate, truth, fixed-point estimate  [--trial-score 0|1] summed power, each output\n"
           "          [--pmd-table 0|1] exact filters, or the tap update's table and seed engine\n"
           "          [--estimates-only] receiver stops after the seed and the trial\n"
-          "          [--offset hz] every burst at this offset  [--offset-fix 0..3] PMD rotation and group delay\n"
+          "          [--offset hz] every burst at this offset  [--offset-fix 0..3] PMD rotation and group delay  [--stored-offset hz] mode 3 offset\n"
           "          at the offset not corrected, corrected from the estimate, or from the context (true offset)\n"
           "  DP-16QAM payload: [-q | --qam16] [--qam-cfg word] [--rde-shift n] [--dd16-shift n]\n"
           "          [--rde-cycles n] [--bps-half n]\n"
@@ -525,6 +529,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "--pmd-table")) cfg.pmd_table = atoi(v), bad = cfg.pmd_table < 0 || cfg.pmd_table > 1, i++;
     else if (!strcmp(a, "--estimates-only")) cfg.estimates_only = 1;
     else if (!strcmp(a, "--offset")) cfg.freq_max_hz = atof(v), cfg.offset_fixed = 1, i++;
+    else if (!strcmp(a, "--stored-offset")) cfg.stored_hz = atof(v), cfg.stored_set = 1, i++;
     else if (!strcmp(a, "--offset-fix")) cfg.offset_fix = atoi(v), bad = cfg.offset_fix < 0 || cfg.offset_fix > 3, i++;
     else if (!strcmp(a, "--pmd")) cfg.pmd_mode = atoi(v), bad = cfg.pmd_mode < 0 || cfg.pmd_mode > 3, i++;
     else if (!strcmp(a, "--trial-score")) cfg.trial_score = atoi(v), bad = cfg.trial_score < 0 || cfg.trial_score > 1, i++;

@@ -29,7 +29,7 @@ module osd_regfile_netlist_tb;
   localparam logic [11:0] ADDR_CTX_BASE = 12'h800;
 
   localparam logic [31:0] RESET_ID = 32'h05D0_0001;
-  localparam logic [31:0] RESET_CTRL = 32'h0000_07DF;
+  localparam logic [31:0] RESET_CTRL = 32'h0000_03DF;
   localparam logic [31:0] RESET_FE_CFG = 32'h0000_00CC;
   localparam logic [31:0] RESET_DET_CFG = 32'h0002_1002;
   localparam logic [31:0] RESET_STK_CFG_P8 = 32'h6800_999A;

@@ -8,7 +8,7 @@ localparam real PMD_PDL_BER_MAX = 1.0e-3;
 localparam real PMD_FREQ_HZ = 2.0e9;  // at P = 64, the same per symbol at P = 8
 localparam real PMD_DGD_OFF = 0.3;  // symbols, below HALF_DGD_MIN
 localparam int PMD_FORCE_CYCLES = 24;
-localparam logic [31:0] CTRL_RESET = 32'h0000_07DF;
+localparam logic [31:0] CTRL_RESET = 32'h0000_03DF;
 localparam int CTRL_TRIAL = 9;
 localparam int PMD_MODE_POINT = 2;  // model preamble mode, one symbol repeated
 // trial start and decision against t0, from the trial's timeline

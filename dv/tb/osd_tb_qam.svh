@@ -9,7 +9,7 @@ localparam int QAM_SCALE_MAN = 5428;  // LLR_CFG, U8.8
 localparam int QAM_ONE_OVER_SQRT5 = 29309;  // U0.16
 localparam int LLR_CFG_ADDR = 12'h040;
 localparam int CTRL_ADDR = 12'h004;
-localparam logic [31:0] CTRL_FREQ_PRIOR = 32'h0000_07FF;
+localparam logic [31:0] CTRL_FREQ_PRIOR = 32'h0000_03FF;
 
 // ---------------------------------------------------------------------------
 // Expectations and bounds

@@ -579,7 +579,7 @@ task automatic test_registers();
   int               onus          [4] = '{0, 77, 200, 255};
 
   regs.push_back('{12'h000, 32'h05D0_0001, 32'h0000_0000});
-  regs.push_back('{12'h004, 32'h0000_07DF, 32'h0000_07FF});
+  regs.push_back('{12'h004, 32'h0000_03DF, 32'h0000_07FF});
   regs.push_back('{12'h008, 32'h0000_0000, 32'h0000_0000});
   regs.push_back('{12'h00C, 32'h0000_00CC, 32'h0000_00FF});
   regs.push_back('{12'h010, 32'h0000_0000, 32'hFFFF_FFFF});

@@ -62,7 +62,7 @@ module osd_regfile
   localparam logic [APB_AW-1:0] ADDR_CTX_BASE = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h05D0_0001;
-  localparam logic [31:0] RST_CTRL = 32'h0000_07DF;
+  localparam logic [31:0] RST_CTRL = 32'h0000_03DF;
   localparam logic [31:0] RST_FE_CFG = 32'h0000_00CC;
   localparam logic [31:0] RST_AGC_TARGET = 32'h0000_0200;
   localparam logic [31:0] RST_DET_ON = 32'h0000_2000;
