@@ -377,7 +377,7 @@ The findings are listed in the following table.
      - Measured in the model first (reference model 7.13). A correction
        when the frequency estimate lands gains nothing, so the seed starts
        from the ONU context's stored offset when the entry is valid and
-       ``offset_seed_enable`` (CTRL bit 10, set at reset) is set. The
+       ``offset_seed_enable`` (CTRL bit 10, clear at reset, R-32) is set. The
        sequencer adds the group delay ``gd_coef`` f of the new DISP_CFG to
        a measured clock phase at t0 + 41, so the trial and the
        interpolator see it (burst sequencer 7.2.2). At t0 + 128 it sends
@@ -385,7 +385,8 @@ The findings are listed in the following table.
        rotation pair (cos, sin of pi f tau) that turns the seed engine's
        filter pair for the trial taps and both full seeds, with no change
        to the timeline or the latency (tap update 7.7.2). The first burst
-       of an ONU has no stored offset and keeps the loss. In the model, as
+       of an ONU has no stored offset and keeps the loss, and the default
+       top-level list runs with the bit clear. In the model, as
        the RTL computes it, DP-QPSK at DGD 0.5 with an even split goes from
        88.8% and 90.0% at +2 and -2 GHz to 95.0% and 96.0%, and DP-16QAM
        from 99.6% and 98.6% to 100%.
@@ -527,3 +528,93 @@ The findings are listed in the following table.
      - low
      - Text corrected to the table.
      - tap-update unit bench (error steps 5 cycles after the port)
+   * - R-32
+     - ``offset_seed_enable`` reset to 1, while every burst may arrive with
+       a new offset. A stored +2 GHz on a -2 GHz burst turns the seed the
+       wrong way and moves the clock phase by -0.28 symbol from where it
+       belongs, which is worse than no correction.
+     - high
+     - CTRL bit 10 resets to 0 (CTRL 000003DF), and the interface says
+       when software should set it (section 11). A model run with a stale
+       stored offset was added (reference model 7.13). The largest change
+       between bursts at which the correction still gains was not
+       measured.
+     - ``registers`` (reset value); reference model 7.13 run with
+       ``--stored-offset`` (tuning seed 113)
+   * - R-33
+     - A fallback clock phase is taken without the step, but the
+       written-back phase holds the step only when the writing burst
+       applied one, so a weak-line burst after an uncorrected one is
+       sampled off by the group delay.
+     - medium
+     - None in this revision. Stated as a limit in interface section 11
+       and listed among the known issues.
+     - none
+   * - R-34
+     - The pair copied at the buffer choice is that of the last
+       ``trial.prepare``, also for a burst without a trial start, whose
+       re-seeds would then be turned.
+     - medium
+     - Not a defect. A job without the PMD filter takes (16384, 0)
+       whatever pair is copied, and a burst without a trial start
+       re-seeds without the filter. The text now says so, names the pair
+       in the re-seed row and lists its reset.
+     - tap-update PMD seed cases ``rot_handover_only`` and
+       ``rot_full_only`` (no trial start, valid offset, no rotation); no
+       re-seed case of it
+   * - R-35
+     - A burst writes back after its last LLR, so a burst starting less
+       than about 184 cycles after the end of the previous burst of its
+       ONU takes an older entry, and after reset the second burst of such
+       a pair is uncorrected too.
+     - medium
+     - None in this revision. Stated as a limit in interface section 11
+       and listed among the known issues. The same_onu cases at the
+       32-cycle guard and above the threshold were not added.
+     - none
+   * - R-36
+     - The last table write that reaches the seed offset and the step was
+       not given to the cycle, and the handover register was not said to
+       hold the offset.
+     - medium
+     - Text added: the last broadcast is in tc - 2, tc the cycle of the
+       clock result, and the offset moves into the handover register
+       (burst sequencer 7.2.2).
+     - none beyond the review of the RTL against the text
+   * - R-37
+     - Nothing tests the group-delay step, its wrap, the fallback without
+       step or the bit toggled between bursts.
+     - medium
+     - None in this revision. The missing directed cases and the missing
+       top-level test are listed among the known issues.
+     - none
+   * - R-38
+     - Interface 8.3 said the position differs from the symbol centre by
+       the clock-phase error only.
+     - low
+     - Text corrected: the position holds the step, and latency is
+       counted from it.
+     - none
+   * - R-39
+     - The sign of ``gd_coef`` and bits 31:16 of DISP_CFG were not stated.
+     - low
+     - Text added (interface 10.2 and 10.3).
+     - none
+   * - R-40
+     - The engine listed 4 multipliers for the pair against five product
+       steps, the asymmetry of s was not stated and the self-test had no
+       stated bound.
+     - low
+     - Text corrected: 5 multipliers, the one-LSB asymmetry, and the
+       self-test bound of 4 tap LSB (1.7 measured).
+     - model self-test
+   * - R-41
+     - ``a_prepare_before_start`` was not listed, and the bench text put
+       every request 8 cycles after ``trial.prepare``.
+     - low
+     - The property is described in burst sequencer 7.2.5 (it lives in
+       ``osd_burst_seq_sva``, not in the tap update's checker), and the
+       bench text gives 8, 23 and 31 cycles. A property that no
+       ``trial.prepare`` falls between a trial start and its buffer choice
+       was not added.
+     - every top-level trial test with the checker bound

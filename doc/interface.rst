@@ -481,7 +481,9 @@ the ADC cycle t leaves in the beat of cycle t + 224. The figure is the same
 for every symbol of every burst. For a burst whose polarizations are placed
 one symbol apart (8.4), the position is that of the later polarization.
 
-The position differs from the true symbol centre by the clock-phase error
+The position includes the group-delay step of section 11 when the burst
+used a stored offset, and the latency is counted from that position.
+Otherwise it differs from the true symbol centre by the clock-phase error
 only. Slow tracking moves the interpolation point by up to half a sample
 inside a burst but never the symbol-to-lane mapping, so it does not change
 the latency.
@@ -843,7 +845,7 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
    * - 0x004
      - CTRL
      - RW
-     - 000007DF
+     - 000003DF
      - 0 rx_enable, 1 dc_enable, 2 iq_enable, 3 clk_track_enable,
        4 freq_track_enable, 5 freq_prior_enable, 6 dd_enable,
        7 reseed_enable, 8 payload_stokes_enable, 9 trial_enable,
@@ -941,7 +943,8 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
      - RW
      - 0
      - 15:0 gd_coef, group delay of the pre-compensation per unit
-       frequency offset, signed Q3.12 symbols per turn per symbol
+       frequency offset, signed Q3.12 symbols per turn per symbol; 31:16
+       reserved
    * - 0x080
      - CNT_GRANT
      - RO
@@ -1110,7 +1113,11 @@ following table gives the values for 340 ps/nm at 1550 nm.
      - 0072 (0.0279)
 
 The reset value 0 leaves the clock phase without a group-delay step, which
-matches the PRECOMP reset value.
+matches the PRECOMP reset value. A positive ``gd_coef`` moves the symbol
+centres later for a positive ``freq``, which holds for link dispersion
+D > 0 compensated by PRECOMP with the lane convention of section 4. A
+receiver whose spectrum is mirrored (I and Q of a polarization swapped)
+takes the negated value.
 
 10.4 Monitor registers
 ----------------------
@@ -1274,7 +1281,13 @@ set and the entry is valid.
 
 The frequency also centres the seed on the burst's offset when
 ``offset_seed_enable`` is set and the entry is valid (the Receiver
-Microarchitecture Specification, section 7.7.2). The seed is otherwise
+Microarchitecture Specification, section 7.7.2). The bit is clear at
+reset, because the correction helps only when an ONU's offset changes
+little from one burst to the next. Software should set it only for such
+links: a stored offset that differs from the burst's own by more than the
+offset itself makes the seed worse than no correction (a stored +2 GHz on a
+-2 GHz burst leaves the rotation of an uncorrected 4 GHz burst). The
+largest change at which the correction still gains was not measured. The seed is otherwise
 centred on the local oscillator, which leaves two errors at an offset f
 (turns per symbol). The PMD filter of the seed leaves the rotation
 exp(j pi f tau p . sigma), and the dispersion of PRECOMP moves the symbol
@@ -1288,6 +1301,18 @@ are the phase used, with the step, so 8.3 holds as stated, and they differ
 from the symbol centre of the raw signal by the group delay. The first
 burst of an ONU after reset finds no valid entry and is received without
 the correction. The correction and ``freq_prior_enable`` are independent.
+
+Two limits follow from the timing of the table. A burst writes back after
+its last LLR beat, about L + 224 cycles after its t0, while the next burst
+takes the offset at its own t0 + 40. A burst that starts less than about
+184 cycles after the end of the previous burst of its ONU therefore takes
+the entry written before that burst, and after reset the second burst of
+such a pair is also received without the correction. The clock phase in
+CTX word 0 is the phase used, which holds the step only when the writing
+burst applied one. A burst with a weak clock line takes that phase without
+a step, so after a burst that wrote back without a valid entry (or with
+the bit clear, or after software wrote word 0) it is sampled off by the
+group delay of its offset.
 
 12. Performance
 ===============

@@ -588,7 +588,10 @@ the pre-compensation. The cases cover table entries 0, 1, 64, 127 and 128,
 a ``pmd_tau`` of 200 (clamped to 128), both signs of p on each axis and
 oblique p, a weak estimate, a low-confidence seed, the identity
 pre-compensation and taps near full scale that saturate A and D. Every
-request follows ``trial.prepare`` by 8 cycles, as the sequencer gives it.
+case starts with ``trial.prepare``, and its first request follows 8 cycles
+later, so ``trial.start`` comes 8 cycles after it as from the sequencer. In
+the sequence of a burst the full seed follows 23 cycles and the handover 31
+cycles after ``trial.prepare``.
 Fourteen cases carry a stored offset of +/-2 GHz (code +/-327680) or the
 ends of the 20-bit range, at DGD 0, a quarter and half a symbol, on both
 signs of p, on each path, with a weak estimate and with
@@ -597,7 +600,9 @@ bit-exactly from the model's seed engine with the model's rotation pair of
 the case, and the pair is (16384, 0) for seeds without a trial start,
 with the load cycles above and one epoch step per load. The model self-test
 checks the engine's rotated taps against the unrotated taps times
-exp(-/+j theta p . sigma) in double precision for both halves.
+exp(-/+j theta p . sigma) in double precision for both halves, within 4
+tap LSB (1.7 measured). The group-delay step of the sequencer has no unit
+or directed case.
 
 5.2 Estimate
 ------------

@@ -99,7 +99,12 @@ stored offset for the seed, the entry's frequency with its valid bit and
 the group delay in 2^-16 turns, and a measured clock phase is stored as
 that phase plus the step of the previous cycle when the offset is valid and
 the correction enabled. The offset taken is the frequency from which that
-step was formed, so the step and the offset always agree. A fallback phase
+step was formed, so the step and the offset always agree. With tc the cycle
+of the clock result (t0 + 40, a cycle earlier at P = 8), the phase with the
+step is stored at the end of tc, and the last table write that reaches the
+offset and the step is one broadcast in cycle tc - 2. A write from tc - 1
+on changes only the frequency prior. The offset and its valid bit move
+with the context into the handover register. A fallback phase
 from the context is stored without the step, because it was written back
 from the interpolator of an earlier burst and holds its group delay. The
 PMD estimate is still accepted only with the burst's own phase. The
@@ -191,7 +196,8 @@ found, with ``trial.offset`` and ``trial.offset_valid`` (the stored offset
 for the seed) and the PMD fields of the burst as the handover would give
 them. The PMD fields hold from then until ``trial.seed_valid``. The tap
 update forms the rotation pair of the burst from them before the trial
-starts.
+starts. The assertion ``a_prepare_before_start`` checks that every
+``trial.start`` has ``trial.prepare`` exactly 8 cycles before it.
 
 At t0 + 135 the record decides whether the trial runs. It runs when
 ``trial_enable`` is set, the window check passed, and the burst is still

@@ -186,7 +186,11 @@ c and s are in the Jones format and are held until the next
 ``trial.prepare``. Without ``trial.offset_valid``, or with ``pmd_weak``
 (entry 0), the pair is c = 16384 and s = 0, which leaves every seed as it
 was. The pair is copied for the burst when the handover buffer is chosen,
-so its re-seeds keep it after the next burst's ``trial.prepare``.
+so its re-seeds keep it after the next burst's ``trial.prepare``. A job
+without the PMD filter (no trial start for the burst, or ``pmd_weak``)
+takes (16384, 0) whatever pair is held or copied, so a re-seed of a burst
+whose seeds had no filter gets no rotation either. The floors make s
+asymmetric by one LSB (2005 at +2 GHz and -2006 at -2 GHz for entry 128).
 
 Filtered pre-compensation
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -262,7 +266,7 @@ the cycles given.
 The last tap is written in cycle s + 14, and a load from the buffers can be
 presented on ``taps`` from s + 16. The engine holds 10 multipliers for the
 scaled table taps, 36 for the filtered pre-compensation, 32 for the tap
-products and 4 for the rotation pair, all 16 x 16, and the 2 x 2 product
+products and 5 for the rotation pair (one per product step), all 16 x 16, and the 2 x 2 product
 takes 24 of the 32 for one cycle. The rotation doubles the products of the
 filtered pre-compensation rather than adding a stage, because every cycle
 from ``trial.start`` to the trial loads is taken. The tap products have no
@@ -306,7 +310,8 @@ The jobs are listed in the following table.
    * - Re-seed
      - end of the match (7.7.6)
      - matched estimate
-     - the burst's, as at its handover
+     - the burst's, as at its handover, and the pair copied at its buffer
+       choice, (16384, 0) without a trial start
      - the burst's buffer 16 cycles after the request
 
 A burst takes the PMD filter of its table entry only when its trial has
@@ -1054,7 +1059,8 @@ cycle and the bound B (to 32), both estimate slots, the healthy response,
 the hold-off, the re-seed sequence, the replay count, the pending decision,
 the burst's decision and half, the full-seed flag, the trial loads in
 progress, the seed engine's job, the burst shift and the valid bits of
-every pipeline. The tap accumulators, the seed buffers, the burst's PMD
+every pipeline, and it sets the rotation pair and its copy to (16384, 0).
+The tap accumulators, the seed buffers, the burst's PMD
 fields and the sample RAM are not cleared. ``taps.load`` stays low until the first
 trial or handover load, and until then ``taps.re`` and ``taps.im`` are
 undefined. No gradient is accepted before the first handover load, and no

@@ -296,14 +296,18 @@ found by a probe or by reasoning, with its reason.
 - osd_tap_update.sv holds about 690 lines of logic, above the 600-line
   split guideline, since the PMD seed's buffers, loads and half selection
   were added to it. osd_carrier.sv was split and holds 575.
-- The seed and the clock phase are centred on the ONU context's stored
-  offset (design-review DR-17, ``offset_seed_enable`` and DISP_CFG), but
-  the first burst of an ONU after reset has no stored offset and keeps the
-  loss of an uncorrected seed. At half a symbol of DGD with an even split
-  the model gives DP-QPSK 88.8% and 90.0% at +2 and -2 GHz without the
-  correction and 95.0% and 96.0% with it (reference model 7.13, tuning seed
-  113). No top-level test of a second burst of one ONU at +/-2 GHz has run
-  on the RTL yet.
+- The seed and the clock phase can be centred on the ONU context's stored
+  offset (design-review DR-17, ``offset_seed_enable``, clear at reset, and
+  DISP_CFG). At half a symbol of DGD with an even split the model gives
+  DP-QPSK 88.8% and 90.0% at +2 and -2 GHz without the correction and
+  95.0% and 96.0% with the burst's own offset stored (reference model 7.13,
+  tuning seed 113). The first burst of an ONU after reset, and a burst
+  less than about 184 cycles after the end of the previous burst of its
+  ONU, take no or an older entry (R-35). A weak-line burst takes the
+  written-back clock phase without a step, which is off by the group delay
+  when the writing burst applied none (R-33). No directed case covers the
+  group-delay step, and no top-level test of a second burst of one ONU at
+  +/-2 GHz has run on the RTL (R-37).
 - The PMD estimate takes the cross entry of the quadrature line matrix from
   the upper product only. With 340 ps/nm of dispersion this biases the
   principal state by about 9 degrees on noiseless bursts, where an entry
