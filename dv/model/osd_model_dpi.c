@@ -251,7 +251,7 @@ static entry_t *predicted(int h) {
 void osd_model_set_stored_offset(int h, int valid) {
   entry_t *e = lookup(h);
   if (!e) return;
-  e->offset_fix = valid ? OSD_FIX_CONTEXT : OSD_FIX_NONE;
+  e->offset_fix = valid ? OSD_FIX_SEED : OSD_FIX_NONE;
   e->predicted = 0;
 }
 
