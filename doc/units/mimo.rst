@@ -142,7 +142,7 @@ Stages 4 to 9 of one output lane form the lane module ``osd_mimo_lane``,
 which is placed 2P times (``g_pol[o].g_lane[l]``). Each instance takes the
 18 samples of its lane from the span, with a + b, and the 18 taps of filters
 2o and 2o + 1 from the use bank. The window, the shift and the use bank stay
-in ``osd_mimo``. Synthesis maps the lane module once for all 2P lanes.
+in ``osd_mimo``.
 
 Assertions
 ~~~~~~~~~~
