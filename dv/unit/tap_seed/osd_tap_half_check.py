@@ -11,6 +11,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tap_update"))
 from osd_tap_pmd_check import NFILT, NTAPS, model_taps, s16, seed_matrix  # noqa: E402
 
+IDENTITY = (16384, 0)  # rotation pair without a stored offset
 HOV_SEED_LAT = 13  # hov.valid to the handover load
 CHOICE_AFTER = HOV_SEED_LAT - 1  # hov.valid to the choice of the buffer
 PENDING = 4  # a decision counts in its own cycle and the 4 cycles after it
@@ -71,7 +72,7 @@ def main():
                 problems.append("decided shift %+d, the half of constant power %+d" %
                                 (d_shift, v["shift"]))
             minus = d_shift != 0 and 0 <= choice - d_cycle <= PENDING
-            ref = model_taps(lib, seed_matrix(1, v["a"], v["b"]), STATE, TAU, v["precomp"])
+            ref = model_taps(lib, seed_matrix(1, v["a"], v["b"]), STATE, TAU, v["precomp"], IDENTITY)
             if ref[0] == ref[1]:
                 problems.append("plus and minus seeds are equal, the case cannot tell them apart")
             want = ref[1] if minus else ref[0]

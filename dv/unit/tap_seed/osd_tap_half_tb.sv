@@ -178,6 +178,9 @@ module osd_tap_half_tb #(
     err.valid = 1'b0;
     reseed.valid = 1'b0;
     trial.seed_valid = 1'b0;
+    trial.prepare = 1'b0;
+    trial.offset = '0;
+    trial.offset_valid = 1'b0;
     trial.start = 1'b0;
     trial.pmd_tau = '0;
     trial.pmd_p1 = '0;

@@ -11,6 +11,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tap_update"))
 from osd_tap_pmd_check import NFILT, NTAPS, TABLE_LAST, model_taps  # noqa: E402
 
+IDENTITY = (16384, 0)  # rotation pair without a stored offset
 READY_AFTER = 15  # start to ready, cycles
 TAP_MAX = 32767
 
@@ -28,7 +29,7 @@ def signed(value, bits):
 def expected_buffers(lib, v):
     """Model taps of both buffers, each path moved by its offset."""
     entry = min(v["tau"], TABLE_LAST) if v["filter"] else 0
-    ref = model_taps(lib, v["m"], v["p"], entry, v["precomp"])
+    ref = model_taps(lib, v["m"], v["p"], entry, v["precomp"], IDENTITY)
     out = []
     for s in range(2):
         filters = []

@@ -255,9 +255,10 @@ found by a probe or by reasoning, with its reason.
   a 128-cycle burst (32%), dispersion (15%), phase noise (7%) and the cubic
   Farrow interpolator (8%); nine taps are not the limit (a least-squares
   fit reaches 29.2 dB). The reference model section 7.7 gives the study.
-  Because of it `monitor_short` and `make test-monitor` fail on the SNR and
-  EVM bounds only (design-review R-15), and `qam_clean`, `qam_mixed` and
-  `qam_same_onu` fail on the same bound.
+  Because of it `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the
+  SNR bound only (design-review R-15), and `monitor_short` fails on the SNR
+  and EVM bounds in the coverage build at P = 8 (17 of 20 bursts within
+  every bound, 19 required). `make test-monitor` was not rerun on this tree.
 - Clipped bursts. Above the usable input range (+16 to +20 dB) the burst
   gain is measured on the clipped samples, as the front-end section states,
   so it is 1.4 to 4.1 dB above the gain of the unclipped signal. Clipping
@@ -293,23 +294,42 @@ found by a probe or by reasoning, with its reason.
 - At P = 8 the blind phase search window is capped at two sub-blocks on each
   side by the one cycle of look-ahead (design-review R-13), so the layout
   build's DP-16QAM acquisition is lower.
-- The blind phase search is large: 183,000 cells and 27,400 um2 per
-  polarization at P = 8, most of it in the 16 x P squared distances.
-- osd_tap_update.sv holds about 690 lines of logic, above the 600-line
-  split guideline, since the PMD seed's buffers, loads and half selection
-  were added to it. osd_carrier.sv was split and holds 575.
+- The blind phase search is still large. Its test rotations are now
+  shift-and-add sums and its distances take one adder and a folded squarer,
+  bit-exact with the model, which cut the module from 220,268 to 187,002
+  cells and from 32,315 to 26,779 um2 at P = 8 (`make syn-module
+  SYN_MODULE=osd_car_bps SYN_FAST=1`). An L1 distance was measured in the
+  model on tuning seeds 101 to 103 and not adopted, because it lost two
+  acquisitions of 2,000 at 14 dB (reference model 7.17). The whole carrier
+  unit has no figure after the change: its run stopped at the 5,400 s limit
+  on a loaded host.
+- The frequency estimator scans its coarse grid with 11 shared slots over
+  two cycles, the smallest parallelism that keeps the NCO valid at window
+  cycle 28, and its derotation reuses the coarse products. The estimate is
+  bit-exact with the model. Its synthesis after the change was not run to
+  the end, and by a per-multiplier estimate most of the unit's cells are the
+  512 lag-product multipliers, so the saving is likely well under 10%.
+- Lane modules (`osd_mimo_lane`, `osd_freq_lane`, `osd_freq_nco_lane`,
+  `osd_car_bps_lane`) are placed per lane, but the slang front end makes
+  every instance its own module, so the synthesis flow still maps each
+  instance on its own (about 110 s per lag lane of the frequency estimator
+  at P = 8). The other units have no lane modules.
 - The seed and the clock phase can be centred on the ONU context's stored
   offset (design-review DR-17, ``offset_seed_enable``, clear at reset, and
   DISP_CFG). At half a symbol of DGD with an even split the model gives
   DP-QPSK 88.8% and 90.0% at +2 and -2 GHz without the correction and
   95.0% and 96.0% with the burst's own offset stored (reference model 7.13,
-  tuning seed 113). The first burst of an ONU after reset, and a burst
+  tuning seed 113). A stale offset is harmful: a -2 GHz burst with +2 GHz
+  stored acquires 33.6% (the same runs), which is why the correction is
+  off at reset. The first burst of an ONU after reset, and a burst
   less than about 184 cycles after the end of the previous burst of its
   ONU, take no or an older entry (R-35). A weak-line burst takes the
   written-back clock phase without a step, which is off by the group delay
-  when the writing burst applied none (R-33). No directed case covers the
-  group-delay step, and no top-level test of a second burst of one ONU at
-  +/-2 GHz has run on the RTL (R-37).
+  when the writing burst applied none (R-33). `offset_seed` checks the
+  group-delay step of second bursts at P = 64 (0.120 to 0.159 symbol
+  against 0.1395), but at its 20 dB it cannot tell a missing rotation, and
+  the step at P = 8 is only 0.002 symbol. No directed case covers the wrap
+  of the stepped phase (R-37).
 - The PMD estimate takes the cross entry of the quadrature line matrix from
   the upper product only. With 340 ps/nm of dispersion this biases the
   principal state by about 9 degrees on noiseless bursts, where an entry
