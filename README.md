@@ -148,11 +148,16 @@ coverage is given in the following table.
   decision-directed LMS on errors taken at the raw carrier phase (loop
   delay 38 cycles), every step scaled by the burst's PDL estimate. Seed
   epochs on every update and verdict, singularity and divergence re-seeding
-  matched to the last healthy response, keeping the burst's shift and PMD
-  filter. Each complex product takes three real multipliers.
+  from the last healthy tap set, turned so that its DC response becomes the
+  matched Stokes seed's, which keeps the burst's shift, skew and PMD filter.
+  Optionally (``offset_seed_enable``) the seed and the clock phase are
+  centred on the ONU context's stored frequency offset, with the PMD
+  rotation at that offset and the group delay of the pre-compensation
+  (DISP_CFG). Each complex product takes three real multipliers, in one lane
+  module per output symbol.
 - Fourth-power frequency estimate as the peak of the lag-windowed periodogram
-  over eight lags (1, 4, 7, 10, 12, 14, 15, 16), on a coarse and a fine grid,
-  and an NCO derotating 2P symbols per cycle from window cycle 28, with slow
+  over eight lags (1, 4, 7, 10, 12, 14, 15, 16), on a coarse grid scanned by
+  11 shared slots over two cycles and a fine grid, and an NCO derotating 2P symbols per cycle from window cycle 28, with slow
   tracking from the carrier.
 - Viterbi-Viterbi carrier recovery per polarization with continuous
   unwrapping across lanes and cycles, frame sync that places each
@@ -160,7 +165,8 @@ coverage is given in the following table.
   and refuses placements without a clear runner-up margin (line and point
   preambles end in SYNC_FAIL), quadrant and noise from the preamble,
   pilot-aided slip and order correction. On DP-16QAM payloads a 16-phase
-  blind phase search over a window of up to 31 sub-blocks replaces
+  blind phase search (shift-and-add test rotations, one lane module per
+  symbol) over a window of up to 31 sub-blocks replaces
   Viterbi-Viterbi, on the same continuous unwrapping.
 - Max-log DP-QPSK and Gray DP-16QAM LLRs scaled by the per-burst noise,
   5-bit saturation, the LLR beat layout of the specification with masks,
@@ -354,18 +360,20 @@ found by a probe or by reasoning, with its reason.
   report field or flag.
 - The half-symbol trial at P = 8 scores about seven lanes per polarization
   and snapshot cycle, so it is much noisier than at P = 64.
-- Mutants M45, M47 and M51 of the tap update survive the whole default
-  list at P = 8, and M45 and M51 also the PMD seed unit testbench, and they
-  have neither a catching test nor a proof. M01 (the sequencer's run-length
-  count) survived its tests in the `.ci/run` of this tree, where an earlier
-  tree's run killed it, although its line and module did not change; the
-  cause was not investigated. M37 is killed again by the
-  tap-update unit testbench. The other survivors are proved or waived. M36, M39
-  and M40 are proved equivalent at both sizes and M38 by a cut proof of the
-  squared error (`make mutant-proofs`). M14, M23, M24, M25 and M27 are
-  proved at P = 8 only, and rest on an argument at P = 64. M04 and M18 are
-  waived (`dv/mutants/waivers.txt`). No lint tool flags the out-of-range
-  loop passes of M25, M39 and M40, so they are covered by proofs only.
+- Mutants. Every row of the table is killed, proved or waived. M01 was
+  killed only by chance before: at P = 8 it moves every start by 8 symbols,
+  inside the 16-symbol tolerance, and it is now killed by `det_place`,
+  which checks each burst's detection cycle against the model's detector.
+  M45 and M51 are killed by the seed-engine unit testbench (`make
+  test-unit-tap-seed`) and M47 by the handover-half testbench (`make
+  test-unit-tap-half-p8`). `det_place` is not in the default list, because
+  it has not been run at P = 64. M39 and M41 left the table when the lane
+  loops of the blind phase search became a generate loop. M24 and M36 were
+  proved again at P = 8 on their new lines, and M36 and M40 rest at P = 64
+  on proofs made before the lane module. M14, M23, M25 and M27 are proved
+  at P = 8 only, M38 by a cut proof, and M04 and M18 are waived
+  (`dv/mutants/waivers.txt`). No lint tool flags the out-of-range loop
+  passes of M25 and M40, so they are covered by proofs only.
 - Timing at P = 8. The tap update, the equalizer and the carrier recovery
   were timed with `make syn-hier`, which maps each submodule on its own and
   reads about 75 to 110 ps more pessimistic than a flattened run on the
@@ -378,9 +386,15 @@ found by a probe or by reasoning, with its reason.
   unit is cut out and the whole design is not timed. The register file,
   the monitor and the sequencer have P = 64 results through their wrappers
   (see the results table), and the seven large units have no wrapper.
-- No unit has been signed off after layout. The register file has not
-  finished detailed routing in either of two runs, and the demapper,
-  sequencer and monitor have not been started.
+- No unit has been signed off after layout, after two attempts on the
+  register file (the first stopped by hand in detailed routing on a loaded
+  host, the second out of memory at the start of the detailed router's
+  second pass at 13.7 GB). A third detailed route from the global route,
+  with two threads, was still running when this tree was written. The best
+  figures are those after the global route (47,099 cells, 5,843 um2,
+  +110 ps setup, +38 ps hold). The demapper, sequencer and monitor have not
+  been started, and the router's memory on the register file suggests that
+  they would not fit under the 14 GB cap.
 - The netlist test runs the register file netlist with a directed test of
   that unit. The requirement asks for one top-level test on the synthesized
   netlist. No top-level netlist has been synthesized, Icarus would need more
@@ -389,12 +403,14 @@ found by a probe or by reasoning, with its reason.
 - `make elab` runs Yosys on the layout build only. The product build is
   elaborated by both linters.
 - Formal proofs (`make formal`) cover the sequencer's grant order, fill
-  order, head progress (bounded, 10 cycles) and context-table forwarding at
-  reduced sizes. The rule that the two acquisition contexts are never both
-  busy at legal spacing is not proved, because freeing a context depends on
-  the Stokes and handover timing of about 160 cycles; it is checked by a
-  simulation assertion only. The report bound of 17 cycles at the product's
-  16 slots is argued, not proved at that size.
+  order, head progress (bounded, 10 cycles), context-table forwarding and
+  the rule that a start at legal spacing always finds a free acquisition
+  context (k-induction at depth 4 over the context logic at P = 8, with the
+  Stokes result by t0 + 150 and window cycle 0 between t0 + 152 and t0 + 168
+  assumed). The report bound at the product's 16 slots is proved by
+  `fill_slots`, which takes about 506 s and is therefore run only on
+  request (`make formal FORMAL_PROOFS=fill_slots FORMAL_TIMEOUT=1200`), not
+  in CI.
 - Cover points never hit (`make coverage`, seed 1): 7 of 88, each listed in
   `dv/tests/known_failures.txt` as `cover:<name>`. They are a capture read
   while a burst is live, a context-table access that meets a write-back,
