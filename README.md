@@ -150,7 +150,7 @@ coverage is given in the following table.
   epochs on every update and verdict, singularity and divergence re-seeding
   from the last healthy tap set, turned so that its DC response becomes the
   matched Stokes seed's, which keeps the burst's shift, skew and PMD filter.
-  Optionally (``offset_seed_enable``) the seed and the clock phase are
+  Optionally (`offset_seed_enable`) the seed and the clock phase are
   centred on the ONU context's stored frequency offset, with the PMD
   rotation at that offset and the group delay of the pre-compensation
   (DISP_CFG). Each complex product takes three real multipliers, in one lane
@@ -321,7 +321,7 @@ found by a probe or by reasoning, with its reason.
   instance on its own (about 110 s per lag lane of the frequency estimator
   at P = 8). The other units have no lane modules.
 - The seed and the clock phase can be centred on the ONU context's stored
-  offset (design-review DR-17, ``offset_seed_enable``, clear at reset, and
+  offset (design-review DR-17, `offset_seed_enable`, clear at reset, and
   DISP_CFG). At half a symbol of DGD with an even split the model gives
   DP-QPSK 88.8% and 90.0% at +2 and -2 GHz without the correction and
   95.0% and 96.0% with the burst's own offset stored (reference model 7.13,
