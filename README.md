@@ -213,7 +213,7 @@ model figures are those of this tree's model.
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.7% (6,504 of 6,871) and branches 96.9% (1,377 of 1,421) of `rtl/` at P = 8, after 236 line and 93 branch exclusions with their reasons; 81 of 88 cover points hit, the 7 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` needs 8 GB or more (0.65, 1.28 and 3.20 GB at P = 8, 16 and 32) and stopped with a segmentation fault at 8.37 GB under a 9 GB cap, and every Yosys run on the shared host is capped at 8 GB; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth SYNTH_WRAP=1` |
-| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and had not finished when these figures were written; demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
+| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
 | Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait); no top-level netlist: P = 8 is the smallest build of `osd_top`, about 6.84 million cells, which Icarus would need about 54 GB to compile and about 15 s per cycle to run (scaled from the register file netlist, `syn/README.rst` section 7.1) | `make netlist-test` |
 
 ## Known issues
@@ -390,7 +390,9 @@ found by a probe or by reasoning, with its reason.
   register file (the first stopped by hand in detailed routing on a loaded
   host, the second out of memory at the start of the detailed router's
   second pass at 13.7 GB). A third detailed route from the global route,
-  with two threads, was still running when this tree was written. The best
+  with two threads, was killed by the host's out-of-memory killer at 9.7 GB
+  after 51 min, 30% into the router's first pass (2,394 violations so far),
+  while CI ran beside it. The best
   figures are those after the global route (47,099 cells, 5,843 um2,
   +110 ps setup, +38 ps hold). The demapper, sequencer and monitor have not
   been started, and the router's memory on the register file suggests that
