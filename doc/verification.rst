@@ -1787,8 +1787,8 @@ at seed 1. The acquisition runs took about 11 minutes each, ``tracking``
 7.10 Stored-offset seed test
 ----------------------------
 
-``offset_seed`` was run by ``dv/tb/run_tests.sh`` on this tree and on a
-scratch merge of this tree with the branch that builds the correction, with
+``offset_seed`` was run by ``dv/tb/run_tests.sh`` on commit ec3c735 and on
+a scratch merge of it with the branch that builds the correction, with
 the model receiver of the second bursts in the bit-exact stored-offset mode
 of that branch. The tolerance of the clock step, 0.05 symbol, was checked
 on tuning seeds 101 and 102 at P = 8, where the step between the two bursts
@@ -1802,7 +1802,7 @@ P = 64 (seed 101). The results are given in the following table.
      - Build
      - Seeds
      - Result
-   * - this tree
+   * - ec3c735
      - P = 8
      - 1, 101, 102
      - FAIL, PSLVERR on the DISP_CFG write and no other error, every burst
@@ -1823,9 +1823,9 @@ P = 64 (seed 101). The results are given in the following table.
 
 The step at P = 8 is 0.002 symbol, so the runs at that size do not test the
 group delay. Neither size tells a missing rotation apart, because at Es/N0
-20 dB the second bursts on this tree, which have no correction, pass every
+20 dB the second bursts on ec3c735, which have no correction, pass every
 check but the register write at P = 8, and the rotation alone costs no bit
-and no lock. The test was not run at P = 64 on this tree, where the missing
+and no lock. The test was not run at P = 64 on ec3c735, where the missing
 step of 0.14 symbol would fail the 0.05-symbol check.
 
 8. Formal proofs
