@@ -263,8 +263,8 @@ found by a probe or by reasoning, with its reason.
   fit reaches 29.2 dB). The reference model section 7.7 gives the study.
   Because of it `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the
   SNR bound only (design-review R-15), and `monitor_short` fails on the SNR
-  and EVM bounds in the coverage build at P = 8 (17 of 20 bursts within
-  every bound, 19 required). `make test-monitor` was not rerun on this tree.
+  and EVM bounds at both sizes (17 of 20 bursts within every bound, 19
+  required). `make test-monitor` was not rerun on this tree.
 - Clipped bursts. Above the usable input range (+16 to +20 dB) the burst
   gain is measured on the clipped samples, as the front-end section states,
   so it is 1.4 to 4.1 dB above the gain of the unclipped signal. Clipping
@@ -413,12 +413,12 @@ found by a probe or by reasoning, with its reason.
   `fill_slots`, which takes about 506 s and is therefore run only on
   request (`make formal FORMAL_PROOFS=fill_slots FORMAL_TIMEOUT=1200`), not
   in CI.
-- Cover points never hit (`make coverage`, seed 1): 7 of 88, each listed in
+- Cover points never hit (`make coverage`, seed 1): 6 of 88, each listed in
   `dv/tests/known_failures.txt` as `cover:<name>`. They are a capture read
   while a burst is live, a context-table access that meets a write-back,
   a sequencer and a monitor fill in one cycle, a reservation in the cycle
-  a report leaves, CLK_FALLBACK, and two re-seed cases (no stored healthy
-  response, a load before the payload).
+  a report leaves, and two re-seed cases (no stored healthy response, a
+  load before the payload). CLK_FALLBACK is now hit by `pmd_weak`.
 - `status_traffic`, the directed test for register accesses during bursts,
   was run at P = 8 only (`make coverage`, seed 1). Its first P = 64 run is
   that of the next `.ci/run`.
