@@ -1828,6 +1828,21 @@ check but the register write at P = 8, and the rotation alone costs no bit
 and no lock. The test was not run at P = 64 on ec3c735, where the missing
 step of 0.14 symbol would fail the 0.05-symbol check.
 
+7.11 Merged tree
+----------------
+
+The tree that adds the turned re-seed, the stored-offset seed, the split
+tap update, the lane modules of the equalizer, the frequency search and the
+blind phase search, and the test changes of 7.1 was run through
+``.ci/run`` from a clean clone with an empty HOME on a shared host. Both
+default lists passed 59 of 63 tests at seed 1. ``monitor_short`` failed on
+the SNR and EVM bounds (17 of 20 bursts within every bound, 19 required) and
+``qam_clean``, ``qam_mixed`` and ``qam_same_onu`` on the SNR bound, at both
+sizes and all listed. ``half_reseed``, ``pmd_solver``, ``pmd_weak``,
+``pmd_reset_early`` and ``offset_seed`` passed at both sizes. Coverage was
+94.9% of lines and 97.1% of branches at P = 8, with 82 of 88 cover points
+hit, and the six formal proofs of the default list passed.
+
 8. Formal proofs
 ================
 

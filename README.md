@@ -208,9 +208,9 @@ model figures are those of this tree's model.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | to be measured on the merged tree | `make test` |
-| Mutants | every mutant killed | 35 of 50 rows killed (M19 and M43 left the table, see `dv/mutants/README.rst`); 18 rows run on this tree at P = 8 (seed 1), the 11 new rows and the 7 re-pointed ones, and the other 32 verdicts are from the previous tree; M37 is killed by the tap-update unit testbench; M01, M45, M47 and M51 survive and are listed as known issues; M36, M39 and M40 proved equivalent at P = 8 and P = 64, M38 by a cut proof, M14, M23, M24, M25 and M27 at P = 8 (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants`, `scripts/osd_mutants.py run --ids` |
-| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.7% (6,504 of 6,871) and branches 96.9% (1,377 of 1,421) of `rtl/` at P = 8, after 236 line and 93 branch exclusions with their reasons; 81 of 88 cover points hit, the 7 others listed as known (`.ci/run` of this tree) | `make coverage` |
+| Default top-level list | every test passes | 59 of 63 at P = 8 and 59 of 63 at P = 64 (seed 1, `.ci/run` of this tree): `monitor_short` fails on the SNR and EVM bounds and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed; `half_reseed`, `pmd_solver`, `pmd_weak`, `pmd_reset_early` and the new `offset_seed` pass at both sizes | `make test` |
+| Mutants | every mutant killed | 37 of 48 rows killed (M39 and M41 left the table with the lane loops of the blind phase search); M01, M45, M47 and M51 now killed (`det_place`, `make test-unit-tap-seed`, `make test-unit-tap-half-p8`); M53 survives and is listed; M14, M23, M24, M25, M27, M36 and M40 proved equivalent at P = 8 (M24, M36 and M40 again on their new lines), M36 and M40 also at P = 64 before the lane module, M38 by a cut proof (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` (`.ci/run` of this tree) |
+| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.9% (6,814 of 7,182) and branches 97.1% (1,441 of 1,484) of `rtl/` at P = 8, after 154 line and 86 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` needs 8 GB or more (0.65, 1.28 and 3.20 GB at P = 8, 16 and 32) and stopped with a segmentation fault at 8.37 GB under a 9 GB cap, and every Yosys run on the shared host is capped at 8 GB; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth SYNTH_WRAP=1` |
 | Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
@@ -360,7 +360,12 @@ found by a probe or by reasoning, with its reason.
   report field or flag.
 - The half-symbol trial at P = 8 scores about seven lanes per polarization
   and snapshot cycle, so it is much noisier than at P = 64.
-- Mutants. Every row of the table is killed, proved or waived. M01 was
+- Mutant M53 (the tap update's record of the seed's path offsets at its
+  first health check) survives its top-level tests and the tap-update unit
+  testbench, because a re-seed now loads the turned kept tap set and the
+  record acts only on a centred re-seed before the first kept set. It has
+  no catching test or proof.
+- Mutants. Every other row of the table is killed, proved or waived. M01 was
   killed only by chance before: at P = 8 it moves every start by 8 symbols,
   inside the 16-symbol tolerance, and it is now killed by `det_place`,
   which checks each burst's detection cycle against the model's detector.
