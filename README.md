@@ -112,6 +112,7 @@ coverage is given in the following table.
 | `.ci/run` of commit 7e8419a (coverage, formal placeholder) from a clean clone with an empty HOME, `nice`, shared host at a load of 27 to 49 | not finished within this measurement: started 07:57 UTC, still in the P = 64 build and the mutant stage (5 of 40 rows done) after 5,400 s. The instrumented P = 8 build ended at 5,023 s and the coverage report at 5,376 s (lines 93.8%, branches 96.1% with the exclusions of that commit, 78 checks passed and 12 KNOWN); the plain P = 8 build ended at 4,319 s and elab at 4,546 s. Lint, the unit tests at both sizes and the P = 8 list passed with their known failures, and `formal` failed as a placeholder. On this load the run misses the 30-minute aim and may pass the 120-minute limit |
 | `.ci/run` of commit 0379bb4 (lint, test, elab, coverage, formal, mutants) from a clean clone with an empty HOME, host otherwise idle | 1,612 s (26.9 min) wall time; every stage passed with its listed known failures except the mutant stage, where M01 survived unlisted (34 of 35 rows of the stage as expected, 38 KNOWN lines in all); M01 was listed afterwards, and M37's test was changed to the tap-update unit testbench, which kills it (run alone, 201 s); the tree with those two changes was not run through `.ci/run` again |
 | `.ci/run` of commit fa92f67 from a clean clone with an empty HOME, host otherwise idle | 1,495 s (24.9 min), make exit status 0; 17,434 checks passed, 22 failed, all 22 among the 38 KNOWN lines; M37 killed by the tap-update unit testbench, M01 reported KNOWN |
+| `.ci/run` of commit 75f8fd0 (this tree but for README lines) from a clean clone with an empty HOME, shared host with one other build at its start | 1,762 s (29.4 min), make exit status 0; 17,419 checks passed and 14 failed, all 14 among the known lines; both default lists 59 of 63; coverage 94.9% of lines and 97.1% of branches; six formal proofs passed; 38 of 48 mutant rows killed, the other 10 proved, waived or listed (M53) |
 
 ## Features
 
@@ -209,7 +210,7 @@ model figures are those of this tree's model.
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 59 of 63 at P = 8 and 59 of 63 at P = 64 (seed 1, `.ci/run` of this tree): `monitor_short` fails on the SNR and EVM bounds and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed; `half_reseed`, `pmd_solver`, `pmd_weak`, `pmd_reset_early` and the new `offset_seed` pass at both sizes | `make test` |
-| Mutants | every mutant killed | 37 of 48 rows killed (M39 and M41 left the table with the lane loops of the blind phase search); M01, M45, M47 and M51 now killed (`det_place`, `make test-unit-tap-seed`, `make test-unit-tap-half-p8`); M53 survives and is listed; M14, M23, M24, M25, M27, M36 and M40 proved equivalent at P = 8 (M24, M36 and M40 again on their new lines), M36 and M40 also at P = 64 before the lane module, M38 by a cut proof (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` (`.ci/run` of this tree) |
+| Mutants | every mutant killed | 38 of 48 rows killed (M39 and M41 left the table with the lane loops of the blind phase search); M01, M45, M47 and M51 now killed (`det_place`, `make test-unit-tap-seed`, `make test-unit-tap-half-p8`); M53 survives and is listed; M14, M23, M24, M25, M27, M36 and M40 proved equivalent at P = 8 (M24, M36 and M40 again on their new lines), M36 and M40 also at P = 64 before the lane module, M38 by a cut proof (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` (`.ci/run` of this tree) |
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.9% (6,814 of 7,182) and branches 97.1% (1,441 of 1,484) of `rtl/` at P = 8, after 154 line and 86 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` needs 8 GB or more (0.65, 1.28 and 3.20 GB at P = 8, 16 and 32) and stopped with a segmentation fault at 8.37 GB under a 9 GB cap, and every Yosys run on the shared host is capped at 8 GB; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth SYNTH_WRAP=1` |
