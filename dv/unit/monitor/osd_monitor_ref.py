@@ -355,7 +355,7 @@ def check(p, outdir):
                     "%.3f dB" % exact_db, snr)
         if index >= len(reports):
             continue
-        _, slot, tag, onu, rfmt, seen_status, seen_evm, seen_snr = reports[index]
+        _, slot, tag, onu, rfmt, seen_status, seen_evm, seen_snr, seen_q = reports[index]
         verdict((slot, tag, onu, rfmt) == (window["slot"], window["tag"], window["onu"], fmt),
                 label, "slot, tag, ONU and format",
                 (window["slot"], window["tag"], window["onu"], fmt), (slot, tag, onu, rfmt))
@@ -370,6 +370,10 @@ def check(p, outdir):
                 "0x%04X" % evm, "0x%04X" % seen_evm)
         verdict(signed16(seen_snr) == snr, label, "snr (n %d, sum %d)" % (count, measured),
                 snr, signed16(seen_snr))
+        if count:
+            q = evm_squared(measured, count)
+            verdict(seen_q == q, label, "divider q (n %d, sum %d)" % (count, measured),
+                    "0x%08X" % q, "0x%08X" % seen_q)
         percent = 100 * math.sqrt(measured / count) / SYM_ONE if count else float("nan")
         print("%-24s %6d %12d %9.4f %6X %6X %6d %6d" % (label, count, measured, percent, evm,
                                                         seen_evm, snr, signed16(seen_snr)))

@@ -50,11 +50,14 @@ module osd_monitor_tb #(
   int cycle = -1;
   int log_file;
 
+  // The divider's q is read by name at the fill. The report carries only its
+  // root and logarithm, and these agree for every q from 0xFFFF0000 up.
   always @(posedge clk) begin
     if (!rst && rpt.mon_valid && rpt.mon_ready) begin
-      $fwrite(log_file, "rpt %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, int'(rpt.mon_slot),
+      $fwrite(log_file, "rpt %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, int'(rpt.mon_slot),
               int'(rpt.mon_report.tag), int'(rpt.mon_report.onu), int'(rpt.mon_report.fmt),
-              int'(rpt.mon_report.status), int'(rpt.mon_report.evm), int'(rpt.mon_report.snr));
+              int'(rpt.mon_report.status), int'(rpt.mon_report.evm), int'(rpt.mon_report.snr),
+              longint'(u_dut.quotient));
     end
   end
 
