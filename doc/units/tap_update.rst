@@ -962,7 +962,9 @@ assume DC responses within +/-16, beyond which d saturates.
 
 Each healthy result of the current epoch during a burst stores d as the last
 healthy DC response, together with the energy offset of each path taken from
-the same taps. The store is cleared at each handover.
+the same taps. A result delivered while the match of 7.7.6 runs is not
+stored, because the match reads the stored response in those cycles. The
+store is cleared at each handover.
 
 The tap set itself is kept for the turn of 7.7.6. Every tenth cycle the
 current taps are taken as a candidate. When the check result of the
