@@ -5,8 +5,8 @@ Ostuni-DSP Unit Testbench Plan
 1. Testbenches
 ==============
 
-The frequency estimator, the Stokes estimator, the tap update and carrier
-recovery each have a testbench of their own in ``dv/unit``. Every bench
+The frequency estimator, the Stokes estimator, the tap update, carrier
+recovery and the monitor each have a testbench of their own in ``dv/unit``. Every bench
 instantiates one unit with its interfaces, drives it from a stimulus that a
 Python script writes at build time or from the bench's own channel model,
 and logs every cycle of its ports. A Python checker, written from the unit's
@@ -52,6 +52,19 @@ The benches are listed in the following table.
      - trial start, replay outputs with one half at constant power, full
        seed, handover 8 to 20 cycles after it
      - the pending rule of the decision and the model's seed engine
+   * - ``test-unit-tap-reseed``
+     - ``osd_tap_update``
+     - handover and three re-seeds per burst, verdicts steered by the
+       thresholds, a healthy response stored after a re-seed's match and
+       before its turned set is written
+     - the model's seed engine, each path moved by the offset rule of the
+       re-seed
+   * - ``test-unit-monitor``
+     - ``osd_monitor``
+     - ``osd_monitor_ref.py gen``, demapper-bus windows with noisy symbols or
+       set error sums, sums on both sides of the saturation point
+     - the decision table and the q, square-root and log2 rules of the
+       monitor's EVM and SNR section
    * - ``test-unit-pmd``
      - ``osd_timing``
      - C reference model over DPI-C, one burst per 150 cycles
