@@ -1137,8 +1137,8 @@ zero. The first such burst after reset or after that clear loads its own
 value x. Every later one updates
 the running value v to v + floor((x - v) / 8), with x - v formed in 17 bits
 signed (unsigned EVM, signed SNR). Bursts without measured symbols leave
-both running values unchanged, and so does a measured burst whose EVM
-saturates at 0xFFFF (an EVM of 1.0 or more), because its report cannot be
+both running values unchanged, and so does a measured burst whose ``evm``
+reads 0xFFFF (an EVM of 0.99998 or more), because its report cannot be
 told apart from a burst without measured symbols.
 
 The MON_CNT counters wrap at 2^32. MON_CNT_SLIP and MON_CNT_RESEED add the
