@@ -103,6 +103,7 @@ rtl/carrier/osd_car_sync.sv
 rtl/carrier/osd_car_tree.sv
 rtl/carrier/osd_car_vv.sv
 rtl/carrier/osd_carrier.sv
+rtl/demapper/osd_demapper_lane.sv
 rtl/demapper/osd_demapper.sv
 rtl/monitor/osd_monitor_dgd.sv
 rtl/monitor/osd_monitor_capture.sv

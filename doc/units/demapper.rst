@@ -129,6 +129,13 @@ listed in the following table.
      -
      - rounding, saturation and masking into the output register
 
+Stages 2 to 5 of one lane form the lane module ``osd_demapper_lane``, which
+is placed P times (``g_lane[l]``). Each instance takes the X and Y symbols of
+its lane, its 16QAM data flag and its mask from stage 1, and s and s16 from
+stage 3. It returns the eight LLRs of its lane to the output register. The
+input register, the scale path, the framing and the output register stay in
+``osd_demapper``.
+
 7.9.5 Verification notes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
