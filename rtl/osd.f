@@ -66,6 +66,7 @@ rtl/tap_update/osd_tap_centre.sv
 rtl/tap_update/osd_tap_cmac.sv
 rtl/tap_update/osd_tap_dd16_bound.sv
 rtl/tap_update/osd_tap_estimate.sv
+rtl/tap_update/osd_tap_grad_lane.sv
 rtl/tap_update/osd_tap_grad.sv
 rtl/tap_update/osd_tap_half.sv
 rtl/tap_update/osd_tap_health.sv

@@ -708,6 +708,13 @@ In stage 2 abs(y)^2 is summed from the squares, and the three differences
 R2 - abs(y)^2 and the ring and clamp compares are then formed side by side
 on that sum, so the stage holds two adder levels and a multiplexer.
 
+The error stages and the products of one gradient lane form the lane module
+``osd_tap_grad_lane``, which is placed NG times (``g_lane[g]``) in
+``osd_tap_grad``. Each instance takes lane g P / NG of y and of the error,
+and positions 2 g P / NG to 2 g P / NG + 8 of each of the four sample rows of
+the RAM word. The control pipelines, the lane tree, the saturation limits
+and the step scaling stay in ``osd_tap_grad``.
+
 7.7.4 Loop gain, delay and tracking lag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

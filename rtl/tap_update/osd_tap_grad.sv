@@ -38,11 +38,6 @@ module osd_tap_grad #(
   // ---------------------------------------------------------------------------
   localparam int LSTEP = P / NG;
   localparam int GX_W = 8;
-  localparam int SQ_W = 2 * SYM_W;
-  localparam int R_W = 16;  // R2 - |y|^2, 1.0 = 2**14
-  localparam int SC_W = 9;  // step scale, 1.0 = 2**8
-  localparam int YS_W = SYM_W + 2;  // scaled output, 1.0 = 2**11
-  localparam int EF_W = YS_W + R_W;  // y_s (R2 - |y|^2), 1.0 = 2**25
   localparam int E_W = SYM_W + 2;  // error, 1.0 = 2**9
   localparam int PR_W = E_W + GX_W;  // e conj(x) term, 1.0 = 2**14
   localparam int T5_W = PR_W + 2;
@@ -62,13 +57,7 @@ module osd_tap_grad #(
     $error("osd_tap_grad: P must give 8 or 16 gradient lanes");
   end
 
-  typedef logic signed [SYM_W-1:0] sym_t;
-  typedef logic signed [YS_W-1:0] ys_t;
-  typedef logic signed [E_W-1:0] err_t;
   typedef logic signed [GX_W-1:0] gx_t;
-  typedef logic signed [SQ_W-1:0] sq_t;
-  typedef logic signed [R_W-1:0] rad_t;
-  typedef logic signed [EF_W-1:0] ef_t;
   typedef logic signed [PR_W-1:0] pr_t;
   typedef logic signed [T5_W-1:0] t5_t;
   typedef logic signed [T6_W-1:0] t6_t;
@@ -129,172 +118,44 @@ module osd_tap_grad #(
   assign rd_addr = dd_now ? src_addr : eq_addr_q[2];
 
   // ---------------------------------------------------------------------------
-  // CMA and radius-directed error y (R2 - |y|^2), clamped at R2 - |y|^2 = -2
-  // ---------------------------------------------------------------------------
-  localparam int FULL_W = SQ_W + 2;
-  localparam logic signed [FULL_W-1:0] ONE_SQ = FULL_W'(1) <<< (2 * SYM_FRAC);
-  localparam logic signed [FULL_W-1:0] RAD_MIN = -(FULL_W'(1) <<< (2 * SYM_FRAC + 1));
-
-  // 16QAM rings 0.2, 1.0, 1.8 and the edges 0.6, 1.4 between them
-  localparam logic signed [FULL_W-1:0] RING_INNER = FULL_W'(52429);
-  localparam logic signed [FULL_W-1:0] RING_OUTER = FULL_W'(471859);
-  localparam logic signed [FULL_W-1:0] EDGE_INNER = FULL_W'(157286);
-  localparam logic signed [FULL_W-1:0] EDGE_OUTER = FULL_W'(367002);
-
-  // powers above which R2 - |y|^2 falls below the clamp
-  localparam logic signed [FULL_W-1:0] CLAMP_ONE = ONE_SQ - RAD_MIN;
-  localparam logic signed [FULL_W-1:0] CLAMP_OUTER = RING_OUTER - RAD_MIN;
-
-  sym_t [1:0][NG-1:0][1:0] y_in;
-  sym_t [1:0][NG-1:0][1:0] err_in;
-  ys_t  [1:0][NG-1:0][1:0] ys_1;
-  ys_t  [1:0][NG-1:0][1:0] ys_2;
-  sq_t  [1:0][NG-1:0][1:0] sq_1;
-  rad_t [1:0][NG-1:0]      rad;
-  rad_t [1:0][NG-1:0]      rad_2;
-  ef_t  [1:0][NG-1:0][1:0] ef_3;
-  sym_t [1:0][NG-1:0][1:0] err_1;
-  err_t [1:0][NG-1:0][1:0] e_sel;
-
-  // The differences and compares all hang off the power sum, so the ring
-  // choice adds a multiplexer and no adder level.
-  always_comb begin
-    for (int a = 0; a < 2; a++) begin
-      for (int g = 0; g < NG; g++) begin
-        logic signed [FULL_W-1:0] power;
-        logic signed [FULL_W-1:0] diff;
-        logic                     clamp;
-        power = FULL_W'(sq_1[a][g][0]) + FULL_W'(sq_1[a][g][1]);
-
-        if (!rde_1) begin
-          diff  = ONE_SQ - power;
-          clamp = power > CLAMP_ONE;
-        end else if (power < EDGE_INNER) begin
-          diff  = RING_INNER - power;
-          clamp = 1'b0;
-        end else if (power < EDGE_OUTER) begin
-          diff  = ONE_SQ - power;
-          clamp = 1'b0;
-        end else begin
-          diff  = RING_OUTER - power;
-          clamp = power > CLAMP_OUTER;
-        end
-
-        if (clamp) begin
-          rad[a][g] = -R_W'(1 << 15);
-        end else begin
-          rad[a][g] = R_W'(diff >>> (2 * SYM_FRAC - 14));
-        end
-      end
-    end
-  end
-
-  // The CMA and radius-directed errors keep two bits above the symbol
-  // format, so they need no saturation ahead of the gradient products.
-  always_comb begin
-    for (int a = 0; a < 2; a++) begin
-      for (int g = 0; g < NG; g++) begin
-        for (int c = 0; c < 2; c++) begin
-          if (dd_valid_1) begin
-            e_sel[a][g][c] = E_W'(err_1[a][g][c]);
-          end else begin
-            e_sel[a][g][c] = E_W'(ef_3[a][g][c] >>> 16);
-          end
-        end
-      end
-    end
-  end
-
-  // The operands are sign-extended by hand. With signed typed operands the
-  // products came out unsigned in Verilator 5.052 at P = 64.
-  function automatic sq_t square(logic [SYM_W-1:0] value);
-    sq_t wide;
-    wide = {{SYM_W{value[SYM_W-1]}}, value};
-    return wide * wide;
-  endfunction
-
-  function automatic ef_t radial(logic [YS_W-1:0] value, logic [R_W-1:0] radius);
-    ef_t value_wide;
-    ef_t radius_wide;
-    value_wide  = {{R_W{value[YS_W-1]}}, value};
-    radius_wide = {{YS_W{radius[R_W-1]}}, radius};
-    return value_wide * radius_wide;
-  endfunction
-
-  assign y_in   = src_y;
-  assign err_in = src_err;
-
-  // Both scalings sit in the first stage beside the squares, so every
-  // stage keeps one multiplier.
-  localparam int SP_W = SYM_W + SC_W + 1;
-
-  function automatic logic signed [SP_W-1:0] scaled(logic [SYM_W-1:0] value, logic [SC_W:0] factor);
-    logic signed [SP_W-1:0] value_wide;
-    logic signed [SP_W-1:0] factor_wide;
-    value_wide  = {{(SP_W - SYM_W) {value[SYM_W-1]}}, value};
-    factor_wide = {{(SP_W - SC_W - 1) {factor[SC_W]}}, factor};
-    return value_wide * factor_wide;
-  endfunction
-
-  logic signed [  SC_W:0] scale;
-  logic signed [SP_W-1:0] y_scaled  [2][NG][2];
-  logic signed [SP_W-1:0] err_scaled[2][NG][2];
-
-  assign scale = $signed({1'b0, src_scale});
-
-  always_comb begin
-    for (int a = 0; a < 2; a++) begin
-      for (int g = 0; g < NG; g++) begin
-        for (int c = 0; c < 2; c++) begin
-          y_scaled[a][g][c]   = scaled(y_in[a][g][c], scale);
-          err_scaled[a][g][c] = scaled(err_in[a][g][c], scale);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ys_2  <= ys_1;
-    rad_2 <= rad;
-    for (int a = 0; a < 2; a++) begin
-      for (int g = 0; g < NG; g++) begin
-        for (int c = 0; c < 2; c++) begin
-          sq_1[a][g][c]  <= square(y_in[a][g][c]);
-          ys_1[a][g][c]  <= YS_W'(y_scaled[a][g][c] >>> (SC_W - 3));
-          err_1[a][g][c] <= SYM_W'(err_scaled[a][g][c] >>> (SC_W - 1));
-          ef_3[a][g][c]  <= radial(ys_2[a][g][c], rad_2[a][g]);
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Products e_a conj(x_b), one per filter, tap and lane
+  // Lanes: error and products e_a conj(x_b)
   // ---------------------------------------------------------------------------
   gx_t [3:0][NSPAN-1:0] xw;
   assign xw = rd_data;
 
   pr_t [NFILT-1:0][NTAPS-1:0][NG-1:0][3:0] prod_4;
 
-  function automatic pr_t term(logic [E_W-1:0] error, logic [GX_W-1:0] sample);
-    pr_t error_wide;
-    pr_t sample_wide;
-    error_wide  = {{(PR_W - E_W) {error[E_W-1]}}, error};
-    sample_wide = {{(PR_W - GX_W) {sample[GX_W-1]}}, sample};
-    return error_wide * sample_wide;
-  endfunction
+  for (genvar g = 0; g < NG; g++) begin : g_lane
+    logic signed [      1:0][      1:0][SYM_W-1:0] lane_y;
+    logic signed [      1:0][      1:0][SYM_W-1:0] lane_err;
+    gx_t         [      3:0][NTAPS-1:0]            lane_window;
+    pr_t         [NFILT-1:0][NTAPS-1:0][      3:0] lane_prod;
 
-  always_ff @(posedge clk) begin
-    for (int f = 0; f < NFILT; f++) begin
-      for (int k = 0; k < NTAPS; k++) begin
-        for (int g = 0; g < NG; g++) begin
-          prod_4[f][k][g][0] <= term(e_sel[f/2][g][0], xw[2*(f%2)][2*g*LSTEP+8-k]);
-          prod_4[f][k][g][1] <= term(e_sel[f/2][g][1], xw[2*(f%2)+1][2*g*LSTEP+8-k]);
-          prod_4[f][k][g][2] <= term(e_sel[f/2][g][1], xw[2*(f%2)][2*g*LSTEP+8-k]);
-          prod_4[f][k][g][3] <= term(e_sel[f/2][g][0], xw[2*(f%2)+1][2*g*LSTEP+8-k]);
-        end
+    for (genvar a = 0; a < 2; a++) begin : g_pol
+      assign lane_y[a]   = src_y[a][g];
+      assign lane_err[a] = src_err[a][g];
+    end
+
+    for (genvar b = 0; b < 4; b++) begin : g_part
+      assign lane_window[b] = xw[b][2*g*LSTEP+:NTAPS];
+    end
+
+    for (genvar f = 0; f < NFILT; f++) begin : g_filt
+      for (genvar k = 0; k < NTAPS; k++) begin : g_tap
+        assign prod_4[f][k][g] = lane_prod[f][k];
       end
     end
+
+    osd_tap_grad_lane u_lane (
+        .clk   (clk),
+        .y     (lane_y),
+        .err   (lane_err),
+        .scale (src_scale),
+        .rde   (rde_1),
+        .dd    (dd_valid_1),
+        .window(lane_window),
+        .prod  (lane_prod)
+    );
   end
 
   // ---------------------------------------------------------------------------
