@@ -66,6 +66,7 @@ rtl/tap_update/osd_tap_centre.sv
 rtl/tap_update/osd_tap_cmac.sv
 rtl/tap_update/osd_tap_dd16_bound.sv
 rtl/tap_update/osd_tap_estimate.sv
+rtl/tap_update/osd_tap_grad_lane.sv
 rtl/tap_update/osd_tap_grad.sv
 rtl/tap_update/osd_tap_half.sv
 rtl/tap_update/osd_tap_health.sv
@@ -103,6 +104,7 @@ rtl/carrier/osd_car_sync.sv
 rtl/carrier/osd_car_tree.sv
 rtl/carrier/osd_car_vv.sv
 rtl/carrier/osd_carrier.sv
+rtl/demapper/osd_demapper_lane.sv
 rtl/demapper/osd_demapper.sv
 rtl/monitor/osd_monitor_dgd.sv
 rtl/monitor/osd_monitor_capture.sv
