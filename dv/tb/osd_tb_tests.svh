@@ -1196,6 +1196,7 @@ task automatic run_test(string name);
     "gain_high":           test_gain_high();
     "gain_strong":         test_gain_strong();
     "det_place":           test_det_place();
+    "pmd_estimate":        test_pmd_estimate();
     "status_traffic":      test_status_traffic();
     "pmd_even":            test_pmd_even();
     "pmd_zero":            test_pmd_zero();
