@@ -148,10 +148,16 @@ endtask
 // holds its start carries about half the burst power and the one before it
 // only the pulse tail. The model places the start by the same rule on the
 // same samples, and t_detect must name the model's cycle exactly.
+//
+// Odd bursts start in the last sub-block of their cycle instead of the first.
+// Where a cycle holds several sub-blocks (P = 64), a start placed one
+// sub-block early then leaves the cycle on even bursts and one placed late
+// leaves it on odd bursts. At P = 8 both placements are the same.
 task automatic test_det_place();
   /* verilator no_inline_task */
   localparam int Count = 6;
   localparam int HalfSub = osd_pkg::SUBBLOCK_SYMS;  // samples
+  localparam int LastSub = NS - 2 * HalfSub;  // samples
   real         power                    [Count] = '{-6.0, -4.0, -3.0, -2.0, -1.0, 0.0};
   osd_tb_burst b                        [Count];
   longint      placed_cycle             [Count];
@@ -161,7 +167,7 @@ task automatic test_det_place();
 
   w = now() + 100;
   foreach (b[i]) begin
-    longint start = (w + 2 + i % 3) * NS + HalfSub;
+    longint start = (w + 2 + i % 3) * NS + (i % 2 == 1 ? LastSub : 0) + HalfSub;
     b[i] = new_grant(170 + i, w, 8, 64);
     add_burst(b[i], start, HIGH_ESN0, power[i]);
     expect_clean(b[i]);
