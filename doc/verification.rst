@@ -305,10 +305,12 @@ following table.
        power reaches 2^22, the top bit of its field
      - gain error per burst
    * - ``det_place``
-     - six bursts at -6 to 0 dB, each starting half a sub-block into a cycle
+     - six bursts at -6 to 0 dB, each starting half a sub-block into the
+       first sub-block of a cycle, or into the last one for odd bursts, so
+       that at P = 64 a start placed one sub-block early or late moves to
+       another cycle
      - ``t_detect`` equal to the cycle of the start placed by the model's
-       detector on the same samples (7.1 of the interface specification);
-       not yet in the default list, run at P = 8 only
+       detector on the same samples (7.1 of the interface specification)
      - ``t_detect`` and the model's cycle per burst
    * - ``reset_mid``
      - reset during the second of three bursts, a grant and an ID read in the
@@ -481,6 +483,16 @@ following table.
      - LOW_CONF or SYNC_FAIL, exactly one re-seed, no slip run, and on a
        LOW_CONF burst a BER at most 1e-3 from payload cycle 340
      - BER after the re-seed
+   * - ``pmd_estimate``
+     - six 128-cycle bursts with DGD 0.15 to 0.45 symbol, random principal
+       states
+     - OK, LOW_CONFIDENCE or SYNC_FAIL, ``pmd_tau`` of the timing unit within
+       0.1 symbol of the channel's DGD (five times the rms error of the
+       PMD accuracy study at 14 dB, Ostuni-DSP Reference Model, 7.11), the
+       principal state within 30 degrees of the model's estimate of the same
+       burst as a line, because either clock half may be chosen, and no weak
+       mark
+     - DGD and state angle per burst
    * - ``offset_seed``
      - eight ONUs at +2 GHz or -2 GHz, half a symbol of DGD with an even
        split, both halves and both signs of Omega, ``offset_seed_enable``
