@@ -54,6 +54,7 @@ rtl/stokes/osd_stokes.sv
 rtl/stokes/osd_stokes_accum.sv
 rtl/stokes/osd_stokes_div.sv
 rtl/stokes/osd_stokes_jacobi.sv
+rtl/stokes/osd_stokes_lane.sv
 rtl/stokes/osd_stokes_pdl.sv
 rtl/stokes/osd_stokes_pdl_table.sv
 rtl/stokes/osd_stokes_seed.sv

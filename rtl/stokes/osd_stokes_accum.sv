@@ -30,7 +30,6 @@ module osd_stokes_accum
   localparam int NSAMP = 2 * P;
   localparam int LOG_NSAMP = $clog2(NSAMP);
   localparam int STOKES_W = 16;
-  localparam int POW_W = 2 * FE_W + 2;
   localparam int PROD_SHIFT = 7;
   localparam int PROD_W = 2 * STOKES_W - PROD_SHIFT;
   localparam int TREE_SHIFT = LOG_NSAMP + 4 - PROD_SHIFT;
@@ -43,83 +42,39 @@ module osd_stokes_accum
   localparam int FLAG_DELAY = 3 + TREE_STAGES;
 
   // ---------------------------------------------------------------------------
-  // Field products of every sample
+  // Lanes
   // ---------------------------------------------------------------------------
-  logic signed [POW_W-1:0] xr_sq[NSAMP], xi_sq[NSAMP], yr_sq[NSAMP], yi_sq[NSAMP];
-  logic signed [POW_W-1:0] xr_yr[NSAMP], xi_yi[NSAMP], xr_yi[NSAMP], xi_yr[NSAMP];
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NSAMP; j++) begin
-      xr_sq[j] <= POW_W'($signed(x_re[j]) * $signed(x_re[j]));
-      xi_sq[j] <= POW_W'($signed(x_im[j]) * $signed(x_im[j]));
-      yr_sq[j] <= POW_W'($signed(y_re[j]) * $signed(y_re[j]));
-      yi_sq[j] <= POW_W'($signed(y_im[j]) * $signed(y_im[j]));
-      xr_yr[j] <= POW_W'($signed(x_re[j]) * $signed(y_re[j]));
-      xi_yi[j] <= POW_W'($signed(x_im[j]) * $signed(y_im[j]));
-      xr_yi[j] <= POW_W'($signed(x_re[j]) * $signed(y_im[j]));
-      xi_yr[j] <= POW_W'($signed(x_im[j]) * $signed(y_re[j]));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stokes vectors, truncated to 16 bits
-  // ---------------------------------------------------------------------------
-  // s0 = |x|^2 + |y|^2, s1 = |x|^2 - |y|^2, s2 = 2 Re(x conj(y)),
-  // s3 = -2 Im(x conj(y)), all in units of 32 front-end LSB^2.
-  localparam logic signed [POW_W-1:0] S2_MAX = POW_W'((1 << (STOKES_W - 1 + 4)) - 16);
-
-  logic [STOKES_W-1:0] stokes_0[NSAMP];
-  logic signed [STOKES_W-1:0] stokes_1[NSAMP], stokes_2[NSAMP], stokes_3[NSAMP];
-  logic signed [POW_W-1:0] power_x[NSAMP], power_y[NSAMP], cross_re[NSAMP], cross_im[NSAMP];
-
-  always_comb begin
-    for (int j = 0; j < NSAMP; j++) begin
-      power_x[j]  = xr_sq[j] + xi_sq[j];
-      power_y[j]  = yr_sq[j] + yi_sq[j];
-      cross_re[j] = xr_yr[j] + xi_yi[j];
-      cross_im[j] = xr_yi[j] - xi_yr[j];
-    end
-  end
-
-  // s2 saturates only when all four fields sit at the negative full scale
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NSAMP; j++) begin
-      stokes_0[j] <= STOKES_W'((power_x[j] + power_y[j]) >>> 5);
-      stokes_1[j] <= STOKES_W'((power_x[j] - power_y[j]) >>> 5);
-      stokes_2[j] <= (cross_re[j] > S2_MAX) ? STOKES_W'(16'sh7FFF) : STOKES_W'(cross_re[j] >>> 4);
-      stokes_3[j] <= STOKES_W'(cross_im[j] >>> 4);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Second-moment products
-  // ---------------------------------------------------------------------------
-  // Products are floored by 2^7 to keep every tree and accumulator adder
-  // within 32 bits at 2P lanes. The floor bias is returned as TREE_BIAS.
   logic [NSAMP-1:0][PROD_W-1:0] prod_11, prod_22, prod_33, prod_12, prod_13, prod_23;
   logic [NSAMP-1:0][STOKES_W:0] lane_0;
   logic [NSAMP-1:0][STOKES_W-1:0] lane_1, lane_2, lane_3;
 
-  function automatic logic [PROD_W-1:0] product(logic signed [STOKES_W-1:0] a,
-                                                logic signed [STOKES_W-1:0] b);
-    logic signed [2*STOKES_W-1:0] full;
-    full = a * b;
-    return PROD_W'(full >>> PROD_SHIFT);
-  endfunction
+  for (genvar j = 0; j < NSAMP; j++) begin : g_lane
+    logic [2:0][STOKES_W-1:0] stokes;
+    logic [5:0][  PROD_W-1:0] moment;
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NSAMP; j++) begin
-      prod_11[j] <= product(stokes_1[j], stokes_1[j]);
-      prod_22[j] <= product(stokes_2[j], stokes_2[j]);
-      prod_33[j] <= product(stokes_3[j], stokes_3[j]);
-      prod_12[j] <= product(stokes_1[j], stokes_2[j]);
-      prod_13[j] <= product(stokes_1[j], stokes_3[j]);
-      prod_23[j] <= product(stokes_2[j], stokes_3[j]);
-      lane_0[j]  <= {1'b0, stokes_0[j]};
-      lane_1[j]  <= stokes_1[j];
-      lane_2[j]  <= stokes_2[j];
-      lane_3[j]  <= stokes_3[j];
-    end
+    osd_stokes_lane #(
+        .STOKES_W  (STOKES_W),
+        .PROD_SHIFT(PROD_SHIFT)
+    ) u_lane (
+        .clk     (clk),
+        .x_re    (x_re[j]),
+        .x_im    (x_im[j]),
+        .y_re    (y_re[j]),
+        .y_im    (y_im[j]),
+        .stokes_0(lane_0[j]),
+        .stokes  (stokes),
+        .moment  (moment)
+    );
+
+    assign lane_1[j]  = stokes[0];
+    assign lane_2[j]  = stokes[1];
+    assign lane_3[j]  = stokes[2];
+    assign prod_11[j] = moment[0];
+    assign prod_22[j] = moment[1];
+    assign prod_33[j] = moment[2];
+    assign prod_12[j] = moment[3];
+    assign prod_13[j] = moment[4];
+    assign prod_23[j] = moment[5];
   end
 
   // ---------------------------------------------------------------------------
