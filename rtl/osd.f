@@ -1,4 +1,5 @@
 rtl/common/osd_pkg.sv
+rtl/frontend/osd_fe_pkg.sv
 rtl/burst_seq/osd_burst_seq_pkg.sv
 rtl/carrier/osd_car_pkg.sv
 rtl/carrier/osd_car_tables_pkg.sv
@@ -30,9 +31,13 @@ rtl/common/osd_ram_1p.sv
 rtl/common/osd_ram_1r1w.sv
 rtl/frontend/osd_fe_agc.sv
 rtl/frontend/osd_fe_dc.sv
+rtl/frontend/osd_fe_dc_lane.sv
 rtl/frontend/osd_fe_deskew.sv
+rtl/frontend/osd_fe_deskew_lane.sv
 rtl/frontend/osd_fe_iq.sv
+rtl/frontend/osd_fe_iq_lane.sv
 rtl/frontend/osd_fe_power.sv
+rtl/frontend/osd_fe_power_block.sv
 rtl/frontend/osd_frontend.sv
 rtl/frontend/osd_lagrange_coef.sv
 rtl/frontend/osd_tree_sum.sv

@@ -67,6 +67,38 @@ each step ends, counted from the ADC ports.
    * - 8
      - live-bus register
 
+The per-sample steps are lane modules, so that each is mapped once in
+synthesis. They are listed in the following table with their cycles and
+their number of instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane module
+     - Cycles
+     - Instances
+     - Parent
+   * - ``osd_fe_dc_lane``
+     - 2
+     - 8P (``g_dc[l].g_lane[k]``)
+     - ``osd_frontend``
+   * - ``osd_fe_deskew_lane``
+     - 4 and 5
+     - 2P in each of the four lanes
+     - ``osd_fe_deskew``
+   * - ``osd_fe_iq_lane``
+     - 6 and 7
+     - 2P in each polarization
+     - ``osd_fe_iq``
+   * - ``osd_fe_power_block``
+     - 3 to 7
+     - P / 8, one per sub-block
+     - ``osd_fe_power``
+
+The DC and IQ loops, the skew weights, the hold of the cycle and the burst
+gain stay in the parents. A skew lane takes the five samples of its window
+from the hold and from the neighbouring lanes.
+
 DC removal
 ~~~~~~~~~~
 

@@ -14,15 +14,6 @@ module osd_fe_deskew #(
 
   localparam int NS = 2 * P;
   localparam int COEF_FRAC = 14;
-  localparam int PROD_W = FE_W + 16;
-  localparam int SUM_W = PROD_W + 2;
-
-  function automatic logic [FE_W-1:0] clip(input logic signed [SUM_W-1:0] value);
-    if (&value[SUM_W-1:FE_W-1] || ~|value[SUM_W-1:FE_W-1]) begin
-      return value[FE_W-1:0];
-    end
-    return value[SUM_W-1] ? {1'b1, {(FE_W - 1) {1'b0}}} : {1'b0, {(FE_W - 1) {1'b1}}};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Weights
@@ -61,36 +52,18 @@ module osd_fe_deskew #(
   assign window = {lane_in[1:0], hold, tail};
 
   // ---------------------------------------------------------------------------
-  // Products
+  // Lanes
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] product[NS][4];
-
-  for (genvar k = 0; k < NS; k++) begin : g_prod
-    for (genvar j = 0; j < 4; j++) begin : g_tap
-      logic signed [FE_W-1:0] sample;
-      assign sample = back ? $signed(window[k+j]) : $signed(window[k+j+1]);
-      always_ff @(posedge clk) begin
-        if (j == 0) begin
-          product[k][j] <= $signed(coef[j]) * sample + PROD_W'(1 <<< (COEF_FRAC - 1));
-        end else begin
-          product[k][j] <= $signed(coef[j]) * sample;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sum and saturation
-  // ---------------------------------------------------------------------------
-  for (genvar k = 0; k < NS; k++) begin : g_sum
-    logic signed [SUM_W-1:0] total;
-    logic signed [SUM_W-1:0] scaled;
-    assign total  = SUM_W'(product[k][0]) + SUM_W'(product[k][1])
-                  + (SUM_W'(product[k][2]) + SUM_W'(product[k][3]));
-    assign scaled = total >>> COEF_FRAC;
-    always_ff @(posedge clk) begin
-      lane_out[k] <= clip(scaled);
-    end
+  for (genvar k = 0; k < NS; k++) begin : g_lane
+    osd_fe_deskew_lane #(
+        .COEF_FRAC(COEF_FRAC)
+    ) u_lane (
+        .clk   (clk),
+        .coef  (coef),
+        .back  (back),
+        .window(window[k+4:k]),
+        .sample(lane_out[k])
+    );
   end
 
 endmodule

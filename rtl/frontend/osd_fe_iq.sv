@@ -22,8 +22,6 @@ module osd_fe_iq #(
   localparam int COEF_FRAC = 14;
   localparam int ACC_FRAC = 24;
   localparam int ACC_W = ACC_FRAC + 3;
-  localparam int PROD_W = FE_W + 16;
-  localparam int SUM_W = PROD_W + 2;
   localparam int SQ_W = 2 * FE_W;
   localparam int STAT_W = SQ_W + $clog2(NG);
   localparam int SHIFT_MIN = 4;
@@ -33,13 +31,6 @@ module osd_fe_iq #(
   localparam logic signed [ACC_W-1:0] BETA_MAX = (ONE <<< 1) - 1;
   localparam logic signed [ACC_W-1:0] GAMMA_MAX = ONE - 1;
   localparam logic signed [ACC_W-1:0] GAMMA_MIN = -ONE;
-
-  function automatic logic [FE_W-1:0] clip(input logic signed [SUM_W-1:0] value);
-    if (&value[SUM_W-1:FE_W-1] || ~|value[SUM_W-1:FE_W-1]) begin
-      return value[FE_W-1:0];
-    end
-    return value[SUM_W-1] ? {1'b1, {(FE_W - 1) {1'b0}}} : {1'b0, {(FE_W - 1) {1'b1}}};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Coefficients
@@ -55,37 +46,20 @@ module osd_fe_iq #(
   assign gamma = 16'(gamma_acc >>> (ACC_FRAC - COEF_FRAC));
 
   // ---------------------------------------------------------------------------
-  // Stage 1: products
+  // Lanes
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] q_scaled[NS];
-  logic signed [PROD_W-1:0] i_leak[NS];
-  logic [NS-1:0][FE_W-1:0] i_hold;
-
-  for (genvar k = 0; k < NS; k++) begin : g_prod
-    always_ff @(posedge clk) begin
-      q_scaled[k] <= beta * $signed(in_q[k]);
-      i_leak[k]   <= gamma * $signed(in_i[k]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    i_hold <= in_i;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: difference, rounding, saturation
-  // ---------------------------------------------------------------------------
-  for (genvar k = 0; k < NS; k++) begin : g_diff
-    logic signed [SUM_W-1:0] diff;
-    assign diff = (SUM_W'(q_scaled[k]) - SUM_W'(i_leak[k]) + SUM_W'(1 <<< (COEF_FRAC - 1)))
-                  >>> COEF_FRAC;
-    always_ff @(posedge clk) begin
-      out_q[k] <= clip(diff);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    out_i <= i_hold;
+  for (genvar k = 0; k < NS; k++) begin : g_lane
+    osd_fe_iq_lane #(
+        .COEF_FRAC(COEF_FRAC)
+    ) u_lane (
+        .clk  (clk),
+        .beta (beta),
+        .gamma(gamma),
+        .in_i (in_i[k]),
+        .in_q (in_q[k]),
+        .out_i(out_i[k]),
+        .out_q(out_q[k])
+    );
   end
 
   // ---------------------------------------------------------------------------

@@ -13,46 +13,19 @@ module osd_fe_power #(
 
   localparam int NSB = P / SUBBLOCK_SYMS;
   localparam int SUB_SMP = 2 * SUBBLOCK_SYMS;
-  localparam int NTERM = 4 * SUB_SMP;
-  localparam int SQ_W = 2 * FE_W;
-  localparam int SUM_W = SQ_W + $clog2(NTERM);
-  localparam int PWR_MAX = (1 << PWR_W) - 1;
 
   for (genvar s = 0; s < NSB; s++) begin : g_sub
-    logic [NTERM-1:0][SQ_W-1:0] square;
-    logic signed [SUM_W-1:0]    total;
+    logic [3:0][SUB_SMP-1:0][FE_W-1:0] block;
 
-    // -------------------------------------------------------------------------
-    // Squares of the four lanes
-    // -------------------------------------------------------------------------
     for (genvar l = 0; l < 4; l++) begin : g_lane
-      for (genvar k = 0; k < SUB_SMP; k++) begin : g_smp
-        always_ff @(posedge clk) begin
-          square[l*SUB_SMP+k] <= $signed(lanes[l][s*SUB_SMP+k]) * $signed(lanes[l][s*SUB_SMP+k]);
-        end
-      end
+      assign block[l] = lanes[l][s*SUB_SMP+:SUB_SMP];
     end
 
-    osd_tree_sum #(
-        .N (NTERM),
-        .IW(SQ_W),
-        .OW(SUM_W)
-    ) u_tree (
+    osd_fe_power_block u_block (
         .clk  (clk),
-        .terms(square),
-        .sum  (total)
+        .lanes(block),
+        .power(sub_power[s])
     );
-
-    // -------------------------------------------------------------------------
-    // Saturation
-    // -------------------------------------------------------------------------
-    always_ff @(posedge clk) begin
-      if (|total[SUM_W-1:PWR_W]) begin
-        sub_power[s] <= PWR_W'(PWR_MAX);
-      end else begin
-        sub_power[s] <= total[PWR_W-1:0];
-      end
-    end
   end
 
 endmodule

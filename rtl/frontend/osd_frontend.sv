@@ -28,13 +28,6 @@ module osd_frontend #(
   typedef logic [NS-1:0][ADC_W-1:0] adc_lane_t;
   typedef logic [NS-1:0][FE_W-1:0] fe_lane_t;
 
-  function automatic logic [FE_W-1:0] clip(input logic signed [FE_W+1:0] value);
-    if (&value[FE_W+1:FE_W-1] || ~|value[FE_W+1:FE_W-1]) begin
-      return value[FE_W-1:0];
-    end
-    return value[FE_W+1] ? {1'b1, {(FE_W - 1) {1'b0}}} : {1'b0, {(FE_W - 1) {1'b1}}};
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
@@ -65,10 +58,13 @@ module osd_frontend #(
         .dc     (dc[l])
     );
 
-    for (genvar k = 0; k < NS; k++) begin : g_smp
-      always_ff @(posedge clk) begin
-        dc_free[l][k] <= clip((FE_W + 2)'($signed(adc_reg[l][k])) * 4 - (FE_W + 2)'(dc[l]));
-      end
+    for (genvar k = 0; k < NS; k++) begin : g_lane
+      osd_fe_dc_lane u_lane (
+          .clk   (clk),
+          .dc    (dc[l]),
+          .adc   (adc_reg[l][k]),
+          .sample(dc_free[l][k])
+      );
     end
   end
 
