@@ -81,6 +81,13 @@ The mapping needs 8 multipliers of 10 x 10 bits per sample and the moments 6
 of 16 x 16 bits, so the unit holds 2P times 14 multipliers (1,792 at
 P = 64).
 
+The mapping and the six products of one sample form the lane module
+``osd_stokes_lane``, which is placed 2P times (``g_lane[j]``) in
+``osd_stokes_accum``. Its three register stages hold the field products, the
+Stokes vector and the moment products with a copy of the vector. The ten lane
+trees (``osd_stokes_tree``), the window accumulators and the close stay in
+``osd_stokes_accum``.
+
 Solver ports
 ~~~~~~~~~~~~
 
