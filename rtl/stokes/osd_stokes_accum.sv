@@ -203,6 +203,8 @@ module osd_stokes_accum
   logic signed [ACC_S_W-1:0] in_s [4];
   logic signed [ACC_Q_W-1:0] in_q [6];
 
+  // TREE_BIAS puts back the mean floor of the lane products (half an LSB
+  // each) and rounds the scaling of the tree sum.
   function automatic logic signed [ACC_Q_W-1:0] scale_tree(logic signed [SQ_W-1:0] value);
     logic signed [ACC_Q_W:0] biased;
     biased = (ACC_Q_W + 1)'(value) + (ACC_Q_W + 1)'(TREE_BIAS);
