@@ -32,23 +32,14 @@ PROOFS = {
 }
 
 # These are proved with Yosys' own equivalence induction over the whole module
-# instead of eqy. M18 changes a reset value, so one register differs until it
-# is first written, and eqy cuts the design at every matched register, which
-# loses the invariant that hides the difference. The probe module names the
-# invariant, and the changed register is left out of the matching. M23 only
-# differs while the IQ accumulator is outside its clamped range, which
-# induction over two cycles excludes and a single partition cannot.
+# instead of eqy. M23 only differs while the IQ accumulator is outside its
+# clamped range, which induction over two cycles excludes and a single
+# partition cannot.
 #
 # The carrier rows pair every register of the two copies by name, so the
 # unreset datapath registers start equal and each pipeline stage is proved on
 # its own.
-INDUCTION = {
-    "M18": ("dv/mutants/osd_tap_burst_probe.sv", ["dc_valid_q"]),
-    "M23": (None, []),
-    "M25": (None, []),
-    "M36": (None, []),
-    "M40": (None, []),
-}
+INDUCTION = ("M23", "M25", "M36", "M40")
 
 # These rows read every array as registers rather than as a memory, and let
 # equiv_struct merge internal cells as well. Most of their arrays are indexed
@@ -71,6 +62,26 @@ CUT = {
                     "<= decision_error($signed(pick_",
                     "<= SQ_W'($signed(err_"),
         "square": "sq_re[s] <=",
+    },
+}
+
+# M18 is proved on a cut around the burst and DC flags of the tap update. The
+# cut takes the lines of each copy that write the registers below and the
+# assign lines of the wires, and every other signal becomes an input shared by
+# both copies. sby then proves by k-induction that after reset the copies agree
+# on the registers and wires, and on the changed flag while a signal of
+# agree_when is asserted. The rest of the unit may read the flag only inside
+# if (trigger), or through the matcher's port, which samples it only when
+# started. The script stops when a line breaks that.
+STATE_CUT = {
+    "M18": {
+        "registers": ("in_burst_q", "dc_valid_q"),
+        "wires": ("chk_current", "trigger"),
+        "changed": "dc_valid_q",
+        "gate": "trigger",
+        "agree_when": ("in_burst_q", "trigger"),
+        "port": {"instance": "osd_tap_match u_match (", "file": "rtl/tap_update/osd_tap_match.sv",
+                 "name": "dc_valid", "start": "start", "sample": "start && !busy"},
     },
 }
 
@@ -98,11 +109,9 @@ def mutate(row, work):
     return path
 
 
-def file_list(path, original, replacement, extra=None):
+def file_list(path, original, replacement):
     with open(FILE_LIST) as handle:
         names = [line.strip() for line in handle if line.strip()]
-    if extra:
-        names.append(extra)
     with open(path, "w") as handle:
         for name in names:
             handle.write(os.path.abspath(replacement if name == original else name) + "\n")
@@ -134,13 +143,13 @@ def config(module, from_top, p, gold_f, gate_f):
     return "\n".join(text)
 
 
-def induction_script(module, from_top, p, gold_f, gate_f, blacklist, flat):
+def induction_script(module, from_top, p, gold_f, gate_f, flat):
     text = []
     for name, flist in (("gold", gold_f), ("gate", gate_f)):
         text += [read_script(flist, module, from_top, p, flat), "flatten", "opt_clean",
                  "rename %s %s" % (module, name), "design -stash %s" % name]
     text += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-             "equiv_make -blacklist %s gold gate equiv" % blacklist, "hierarchy -top equiv",
+             "equiv_make gold gate equiv", "hierarchy -top equiv",
              "opt_clean", "equiv_struct -icells" if flat else "equiv_struct",
              "equiv_simple -short" if flat else "equiv_simple", "equiv_induct",
              "equiv_status -assert"]
@@ -203,9 +212,198 @@ def prove_cut(mutant, row, work):
     return result.returncode == 0 and "no model found: SUCCESS" in log
 
 
+def enclosing(lines, index):
+    openers = []
+    depth = 0
+    for j in range(index - 1, -1, -1):
+        for token in reversed(re.findall(r"\b(begin|end)\b", re.sub(r"//.*", "", lines[j]))):
+            depth += 1 if token == "end" else -1
+            if depth < 0:
+                openers.append(lines[j].strip())
+                depth = 0
+    return openers
+
+
+def block_end(lines, start):
+    depth = 0
+    for j in range(start, len(lines)):
+        for token in re.findall(r"\b(begin|end)\b", re.sub(r"//.*", "", lines[j])):
+            depth += 1 if token == "begin" else -1
+            if depth == 0:
+                return j
+    sys.exit("unbalanced block from line %d" % (start + 1))
+
+
+def names(text):
+    text = re.sub(r"//.*", "", text)
+    text = re.sub(r"\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", text)
+    return set(re.findall(r"[A-Za-z_]\w*(?:\.\w+)*", text))
+
+
+def declaration(lines, name):
+    found = [re.match(r"\s*logic\b([^;]*?)\b%s\s*;" % name, line) for line in lines]
+    found = [match.group(1).strip() for match in found if match]
+    return found[0] if len(found) == 1 else None
+
+
+def state_cut_text(path, cut):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    kept = cut["registers"] + cut["wires"]
+    changed = cut["changed"]
+    named = lambda name, line: re.search(r"\b%s\b" % name, re.sub(r"//.*", "", line))
+    fail = lambda line, why: sys.exit("%s: %s: %s" % (path, line.strip(), why))
+
+    # state block
+    writes = [i for i, line in enumerate(lines)
+              if re.match(r"\s*(%s)\s*<=" % "|".join(cut["registers"]), line)]
+    start = next(i for i in range(writes[0], -1, -1) if lines[i].lstrip().startswith("always_ff"))
+    end = block_end(lines, start)
+    for i in writes:
+        if not start < i < end:
+            fail(lines[i], "written outside the state block")
+    block = []
+    for line in lines[start:end + 1]:
+        text = re.sub(r"//.*", "", line).strip()
+        target = re.match(r"(\w+)\s*<=.*;$", text)
+        if text == "" or (target and target.group(1) not in cut["registers"] and not named(changed, text)):
+            continue
+        if target or re.match(r"(always_ff @\(posedge clk\)|(end else )?if \(.*\)) begin$"
+                              r"|end( else begin)?$", text):
+            if named(changed, text) and not (target and target.group(1) == changed):
+                fail(line, "reads %s in the state block" % changed)
+            block.append(line)
+        else:
+            fail(line, "unexpected statement in the state block")
+
+    # Empty if blocks go, so that their conditions do not become inputs.
+    emptied = True
+    while emptied:
+        emptied = False
+        for i in range(len(block) - 1):
+            if re.match(r"\s*if \(", block[i]) and block[i + 1].strip() == "end":
+                del block[i:i + 2]
+                emptied = True
+                break
+
+    # wires
+    assigns = []
+    covered = set(range(start, end + 1))
+    for wire in cut["wires"]:
+        drivers = [i for i, line in enumerate(lines)
+                   if re.match(r"\s*(assign\s+)?%s\s*(<=|=)(?!=)" % wire, line)]
+        if len(drivers) != 1 or not lines[drivers[0]].lstrip().startswith("assign"):
+            sys.exit("%s: %s is not driven by one assign" % (path, wire))
+        last = next(i for i in range(drivers[0], len(lines)) if lines[i].rstrip().endswith(";"))
+        assigns += lines[drivers[0]:last + 1]
+        covered |= set(range(drivers[0], last + 1))
+
+    # readers of the changed register
+    port = cut["port"]
+    top = next(i for i, line in enumerate(lines) if line.strip() == port["instance"])
+    bottom = next(i for i in range(top, len(lines)) if lines[i].strip() == ");")
+    if not any(re.match(r"\s*\.%s\s*\(%s\),?$" % (port["start"], cut["gate"]), lines[i])
+               for i in range(top, bottom)):
+        sys.exit("%s: %s is not started by %s" % (path, port["instance"], cut["gate"]))
+    for i, line in enumerate(lines):
+        if (not named(changed, line) or i in covered
+                or re.match(r"\s*logic\b[^;]*\b%s\s*;" % changed, line)
+                or (top < i < bottom and re.match(r"\s*\.%s\s*\(%s\),?$" % (port["name"], changed), line))):
+            continue
+        if "if (%s) begin" % cut["gate"] not in enclosing(lines, i):
+            fail(line, "reads %s outside an if (%s) block" % (changed, cut["gate"]))
+    with open(port["file"]) as handle:
+        inner = handle.read().split("\n")
+    for i, line in enumerate(inner):
+        if named(port["name"], line) and not re.match(r"\s*input logic %s,$" % port["name"], line):
+            if "if (%s) begin" % port["sample"] not in enclosing(inner, i):
+                fail(line, "samples %s outside if (%s)" % (port["name"], port["sample"]))
+
+    # Free inputs keep their declared width. An interface field has no
+    # declaration here and is taken as one bit, which holds only while it is
+    # used as a condition.
+    body = "\n".join(assigns + block)
+    flat = re.sub(r"//.*", "", body)
+    declarations = {}
+    for name in sorted(names(body)):
+        if name in ("always_ff", "posedge", "clk", "rst", "begin", "end", "else", "if", "assign") \
+                or re.match(r"[A-Z][A-Z0-9_]*$", name):
+            continue
+        if "." in name:
+            uses = len(re.findall(r"\b%s\b" % re.escape(name), flat))
+            conditions = len(re.findall(r"(?:\(|!|&&|\|\|)\s*%s\s*(?=\)|&&|\|\|)" % re.escape(name), flat))
+            if uses != conditions:
+                sys.exit("%s: %s is not only used as a condition" % (path, name))
+            declarations[name] = ""
+        else:
+            declarations[name] = declaration(lines, name)
+            if declarations[name] is None:
+                sys.exit("%s: no single declaration of %s" % (path, name))
+    params = [line for line in lines if re.match(r"  localparam ", line)]
+    return body, declarations, params
+
+
+def state_cut_module(mutant, row, gate_file, p):
+    cut = STATE_CUT[mutant]
+    kept = cut["registers"] + cut["wires"]
+    copies = {}
+    for name, path in (("gold", row["file"]), ("gate", gate_file)):
+        copies[name] = state_cut_text(path, cut)
+    if copies["gold"][0] == copies["gate"][0]:
+        sys.exit("%s: the mutated line lies outside the cut" % mutant)
+    declarations, params = copies["gold"][1], copies["gold"][2]
+    free = sorted(name for name in declarations if name not in kept)
+    ports = ["clk", "rst"] + [name.replace(".", "_") for name in free]
+    text = ["module osd_state_cut", "  import osd_pkg::*;", "(",
+            ",\n".join("    " + name for name in ports), ");", "  parameter int P = %d;" % p]
+    text += params + ["  input logic clk;", "  input logic rst;"]
+    text += ["  input logic %s %s;" % (declarations[name], name.replace(".", "_")) for name in free]
+    for copy in ("gold", "gate"):
+        body = copies[copy][0]
+        for name in sorted(declarations, key=len, reverse=True):
+            if "." in name:
+                body = body.replace(name, name.replace(".", "_"))
+        body = re.sub(r"\b(%s)\b" % "|".join(kept), copy + r"_\1", body)
+        text += ["  logic %s %s_%s;" % (declarations[name], copy, name) for name in kept]
+        text.append(body)
+    same = ["gold_%s == gate_%s" % (name, name) for name in kept if name != cut["changed"]]
+    agree = "gold_%s == gate_%s" % (cut["changed"], cut["changed"])
+    text += ["  logic reset_seen = 1'b0;", "  always_ff @(posedge clk) begin", "    if (rst) begin",
+             "      reset_seen <= 1'b1;", "    end", "  end", "  always_comb begin",
+             "    if (reset_seen) begin"]
+    text += ["      assert (%s);" % check for check in same]
+    text += ["      assert (!gold_%s || %s);" % (name, agree)
+             for name in cut["agree_when"]]
+    text += ["    end", "  end", "endmodule", ""]
+    return "\n".join(text)
+
+
+def prove_state_cut(mutant, row, p, work):
+    gate_file = mutate(row, work)
+    source = os.path.join(work, "state_cut.sv")
+    with open(source, "w") as handle:
+        handle.write(state_cut_module(mutant, row, gate_file, p))
+    config = os.path.join(work, "state_cut.sby")
+    with open(config, "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 4", "",
+            "[engines]", "smtbmc yices", "",
+            "[script]", "read_slang -D SYNTHESIS osd_pkg.sv state_cut.sv --top osd_state_cut",
+            "prep -top osd_state_cut", "",
+            "[files]", os.path.abspath("rtl/common/osd_pkg.sv"), source, ""]))
+    result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        handle.write(log)
+    return result.returncode == 0 and "DONE (PASS" in log
+
+
 def prove(mutant, row, module, from_top, p, work):
     if mutant in CUT:
         return prove_cut(mutant, row, work)
+    if mutant in STATE_CUT:
+        return prove_state_cut(mutant, row, p, work)
     gate_file = mutate(row, work)
     if mutant in MITER:
         gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
@@ -224,15 +422,11 @@ def prove(mutant, row, module, from_top, p, work):
         proved = re.search(r"^(UNSATISFIABLE|Networks are equivalent)", result.stdout, re.M)
         return built.returncode == 0 and result.returncode == 0 and proved is not None
     if mutant in INDUCTION:
-        probe, names = INDUCTION[mutant]
-        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file, probe)
-        gold_f = file_list(os.path.join(work, "gold.f"), "", "", probe)
-        blacklist = os.path.join(work, "blacklist.txt")
-        with open(blacklist, "w") as handle:
-            handle.write("".join(name + "\n" for name in names))
+        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
+        gold_f = file_list(os.path.join(work, "gold.f"), "", "")
         script = os.path.join(work, "proof.ys")
         with open(script, "w") as handle:
-            handle.write(induction_script(module, from_top, p, gold_f, gate_f, blacklist,
+            handle.write(induction_script(module, from_top, p, gold_f, gate_f,
                                           mutant in FLAT_ARRAYS))
         command = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script]
         passed = "Equivalence successfully proven"
@@ -258,6 +452,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", default=sorted(PROOFS))
     parser.add_argument("--build", default="build/mutant_eqy")
+    parser.add_argument("--size", type=int, action="append",
+                        help="run at this P instead of the sizes of PROOFS")
     args = parser.parse_args()
     with open(TABLE) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
@@ -265,7 +461,7 @@ def main():
     for mutant in args.ids:
         row = rows[mutant]
         module, from_top, sizes = PROOFS[mutant]
-        for p in sizes:
+        for p in args.size or sizes:
             work = os.path.abspath(os.path.join(args.build, "%s_p%d" % (mutant, p)))
             os.makedirs(work, exist_ok=True)
             start = time.time()
