@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# osd_mutant_eqy.py : equivalence proofs of surviving mutants with eqy
+# osd_mutant_eqy.py : equivalence proofs of surviving mutants
 # =============================================================================
 
 import argparse
@@ -15,17 +15,16 @@ TABLE = "dv/mutants/mutants.tsv"
 FILE_LIST = "rtl/osd.f"
 
 # Mutant, module proved, builds. A module with interface ports is taken from
-# the elaborated osd_top, where its ports are flat. Most proofs run at P = 8
-# only, because eqy reads both designs at once and the product build of these
-# modules does not fit in memory beside other work. The BPS rows also run at
-# P = 64, where each proof takes 22 to 30 minutes and 2.9 GB.
+# the elaborated osd_top, where its ports are flat. The proofs over a whole
+# module run at P = 8, and M36 at P = 64 as well, where it takes 22 minutes
+# and 2.9 GB. The cuts take seconds at either size.
 PROOFS = {
     "M14": ("osd_timing_track", False, (8,)),
     "M18": ("osd_tap_update", True, (8,)),
     "M23": ("osd_fe_iq", False, (8,)),
-    "M24": ("osd_freq_nco", False, (8,)),
-    "M25": ("osd_car_sync", False, (8,)),
-    "M27": ("osd_car_vv", False, (8,)),
+    "M24": ("osd_freq_nco", False, (8, 64)),
+    "M25": ("osd_car_sync", False, (8, 64)),
+    "M27": ("osd_car_vv", False, (8, 64)),
     "M36": ("osd_car_bps", False, (8, 64)),
     "M38": ("osd_monitor", True, (8,)),
     "M40": ("osd_car_bps", False, (8, 64)),
@@ -36,17 +35,17 @@ PROOFS = {
 # clamped range, which induction over two cycles excludes and a single
 # partition cannot.
 #
-# The carrier rows pair every register of the two copies by name, so the
+# The carrier row pairs every register of the two copies by name, so the
 # unreset datapath registers start equal and each pipeline stage is proved on
 # its own.
-INDUCTION = ("M23", "M25", "M36", "M40")
+INDUCTION = ("M23", "M36")
 
 # These rows read every array as registers rather than as a memory, and let
 # equiv_struct merge internal cells as well. Most of their arrays are indexed
 # by loop constants, which need no mux once the loops are unrolled. Read as
 # memories, the proof of a lane loop of osd_car_bps merged one mux level per
 # iteration and had not finished after 40 minutes.
-FLAT_ARRAYS = ("M25", "M36", "M40")
+FLAT_ARRAYS = ("M36",)
 
 # M38 is proved on a cut through the always block it touches. The decision
 # error of the monitor is only read by its square, so the cut takes the
@@ -85,13 +84,18 @@ STATE_CUT = {
     },
 }
 
-# Both designs are read into one miter, optimized together and handed to ABC.
-# The out-of-range loop pass elaborates to no logic, so Yosys merges the two
-# netlists and ABC proves the miter output constant.
-MITER = ("M27",)
+# These rows are proved on the procedural block that holds the mutated line.
+# The cut makes every variable that the block reads an input shared by both
+# copies, and compares every variable that it writes. An always_ff block is
+# compared by its next state, with the current state shared. The rest of the
+# module is the same text in both copies, so equal blocks leave every register
+# and output unchanged. The script stops when the line is not in such a block
+# at module level, or when a name that the block reads has no single
+# declaration there.
+BLOCK_CUT = ("M24", "M25", "M27", "M40")
 
 
-def mutate(row, work):
+def mutated_line(row):
     with open(row["file"]) as handle:
         lines = handle.readlines()
     number = int(row["line"])
@@ -100,6 +104,11 @@ def mutate(row, work):
         if len(matches) != 1:
             sys.exit("%s: line gone" % row["id"])
         number = matches[0]
+    return lines, number
+
+
+def mutate(row, work):
+    lines, number = mutated_line(row)
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
@@ -156,19 +165,6 @@ def induction_script(module, from_top, p, gold_f, gate_f, flat):
     return "\n".join(text) + "\n"
 
 
-def miter_script(module, from_top, p, gold_f, gate_f, aiger):
-    text = []
-    for name, flist in (("gold", gold_f), ("gate", gate_f)):
-        text += [read_script(flist, module, from_top, p), "flatten", "opt_clean",
-                 "rename %s %s" % (module, name), "design -stash %s" % name]
-    text += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-             "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter",
-             "flatten", "opt -fast", "memory_map", "opt -fast", "techmap", "opt -fast",
-             "dffunmap", "async2sync", "dffunmap", "aigmap", "opt_clean",
-             "setundef -anyseq -undriven", "write_aiger -zinit %s" % aiger]
-    return "\n".join(text) + "\n"
-
-
 def cut_module(name, path, cut):
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -192,24 +188,28 @@ def cut_module(name, path, cut):
            "  assign square = sq_re[0];", "endmodule", ""])
 
 
+def run_sat(work, commands):
+    result = subprocess.run(["yosys", "-q", "-l", os.path.join(work, "yosys.log"), "-p",
+                             "; ".join(commands)], capture_output=True, text=True)
+    with open(os.path.join(work, "yosys.log")) as handle:
+        log = handle.read()
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr + log)
+    return result.returncode == 0 and "no model found: SUCCESS" in log
+
+
 def prove_cut(mutant, row, work):
     gate_file = mutate(row, work)
     cut = CUT[mutant]
     for name, path in (("gold", row["file"]), ("gate", gate_file)):
         with open(os.path.join(work, name + "_cut.sv"), "w") as handle:
             handle.write(cut_module(name, path, cut))
-    script = ["read_slang rtl/common/osd_pkg.sv %s %s --top gold --top gate"
-              % (os.path.join(work, "gold_cut.sv"), os.path.join(work, "gate_cut.sv")),
-              "proc", "opt_clean", "miter -equiv -flatten -make_assert gold gate miter",
-              "hierarchy -top miter", "flatten", "opt",
-              "sat -verify -prove-asserts -show-ports -set-def-inputs miter"]
-    result = subprocess.run(["yosys", "-q", "-l", os.path.join(work, "yosys.log"), "-p",
-                             "; ".join(script)], capture_output=True, text=True)
-    with open(os.path.join(work, "yosys.log")) as handle:
-        log = handle.read()
-    with open(os.path.join(work, "proof.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr + log)
-    return result.returncode == 0 and "no model found: SUCCESS" in log
+    return run_sat(work, [
+        "read_slang rtl/common/osd_pkg.sv %s %s --top gold --top gate"
+        % (os.path.join(work, "gold_cut.sv"), os.path.join(work, "gate_cut.sv")),
+        "proc", "opt_clean", "miter -equiv -flatten -make_assert gold gate miter",
+        "hierarchy -top miter", "flatten", "opt",
+        "sat -verify -prove-asserts -show-ports -set-def-inputs miter"])
 
 
 def enclosing(lines, index):
@@ -399,31 +399,137 @@ def prove_state_cut(mutant, row, p, work):
     return result.returncode == 0 and "DONE (PASS" in log
 
 
+def module_context(lines):
+    header = next(i for i, line in enumerate(lines) if line.startswith(");"))
+    imports = [line.strip() for line in lines[:header] if line.strip().startswith("import ")]
+    params = []
+    for line in lines[:header]:
+        match = re.match(r"\s*parameter\s+(.*?),?\s*(//.*)?$", line)
+        if match:
+            params.append("  parameter %s;" % match.group(1))
+    context = []
+    i = header + 1
+    while i < len(lines):
+        if re.match(r"  (localparam|typedef|function)\b", lines[i]):
+            j = i
+            if lines[i].startswith("  function"):
+                while lines[j] != "  endfunction":
+                    j += 1
+            else:
+                code = lambda k: re.sub(r"//.*", "", "\n".join(lines[i:k + 1])).rstrip()
+                while not code(j).endswith(";") or code(j).count("{") != code(j).count("}"):
+                    j += 1
+            context += lines[i:j + 1]
+            i = j
+        i += 1
+    return header, imports, params, context
+
+
+def declaration_of(lines, header, name):
+    found = []
+    for i, line in enumerate(lines):
+        if (i < header and re.match(r"\s{4}(input|output)\b", line)) or re.match(r"  [a-z]\w*\b", line):
+            match = re.match(r"\s*(?:(?:input|output)\s+)?([a-z]\w*(?:\s+signed)?)\s*((?:\[[^\]]*\]\s*)*)"
+                             r"\b%s\b\s*((?:\[[^\]]*\]\s*)*)[,;]?\s*(//.*)?$" % name, line)
+            if match and match.group(1).split()[0] not in ("localparam", "typedef", "function",
+                                                           "assign", "parameter"):
+                found.append((match.group(1), match.group(2).strip(), match.group(3).strip()))
+    return found[0] if len(found) == 1 else None
+
+
+def block_cut_text(path, number):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    header, imports, params, context = module_context(lines)
+    start = next((i for i in range(number - 1, header, -1)
+                  if re.match(r"  always_(comb|ff @\(posedge clk\)) begin$", lines[i])), None)
+    if start is None or block_end(lines, start) < number - 1:
+        sys.exit("%s:%d: the line is not in a procedural block at module level" % (path, number))
+    block = lines[start:block_end(lines, start) + 1]
+    code = [re.sub(r"//.*", "", line) for line in block]
+    local = set()
+    for line in code:
+        local |= set(re.findall(r"\bfor \(int (\w+)", line))
+        local |= set(re.findall(r"^\s*(?:logic|int|bit)\b[^;=]*?\b(\w+)\s*(?:=[^;]*)?;", line))
+    written = set()
+    for line in code:
+        match = re.match(r"\s*(\w+)\s*(?:\[[^=]*\])*(?:\.\w+)?\s*(<=|=)(?!=)", line)
+        if match and match.group(1) not in local:
+            written.add(match.group(1))
+    functions = set(re.findall(r"function automatic .*?\b(\w+)\(", "\n".join(context)))
+    text = re.sub(r"\$\w+|\.\w+|\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", "\n".join(code[1:]))
+    if re.search(r"\b(golden|mutant)_", "\n".join(lines)):
+        sys.exit("%s: names starting with golden_ or mutant_ clash with the cut" % path)
+    keywords = {"always_comb", "always_ff", "posedge", "begin", "end", "else", "if", "for", "int",
+                "logic", "bit", "signed", "unsigned", "case", "endcase", "default", "return"}
+    variables = {}
+    for name in sorted(set(re.findall(r"\b[A-Za-z_]\w*\b", text)) - keywords - local - functions):
+        if re.match(r"[A-Z][A-Z0-9_]*$", name) or re.search(r"\b%s\s*\(" % name, text):
+            continue
+        variables[name] = declaration_of(lines, header, name)
+        if variables[name] is None:
+            sys.exit("%s: no single declaration of %s, read in the block" % (path, name))
+    return {"imports": imports, "params": params, "context": context, "block": block,
+            "written": written, "variables": variables}
+
+
+def block_cut_module(gold, gate):
+    shared = sorted(name for name in gold["variables"]
+                    if name not in gold["written"] or gold["block"][0].startswith("  always_ff"))
+    text = ["module osd_block_cut", "  " + " ".join(gold["imports"]), "(",
+            ",\n".join("    " + name for name in shared + ["same"]), ");"]
+    text += gold["params"] + gold["context"]
+    declare = lambda kind, name, alias: "  %s %s %s %s %s;" % ((kind,) + gold["variables"][name][:2]
+                                                              + (alias,) + gold["variables"][name][2:])
+    text += [declare("input", name, name) for name in shared]
+    text.append("  output logic same;")
+    for copy, cut in (("golden", gold), ("mutant", gate)):
+        body = list(cut["block"])
+        names = "|".join(sorted(cut["written"]))
+        if body[0].startswith("  always_ff"):
+            body = ["  always_comb begin"] + ["    %s_%s = %s;" % (copy, name, name)
+                                             for name in sorted(cut["written"])] + body[1:]
+            body = [re.sub(r"^(\s*)(%s)\b([^=]*?)<=" % names, r"\1%s_\2\3=" % copy, line)
+                    for line in body]
+        else:
+            body = [re.sub(r"(?<![\w.])(%s)\b" % names, copy + r"_\1", line) for line in body]
+        text += [declare("", name, copy + "_" + name) for name in sorted(cut["written"])] + body
+    text.append("  assign same = %s;" % " && ".join(
+        "golden_%s == mutant_%s" % (name, name) for name in sorted(gold["written"])))
+    text += ["endmodule", ""]
+    return "\n".join(text)
+
+
+def prove_block_cut(mutant, row, p, work):
+    gate_file = mutate(row, work)
+    number = mutated_line(row)[1]
+    gold = block_cut_text(row["file"], number)
+    gate = block_cut_text(gate_file, number)
+    if gold["block"] == gate["block"] or gold["written"] != gate["written"] \
+            or gold["variables"] != gate["variables"]:
+        sys.exit("%s: the copies differ outside the block, or the block's variables differ" % mutant)
+    source = os.path.join(work, "block_cut.sv")
+    with open(source, "w") as handle:
+        handle.write(block_cut_module(gold, gate))
+    with open(FILE_LIST) as handle:
+        packages = [line.strip() for line in handle if line.strip().endswith("_pkg.sv")]
+    # Undriven bits and x constants become free values before opt can pick them.
+    return run_sat(work, [
+        "read_slang -D SYNTHESIS %s %s --top osd_block_cut -G P=%d" % (" ".join(packages), source, p),
+        "proc", "setundef -undriven -anyseq", "flatten", "opt", "sat -verify -prove same 1"])
+
+
 def prove(mutant, row, module, from_top, p, work):
+    if mutant in BLOCK_CUT:
+        return prove_block_cut(mutant, row, p, work)
     if mutant in CUT:
         return prove_cut(mutant, row, work)
     if mutant in STATE_CUT:
         return prove_state_cut(mutant, row, p, work)
     gate_file = mutate(row, work)
-    if mutant in MITER:
-        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
-        gold_f = file_list(os.path.join(work, "gold.f"), "", "")
-        aiger = os.path.join(work, "miter.aig")
-        script = os.path.join(work, "miter.ys")
-        with open(script, "w") as handle:
-            handle.write(miter_script(module, from_top, p, gold_f, gate_f, aiger))
-        built = subprocess.run(["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script],
-                               capture_output=True, text=True)
-        result = subprocess.run(["yosys-abc", "-c", "read_aiger %s; print_stats; dprove" % aiger],
-                                capture_output=True, text=True)
-        log = built.stdout + built.stderr + result.stdout + result.stderr
-        with open(os.path.join(work, "proof.log"), "w") as handle:
-            handle.write(log)
-        proved = re.search(r"^(UNSATISFIABLE|Networks are equivalent)", result.stdout, re.M)
-        return built.returncode == 0 and result.returncode == 0 and proved is not None
+    gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
+    gold_f = file_list(os.path.join(work, "gold.f"), "", "")
     if mutant in INDUCTION:
-        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
-        gold_f = file_list(os.path.join(work, "gold.f"), "", "")
         script = os.path.join(work, "proof.ys")
         with open(script, "w") as handle:
             handle.write(induction_script(module, from_top, p, gold_f, gate_f,
@@ -431,8 +537,6 @@ def prove(mutant, row, module, from_top, p, work):
         command = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script]
         passed = "Equivalence successfully proven"
     else:
-        gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
-        gold_f = file_list(os.path.join(work, "gold.f"), "", "")
         script = os.path.join(work, "proof.eqy")
         with open(script, "w") as handle:
             handle.write(config(module, from_top, p, gold_f, gate_f))
