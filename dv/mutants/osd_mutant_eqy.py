@@ -15,11 +15,10 @@ TABLE = "dv/mutants/mutants.tsv"
 FILE_LIST = "rtl/osd.f"
 
 # Mutant, module proved, builds. A module with interface ports is taken from
-# the elaborated osd_top, where its ports are flat. The proofs over a whole
-# module run at P = 8, and M36 at P = 64 as well, where it takes 22 minutes
-# and 2.9 GB. The cuts take seconds at either size.
+# the elaborated osd_top, where its ports are flat. The cuts take seconds at
+# either size, and the proofs over a whole module take minutes at P = 8.
 PROOFS = {
-    "M14": ("osd_timing_track", False, (8,)),
+    "M14": ("osd_timing_track", False, (8, 64)),
     "M18": ("osd_tap_update", True, (8,)),
     "M23": ("osd_fe_iq", False, (8,)),
     "M24": ("osd_freq_nco", False, (8, 64)),
@@ -34,18 +33,7 @@ PROOFS = {
 # instead of eqy. M23 only differs while the IQ accumulator is outside its
 # clamped range, which induction over two cycles excludes and a single
 # partition cannot.
-#
-# The carrier row pairs every register of the two copies by name, so the
-# unreset datapath registers start equal and each pipeline stage is proved on
-# its own.
-INDUCTION = ("M23", "M36")
-
-# These rows read every array as registers rather than as a memory, and let
-# equiv_struct merge internal cells as well. Most of their arrays are indexed
-# by loop constants, which need no mux once the loops are unrolled. Read as
-# memories, the proof of a lane loop of osd_car_bps merged one mux level per
-# iteration and had not finished after 40 minutes.
-FLAT_ARRAYS = ("M36",)
+INDUCTION = ("M23",)
 
 # M38 is proved on a cut through the always block it touches. The decision
 # error of the monitor is only read by its square, so the cut takes the
@@ -84,15 +72,24 @@ STATE_CUT = {
     },
 }
 
-# These rows are proved on the procedural block that holds the mutated line.
-# The cut makes every variable that the block reads an input shared by both
+# These rows are proved at the given sizes on the block that holds the mutated
+# line, a procedural block or a generate if whose condition is the line. The
+# cut makes every variable that the block reads an input shared by both
 # copies, and compares every variable that it writes. An always_ff block is
 # compared by its next state, with the current state shared. The rest of the
 # module is the same text in both copies, so equal blocks leave every register
 # and output unchanged. The script stops when the line is not in such a block
 # at module level, or when a name that the block reads has no single
-# declaration there.
-BLOCK_CUT = ("M24", "M25", "M27", "M40")
+# declaration there. At P = 8 M14 changes a register that nothing reads, so
+# the cut fails there and eqy proves that size.
+BLOCK_CUT = {
+    "M14": (64,),
+    "M24": (8, 64),
+    "M25": (8, 64),
+    "M27": (8, 64),
+    "M36": (8, 64),
+    "M40": (8, 64),
+}
 
 
 def mutated_line(row):
@@ -127,20 +124,15 @@ def file_list(path, original, replacement):
     return path
 
 
-def read_script(flist, module, from_top, p, flat=False):
+def read_script(flist, module, from_top, p):
     top = "osd_top" if from_top else module
-    # the carrier lane loops pass slang's default unroll limit at P = 64
-    lines = ["read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --unroll-limit 1000000%s "
-             "-f %s --top %s -G P=%d" % (" --no-implicit-memories" if flat else "", flist, top, p)]
+    # the lane loops pass slang's default unroll limit at P = 64
+    lines = ["read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --unroll-limit 1000000 "
+             "-f %s --top %s -G P=%d" % (flist, top, p)]
     if from_top:
         lines.append("hierarchy -top %s$osd_top.u_%s" % (module, module[4:]))
         lines.append("rename %s$osd_top.u_%s %s" % (module, module[4:], module))
-    # prep without its check pass, which ran for more than ten minutes on
-    # osd_car_sync and osd_monitor without an end in sight
-    prep = ["hierarchy -check -top %s" % module, "proc", "opt_expr -keepdc", "opt_clean",
-            "opt -noff -keepdc", "memory_collect", "opt -noff -keepdc -fast"]
-    lines += ["setattr -unset init"] + (prep if flat else ["prep -top %s" % module])
-    lines += ["memory_map", "opt_clean"]
+    lines += ["setattr -unset init", "prep -top %s" % module, "memory_map", "opt_clean"]
     return "\n".join(lines)
 
 
@@ -152,15 +144,14 @@ def config(module, from_top, p, gold_f, gate_f):
     return "\n".join(text)
 
 
-def induction_script(module, from_top, p, gold_f, gate_f, flat):
+def induction_script(module, from_top, p, gold_f, gate_f):
     text = []
     for name, flist in (("gold", gold_f), ("gate", gate_f)):
-        text += [read_script(flist, module, from_top, p, flat), "flatten", "opt_clean",
+        text += [read_script(flist, module, from_top, p), "flatten", "opt_clean",
                  "rename %s %s" % (module, name), "design -stash %s" % name]
     text += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
              "equiv_make gold gate equiv", "hierarchy -top equiv",
-             "opt_clean", "equiv_struct -icells" if flat else "equiv_struct",
-             "equiv_simple -short" if flat else "equiv_simple", "equiv_induct",
+             "opt_clean", "equiv_struct", "equiv_simple", "equiv_induct",
              "equiv_status -assert"]
     return "\n".join(text) + "\n"
 
@@ -229,8 +220,8 @@ def block_end(lines, start):
     for j in range(start, len(lines)):
         for token in re.findall(r"\b(begin|end)\b", re.sub(r"//.*", "", lines[j])):
             depth += 1 if token == "begin" else -1
-            if depth == 0:
-                return j
+        if depth == 0:
+            return j
     sys.exit("unbalanced block from line %d" % (start + 1))
 
 
@@ -401,7 +392,8 @@ def prove_state_cut(mutant, row, p, work):
 
 def module_context(lines):
     header = next(i for i, line in enumerate(lines) if line.startswith(");"))
-    imports = [line.strip() for line in lines[:header] if line.strip().startswith("import ")]
+    imports = [line.strip() for i, line in enumerate(lines)
+               if re.match(r"\s*import \w+::\*;$", line) and (i < header or line.startswith("  import"))]
     params = []
     for line in lines[:header]:
         match = re.match(r"\s*parameter\s+(.*?),?\s*(//.*)?$", line)
@@ -443,24 +435,26 @@ def block_cut_text(path, number):
     header, imports, params, context = module_context(lines)
     start = next((i for i in range(number - 1, header, -1)
                   if re.match(r"  always_(comb|ff @\(posedge clk\)) begin$", lines[i])), None)
+    if re.match(r"  if \(.*\) begin : \w+$", lines[number - 1]):
+        start = number - 1
     if start is None or block_end(lines, start) < number - 1:
-        sys.exit("%s:%d: the line is not in a procedural block at module level" % (path, number))
+        sys.exit("%s:%d: the line is not in a block at module level" % (path, number))
     block = lines[start:block_end(lines, start) + 1]
-    code = [re.sub(r"//.*", "", line) for line in block]
+    code = [re.sub(r"//.*|begin\s*:\s*\w+", "", line) for line in block]
     local = set()
     for line in code:
         local |= set(re.findall(r"\bfor \(int (\w+)", line))
         local |= set(re.findall(r"^\s*(?:logic|int|bit)\b[^;=]*?\b(\w+)\s*(?:=[^;]*)?;", line))
     written = set()
     for line in code:
-        match = re.match(r"\s*(\w+)\s*(?:\[[^=]*\])*(?:\.\w+)?\s*(<=|=)(?!=)", line)
+        match = re.match(r"\s*(?:assign\s+)?(\w+)\s*(?:\[[^=]*\])*(?:\.\w+)?\s*(<=|=)(?!=)", line)
         if match and match.group(1) not in local:
             written.add(match.group(1))
     functions = set(re.findall(r"function automatic .*?\b(\w+)\(", "\n".join(context)))
-    text = re.sub(r"\$\w+|\.\w+|\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", "\n".join(code[1:]))
+    text = re.sub(r"\$\w+|\.\w+|\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", "\n".join(code[1:] if block[0].startswith("  always") else code))
     if re.search(r"\b(golden|mutant)_", "\n".join(lines)):
         sys.exit("%s: names starting with golden_ or mutant_ clash with the cut" % path)
-    keywords = {"always_comb", "always_ff", "posedge", "begin", "end", "else", "if", "for", "int",
+    keywords = {"always_comb", "always_ff", "posedge", "begin", "end", "else", "if", "for", "int", "assign",
                 "logic", "bit", "signed", "unsigned", "case", "endcase", "default", "return"}
     variables = {}
     for name in sorted(set(re.findall(r"\b[A-Za-z_]\w*\b", text)) - keywords - local - functions):
@@ -493,6 +487,7 @@ def block_cut_module(gold, gate):
                     for line in body]
         else:
             body = [re.sub(r"(?<![\w.])(%s)\b" % names, copy + r"_\1", line) for line in body]
+            body = [re.sub(r"(begin\s*:\s*)(\w+)", r"\1%s_\2" % copy, line) for line in body]
         text += [declare("", name, copy + "_" + name) for name in sorted(cut["written"])] + body
     text.append("  assign same = %s;" % " && ".join(
         "golden_%s == mutant_%s" % (name, name) for name in sorted(gold["written"])))
@@ -520,7 +515,7 @@ def prove_block_cut(mutant, row, p, work):
 
 
 def prove(mutant, row, module, from_top, p, work):
-    if mutant in BLOCK_CUT:
+    if p in BLOCK_CUT.get(mutant, ()):
         return prove_block_cut(mutant, row, p, work)
     if mutant in CUT:
         return prove_cut(mutant, row, work)
@@ -532,8 +527,7 @@ def prove(mutant, row, module, from_top, p, work):
     if mutant in INDUCTION:
         script = os.path.join(work, "proof.ys")
         with open(script, "w") as handle:
-            handle.write(induction_script(module, from_top, p, gold_f, gate_f,
-                                          mutant in FLAT_ARRAYS))
+            handle.write(induction_script(module, from_top, p, gold_f, gate_f))
         command = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script]
         passed = "Equivalence successfully proven"
     else:
