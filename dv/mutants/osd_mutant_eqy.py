@@ -380,7 +380,7 @@ def prove_state_cut(mutant, row, p, work):
             "[options]", "mode prove", "depth 4", "",
             "[engines]", "smtbmc yices", "",
             "[script]", "read_slang -D SYNTHESIS osd_pkg.sv state_cut.sv --top osd_state_cut",
-            "prep -top osd_state_cut", "",
+            "prep -top osd_state_cut", "check -assert", "",
             "[files]", os.path.abspath("rtl/common/osd_pkg.sv"), source, ""]))
     result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config],
                             capture_output=True, text=True)
@@ -511,7 +511,8 @@ def prove_block_cut(mutant, row, p, work):
     # Undriven bits and x constants become free values before opt can pick them.
     return run_sat(work, [
         "read_slang -D SYNTHESIS %s %s --top osd_block_cut -G P=%d" % (" ".join(packages), source, p),
-        "proc", "setundef -undriven -anyseq", "flatten", "opt", "sat -verify -prove same 1"])
+        "proc", "check -assert", "setundef -undriven -anyseq", "flatten", "opt",
+        "sat -verify -prove same 1"])
 
 
 def prove(mutant, row, module, from_top, p, work):
