@@ -16,11 +16,11 @@ FILE_LIST = "rtl/osd.f"
 
 # Mutant, module proved, builds. A module with interface ports is taken from
 # the elaborated osd_top, where its ports are flat. The cuts take seconds at
-# either size, and the proofs over a whole module take minutes at P = 8.
+# either size, and eqy takes minutes for M14 at P = 8.
 PROOFS = {
     "M14": ("osd_timing_track", False, (8, 64)),
     "M18": ("osd_tap_update", True, (8,)),
-    "M23": ("osd_fe_iq", False, (8,)),
+    "M23": ("osd_fe_iq", False, (8, 64)),
     "M24": ("osd_freq_nco", False, (8, 64)),
     "M25": ("osd_car_sync", False, (8, 64)),
     "M27": ("osd_car_vv", False, (8, 64)),
@@ -28,12 +28,6 @@ PROOFS = {
     "M38": ("osd_monitor", True, (8,)),
     "M40": ("osd_car_bps", False, (8, 64)),
 }
-
-# These are proved with Yosys' own equivalence induction over the whole module
-# instead of eqy. M23 only differs while the IQ accumulator is outside its
-# clamped range, which induction over two cycles excludes and a single
-# partition cannot.
-INDUCTION = ("M23",)
 
 # M38 is proved on a cut through the always block it touches. The decision
 # error of the monitor is only read by its square, so the cut takes the
@@ -84,11 +78,20 @@ STATE_CUT = {
 # the cut fails there and eqy proves that size.
 BLOCK_CUT = {
     "M14": (64,),
+    "M23": (8, 64),
     "M24": (8, 64),
     "M25": (8, 64),
     "M27": (8, 64),
     "M36": (8, 64),
     "M40": (8, 64),
+}
+
+# M23 only differs while the IQ accumulator lies outside its clamped range, so
+# its cut also holds the block that updates the accumulator. With a state
+# block the cut keeps its registers, and sby proves by k-induction that after
+# reset every variable of the cut agrees.
+STATE_BLOCKS = {
+    "M23": ("beta_acc  <= ONE;",),
 }
 
 
@@ -142,18 +145,6 @@ def config(module, from_top, p, gold_f, gate_f):
             "[gate]", read_script(gate_f, module, from_top, p), "",
             "[strategy sat]", "use sat", "depth 2", ""]
     return "\n".join(text)
-
-
-def induction_script(module, from_top, p, gold_f, gate_f):
-    text = []
-    for name, flist in (("gold", gold_f), ("gate", gate_f)):
-        text += [read_script(flist, module, from_top, p), "flatten", "opt_clean",
-                 "rename %s %s" % (module, name), "design -stash %s" % name]
-    text += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-             "equiv_make gold gate equiv", "hierarchy -top equiv",
-             "opt_clean", "equiv_struct", "equiv_simple", "equiv_induct",
-             "equiv_status -assert"]
-    return "\n".join(text) + "\n"
 
 
 def cut_module(name, path, cut):
@@ -371,17 +362,23 @@ def state_cut_module(mutant, row, gate_file, p):
 
 def prove_state_cut(mutant, row, p, work):
     gate_file = mutate(row, work)
-    source = os.path.join(work, "state_cut.sv")
+    source = os.path.join(work, "osd_state_cut.sv")
     with open(source, "w") as handle:
         handle.write(state_cut_module(mutant, row, gate_file, p))
-    config = os.path.join(work, "state_cut.sby")
+    return run_sby(work, "osd_state_cut", [os.path.abspath("rtl/common/osd_pkg.sv"), source], p)
+
+
+def run_sby(work, top, files, p):
+    config = os.path.join(work, top + ".sby")
+    names = " ".join(os.path.basename(name) for name in files)
+    # Undriven bits and x constants become free values before opt can pick them.
     with open(config, "w") as handle:
         handle.write("\n".join([
             "[options]", "mode prove", "depth 4", "",
             "[engines]", "smtbmc yices", "",
-            "[script]", "read_slang -D SYNTHESIS osd_pkg.sv state_cut.sv --top osd_state_cut",
-            "prep -top osd_state_cut", "check -assert", "",
-            "[files]", os.path.abspath("rtl/common/osd_pkg.sv"), source, ""]))
+            "[script]", "read_slang -D SYNTHESIS %s --top %s -G P=%d" % (names, top, p),
+            "proc", "check -assert", "setundef -undriven -anyseq", "prep -top %s" % top, "",
+            "[files]"] + files + [""]))
     result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config],
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
@@ -429,33 +426,39 @@ def declaration_of(lines, header, name):
     return found[0] if len(found) == 1 else None
 
 
-def block_cut_text(path, number):
+def block_cut_text(path, numbers):
     with open(path) as handle:
         lines = handle.read().split("\n")
-    header, imports, params, context = module_context(lines)
-    start = next((i for i in range(number - 1, header, -1)
-                  if re.match(r"  always_(comb|ff @\(posedge clk\)) begin$", lines[i])), None)
-    if re.match(r"  if \(.*\) begin : \w+$", lines[number - 1]):
-        start = number - 1
-    if start is None or block_end(lines, start) < number - 1:
-        sys.exit("%s:%d: the line is not in a block at module level" % (path, number))
-    block = lines[start:block_end(lines, start) + 1]
-    code = [re.sub(r"//.*|begin\s*:\s*\w+", "", line) for line in block]
-    local = set()
-    for line in code:
-        local |= set(re.findall(r"\bfor \(int (\w+)", line))
-        local |= set(re.findall(r"^\s*(?:logic|int|bit)\b[^;=]*?\b(\w+)\s*(?:=[^;]*)?;", line))
-    written = set()
-    for line in code:
-        match = re.match(r"\s*(?:assign\s+)?(\w+)\s*(?:\[[^=]*\])*(?:\.\w+)?\s*(<=|=)(?!=)", line)
-        if match and match.group(1) not in local:
-            written.add(match.group(1))
-    functions = set(re.findall(r"function automatic .*?\b(\w+)\(", "\n".join(context)))
-    text = re.sub(r"\$\w+|\.\w+|\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", "\n".join(code[1:] if block[0].startswith("  always") else code))
     if re.search(r"\b(golden|mutant)_", "\n".join(lines)):
         sys.exit("%s: names starting with golden_ or mutant_ clash with the cut" % path)
-    keywords = {"always_comb", "always_ff", "posedge", "begin", "end", "else", "if", "for", "int", "assign",
-                "logic", "bit", "signed", "unsigned", "case", "endcase", "default", "return"}
+    header, imports, params, context = module_context(lines)
+    blocks = []
+    for number in numbers:
+        start = next((i for i in range(number - 1, header, -1)
+                      if re.match(r"  always_(comb|ff @\(posedge clk\)) begin$", lines[i])), None)
+        if re.match(r"  if \(.*\) begin : \w+$", lines[number - 1]):
+            start = number - 1
+        if start is None or block_end(lines, start) < number - 1:
+            sys.exit("%s:%d: the line is not in a block at module level" % (path, number))
+        blocks.append(lines[start:block_end(lines, start) + 1])
+    local = set()
+    written = set()
+    scanned = []
+    for block in blocks:
+        code = [re.sub(r"//.*|begin\s*:\s*\w+", "", line) for line in block]
+        for line in code:
+            local |= set(re.findall(r"\bfor \(int (\w+)", line))
+            local |= set(re.findall(r"^\s*(?:logic|int|bit)\b[^;=]*?\b(\w+)\s*(?:=[^;]*)?;", line))
+        for line in code:
+            match = re.match(r"\s*(?:assign\s+)?(\w+)\s*(?:\[[^=]*\])*(?:\.\w+)?\s*(<=|=)(?!=)", line)
+            if match:
+                written.add(match.group(1))
+        scanned += code[1:] if block[0].startswith("  always") else code
+    written -= local
+    functions = set(re.findall(r"function automatic .*?\b(\w+)\(", "\n".join(context)))
+    text = re.sub(r"\$\w+|\.\w+|\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", "\n".join(scanned))
+    keywords = {"always_comb", "always_ff", "posedge", "begin", "end", "else", "if", "for", "int",
+                "assign", "logic", "bit", "signed", "unsigned", "case", "endcase", "default", "return"}
     variables = {}
     for name in sorted(set(re.findall(r"\b[A-Za-z_]\w*\b", text)) - keywords - local - functions):
         if re.match(r"[A-Z][A-Z0-9_]*$", name) or re.search(r"\b%s\s*\(" % name, text):
@@ -463,52 +466,72 @@ def block_cut_text(path, number):
         variables[name] = declaration_of(lines, header, name)
         if variables[name] is None:
             sys.exit("%s: no single declaration of %s, read in the block" % (path, name))
-    return {"imports": imports, "params": params, "context": context, "block": block,
+    return {"imports": imports, "params": params, "context": context, "blocks": blocks,
             "written": written, "variables": variables}
 
 
-def block_cut_module(gold, gate):
-    shared = sorted(name for name in gold["variables"]
-                    if name not in gold["written"] or gold["block"][0].startswith("  always_ff"))
+def block_cut_module(gold, gate, sequential):
+    written = sorted(gold["written"])
+    names = "|".join(written)
+    next_state = not sequential and gold["blocks"][0][0].startswith("  always_ff")
+    shared = sorted(name for name in gold["variables"] if name not in written or next_state)
+    ports = (["clk"] if sequential else []) + shared + ["same"]
     text = ["module osd_block_cut", "  " + " ".join(gold["imports"]), "(",
-            ",\n".join("    " + name for name in shared + ["same"]), ");"]
+            ",\n".join("    " + name for name in ports), ");"]
     text += gold["params"] + gold["context"]
     declare = lambda kind, name, alias: "  %s %s %s %s %s;" % ((kind,) + gold["variables"][name][:2]
                                                               + (alias,) + gold["variables"][name][2:])
+    text += ["  input logic clk;"] if sequential else []
     text += [declare("input", name, name) for name in shared]
     text.append("  output logic same;")
     for copy, cut in (("golden", gold), ("mutant", gate)):
-        body = list(cut["block"])
-        names = "|".join(sorted(cut["written"]))
-        if body[0].startswith("  always_ff"):
-            body = ["  always_comb begin"] + ["    %s_%s = %s;" % (copy, name, name)
-                                             for name in sorted(cut["written"])] + body[1:]
-            body = [re.sub(r"^(\s*)(%s)\b([^=]*?)<=" % names, r"\1%s_\2\3=" % copy, line)
-                    for line in body]
-        else:
-            body = [re.sub(r"(?<![\w.])(%s)\b" % names, copy + r"_\1", line) for line in body]
-            body = [re.sub(r"(begin\s*:\s*)(\w+)", r"\1%s_\2" % copy, line) for line in body]
-        text += [declare("", name, copy + "_" + name) for name in sorted(cut["written"])] + body
+        text += [declare("", name, copy + "_" + name) for name in written]
+        for block in cut["blocks"]:
+            if next_state:
+                body = ["  always_comb begin"] + ["    %s_%s = %s;" % (copy, name, name)
+                                                 for name in written] + block[1:]
+                body = [re.sub(r"^(\s*)(%s)\b([^=]*?)<=" % names, r"\1%s_\2\3=" % copy, line)
+                        for line in body]
+            else:
+                body = [re.sub(r"(?<![\w.])(%s)\b" % names, copy + r"_\1", line) for line in block]
+                body = [re.sub(r"(begin\s*:\s*)(\w+)", r"\1%s_\2" % copy, line) for line in body]
+            text += body
     text.append("  assign same = %s;" % " && ".join(
-        "golden_%s == mutant_%s" % (name, name) for name in sorted(gold["written"])))
+        "golden_%s == mutant_%s" % (name, name) for name in written))
+    if sequential:
+        text += ["  logic reset_seen = 1'b0;", "  always_ff @(posedge clk) begin",
+                 "    if (rst) begin", "      reset_seen <= 1'b1;", "    end", "  end",
+                 "  always_comb begin", "    if (reset_seen) begin", "      assert (same);",
+                 "    end", "  end"]
     text += ["endmodule", ""]
     return "\n".join(text)
 
 
 def prove_block_cut(mutant, row, p, work):
     gate_file = mutate(row, work)
-    number = mutated_line(row)[1]
-    gold = block_cut_text(row["file"], number)
-    gate = block_cut_text(gate_file, number)
-    if gold["block"] == gate["block"] or gold["written"] != gate["written"] \
+    lines, number = mutated_line(row)
+    numbers = [number]
+    for anchor in STATE_BLOCKS.get(mutant, ()):
+        found = [i + 1 for i, line in enumerate(lines) if line.strip() == anchor]
+        if len(found) != 1:
+            sys.exit("%s: %s does not stand exactly once in %s" % (mutant, anchor, row["file"]))
+        numbers += found
+    gold = block_cut_text(row["file"], numbers)
+    gate = block_cut_text(gate_file, numbers)
+    if gold["blocks"] == gate["blocks"] or gold["written"] != gate["written"] \
             or gold["variables"] != gate["variables"]:
         sys.exit("%s: the copies differ outside the block, or the block's variables differ" % mutant)
-    source = os.path.join(work, "block_cut.sv")
+    sequential = mutant in STATE_BLOCKS
+    if sequential and "rst" not in gold["variables"]:
+        sys.exit("%s: the state blocks do not read rst" % mutant)
+    source = os.path.join(work, "osd_block_cut.sv")
     with open(source, "w") as handle:
-        handle.write(block_cut_module(gold, gate))
+        handle.write(block_cut_module(gold, gate, sequential))
     with open(FILE_LIST) as handle:
-        packages = [line.strip() for line in handle if line.strip().endswith("_pkg.sv")]
-    # Undriven bits and x constants become free values before opt can pick them.
+        packages = [os.path.abspath(line.strip()) for line in handle
+                    if line.strip().endswith("_pkg.sv")]
+    if sequential:
+        return run_sby(work, "osd_block_cut", packages + [source], p)
     return run_sat(work, [
         "read_slang -D SYNTHESIS %s %s --top osd_block_cut -G P=%d" % (" ".join(packages), source, p),
         "proc", "check -assert", "setundef -undriven -anyseq", "flatten", "opt",
@@ -525,26 +548,15 @@ def prove(mutant, row, module, from_top, p, work):
     gate_file = mutate(row, work)
     gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
     gold_f = file_list(os.path.join(work, "gold.f"), "", "")
-    if mutant in INDUCTION:
-        script = os.path.join(work, "proof.ys")
-        with open(script, "w") as handle:
-            handle.write(induction_script(module, from_top, p, gold_f, gate_f))
-        command = ["yosys", "-q", "-l", os.path.join(work, "yosys.log"), script]
-        passed = "Equivalence successfully proven"
-    else:
-        script = os.path.join(work, "proof.eqy")
-        with open(script, "w") as handle:
-            handle.write(config(module, from_top, p, gold_f, gate_f))
-        command = ["eqy", "-f", "-d", os.path.join(work, "eqy"), script]
-        passed = "DONE (PASS"
-    result = subprocess.run(command, capture_output=True, text=True)
+    script = os.path.join(work, "proof.eqy")
+    with open(script, "w") as handle:
+        handle.write(config(module, from_top, p, gold_f, gate_f))
+    result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), script],
+                            capture_output=True, text=True)
     log = result.stdout + result.stderr
-    if mutant in INDUCTION and os.path.exists(os.path.join(work, "yosys.log")):
-        with open(os.path.join(work, "yosys.log")) as handle:
-            log += handle.read()
     with open(os.path.join(work, "proof.log"), "w") as handle:
         handle.write(log)
-    return result.returncode == 0 and passed in log
+    return result.returncode == 0 and "DONE (PASS" in log
 
 
 def main():
