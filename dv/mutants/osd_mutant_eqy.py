@@ -14,9 +14,8 @@ import time
 TABLE = "dv/mutants/mutants.tsv"
 FILE_LIST = "rtl/osd.f"
 
-# Mutant, module proved, builds. A module with interface ports is taken from
-# the elaborated osd_top, where its ports are flat. The cuts take seconds at
-# either size, and eqy takes minutes for M14 at P = 8.
+# Mutant, module, whether the module sits behind interface ports of osd_top,
+# and builds. Every proof is a cut of the module's own file.
 PROOFS = {
     "M14": ("osd_timing_track", False, (8, 64)),
     "M18": ("osd_tap_update", True, (8,)),
@@ -74,10 +73,9 @@ STATE_CUT = {
 # module is the same text in both copies, so equal blocks leave every register
 # and output unchanged. The script stops when the line is not in such a block
 # at module level, or when a name that the block reads has no single
-# declaration there. At P = 8 M14 changes a register that nothing reads, so
-# the cut fails there and eqy proves that size.
+# declaration there.
 BLOCK_CUT = {
-    "M14": (64,),
+    "M14": (8, 64),
     "M23": (8, 64),
     "M24": (8, 64),
     "M25": (8, 64),
@@ -86,12 +84,16 @@ BLOCK_CUT = {
     "M40": (8, 64),
 }
 
-# M23 only differs while the IQ accumulator lies outside its clamped range, so
-# its cut also holds the block that updates the accumulator. With a state
-# block the cut keeps its registers, and sby proves by k-induction that after
-# reset every variable of the cut agrees.
+# At the given sizes these cuts also hold the blocks that contain the given
+# lines, keep their registers, and are proved by k-induction with sby. M23
+# only differs while the IQ accumulator lies outside its clamped range, so the
+# cut holds the block that clamps it and is proved after reset. At P = 8 M14
+# changes an element of a register that the next stage never uses, so the cut
+# holds that stage. A variable read nowhere outside the cut is not compared.
 STATE_BLOCKS = {
-    "M23": ("beta_acc  <= ONE;",),
+    "M14": ((8,), ("swing[l][g] <= DIFF_W'($signed(prev_late[l][g]))"
+                   " - DIFF_W'($signed(prev_early[l][g]));",)),
+    "M23": ((8, 64), ("beta_acc  <= ONE;",)),
 }
 
 
@@ -116,35 +118,6 @@ def mutate(row, work):
     with open(path, "w") as handle:
         handle.writelines(lines)
     return path
-
-
-def file_list(path, original, replacement):
-    with open(FILE_LIST) as handle:
-        names = [line.strip() for line in handle if line.strip()]
-    with open(path, "w") as handle:
-        for name in names:
-            handle.write(os.path.abspath(replacement if name == original else name) + "\n")
-    return path
-
-
-def read_script(flist, module, from_top, p):
-    top = "osd_top" if from_top else module
-    # the lane loops pass slang's default unroll limit at P = 64
-    lines = ["read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --unroll-limit 1000000 "
-             "-f %s --top %s -G P=%d" % (flist, top, p)]
-    if from_top:
-        lines.append("hierarchy -top %s$osd_top.u_%s" % (module, module[4:]))
-        lines.append("rename %s$osd_top.u_%s %s" % (module, module[4:], module))
-    lines += ["setattr -unset init", "prep -top %s" % module, "memory_map", "opt_clean"]
-    return "\n".join(lines)
-
-
-def config(module, from_top, p, gold_f, gate_f):
-    text = ["[options]", "splitnets on", "",
-            "[gold]", read_script(gold_f, module, from_top, p), "",
-            "[gate]", read_script(gate_f, module, from_top, p), "",
-            "[strategy sat]", "use sat", "depth 2", ""]
-    return "\n".join(text)
 
 
 def cut_module(name, path, cut):
@@ -433,6 +406,7 @@ def block_cut_text(path, numbers):
         sys.exit("%s: names starting with golden_ or mutant_ clash with the cut" % path)
     header, imports, params, context = module_context(lines)
     blocks = []
+    inside = set()
     for number in numbers:
         start = next((i for i in range(number - 1, header, -1)
                       if re.match(r"  always_(comb|ff @\(posedge clk\)) begin$", lines[i])), None)
@@ -441,8 +415,10 @@ def block_cut_text(path, numbers):
         if start is None or block_end(lines, start) < number - 1:
             sys.exit("%s:%d: the line is not in a block at module level" % (path, number))
         blocks.append(lines[start:block_end(lines, start) + 1])
+        inside |= set(range(start, block_end(lines, start) + 1))
     local = set()
     written = set()
+    registers = set()
     scanned = []
     for block in blocks:
         code = [re.sub(r"//.*|begin\s*:\s*\w+", "", line) for line in block]
@@ -453,8 +429,15 @@ def block_cut_text(path, numbers):
             match = re.match(r"\s*(?:assign\s+)?(\w+)\s*(?:\[[^=]*\])*(?:\.\w+)?\s*(<=|=)(?!=)", line)
             if match:
                 written.add(match.group(1))
+                if block[0].startswith("  always_ff"):
+                    registers.add(match.group(1))
         scanned += code[1:] if block[0].startswith("  always") else code
     written -= local
+    internal = set()
+    for name in written:
+        if not any(re.search(r"\b%s\b" % name, re.sub(r"//.*", "", line)) for i, line in enumerate(lines)
+                   if i not in inside and not re.match(r"\s*logic\b[^;]*\b%s\b[^;]*;" % name, line)):
+            internal.add(name)
     functions = set(re.findall(r"function automatic .*?\b(\w+)\(", "\n".join(context)))
     text = re.sub(r"\$\w+|\.\w+|\d*'[sS]?[bdhBDH]?[0-9a-fA-F_xXzZ]+|'[01xz]", " ", "\n".join(scanned))
     keywords = {"always_comb", "always_ff", "posedge", "begin", "end", "else", "if", "for", "int",
@@ -467,7 +450,8 @@ def block_cut_text(path, numbers):
         if variables[name] is None:
             sys.exit("%s: no single declaration of %s, read in the block" % (path, name))
     return {"imports": imports, "params": params, "context": context, "blocks": blocks,
-            "written": written, "variables": variables}
+            "written": written, "registers": registers - local, "internal": internal,
+            "variables": variables}
 
 
 def block_cut_module(gold, gate, sequential):
@@ -496,13 +480,24 @@ def block_cut_module(gold, gate, sequential):
                 body = [re.sub(r"(?<![\w.])(%s)\b" % names, copy + r"_\1", line) for line in block]
                 body = [re.sub(r"(begin\s*:\s*)(\w+)", r"\1%s_\2" % copy, line) for line in body]
             text += body
+    compared = [name for name in written if not (sequential and name in gold["internal"])]
     text.append("  assign same = %s;" % " && ".join(
-        "golden_%s == mutant_%s" % (name, name) for name in written))
-    if sequential:
+        "golden_%s == mutant_%s" % (name, name) for name in compared))
+
+    # A cut that reads rst is checked from its first reset on. Otherwise its
+    # registers start equal in both copies, as unreset registers do in a
+    # proof over the whole module.
+    if sequential and "rst" in shared:
         text += ["  logic reset_seen = 1'b0;", "  always_ff @(posedge clk) begin",
                  "    if (rst) begin", "      reset_seen <= 1'b1;", "    end", "  end",
                  "  always_comb begin", "    if (reset_seen) begin", "      assert (same);",
                  "    end", "  end"]
+    elif sequential:
+        text += ["  logic started = 1'b0;", "  always_ff @(posedge clk) begin",
+                 "    started <= 1'b1;", "  end", "  always_comb begin", "    if (!started) begin"]
+        text += ["      assume (golden_%s == mutant_%s);" % (name, name)
+                 for name in sorted(gold["registers"])]
+        text += ["    end", "    assert (same);", "  end"]
     text += ["endmodule", ""]
     return "\n".join(text)
 
@@ -511,7 +506,9 @@ def prove_block_cut(mutant, row, p, work):
     gate_file = mutate(row, work)
     lines, number = mutated_line(row)
     numbers = [number]
-    for anchor in STATE_BLOCKS.get(mutant, ()):
+    sizes, anchors = STATE_BLOCKS.get(mutant, ((), ()))
+    sequential = p in sizes
+    for anchor in anchors if sequential else ():
         found = [i + 1 for i, line in enumerate(lines) if line.strip() == anchor]
         if len(found) != 1:
             sys.exit("%s: %s does not stand exactly once in %s" % (mutant, anchor, row["file"]))
@@ -521,9 +518,6 @@ def prove_block_cut(mutant, row, p, work):
     if gold["blocks"] == gate["blocks"] or gold["written"] != gate["written"] \
             or gold["variables"] != gate["variables"]:
         sys.exit("%s: the copies differ outside the block, or the block's variables differ" % mutant)
-    sequential = mutant in STATE_BLOCKS
-    if sequential and "rst" not in gold["variables"]:
-        sys.exit("%s: the state blocks do not read rst" % mutant)
     source = os.path.join(work, "osd_block_cut.sv")
     with open(source, "w") as handle:
         handle.write(block_cut_module(gold, gate, sequential))
@@ -545,18 +539,7 @@ def prove(mutant, row, module, from_top, p, work):
         return prove_cut(mutant, row, work)
     if mutant in STATE_CUT:
         return prove_state_cut(mutant, row, p, work)
-    gate_file = mutate(row, work)
-    gate_f = file_list(os.path.join(work, "gate.f"), row["file"], gate_file)
-    gold_f = file_list(os.path.join(work, "gold.f"), "", "")
-    script = os.path.join(work, "proof.eqy")
-    with open(script, "w") as handle:
-        handle.write(config(module, from_top, p, gold_f, gate_f))
-    result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), script],
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    with open(os.path.join(work, "proof.log"), "w") as handle:
-        handle.write(log)
-    return result.returncode == 0 and "DONE (PASS" in log
+    sys.exit("%s: no proof at P = %d" % (mutant, p))
 
 
 def main():
