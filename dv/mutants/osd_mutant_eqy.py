@@ -195,12 +195,6 @@ def names(text):
     return set(re.findall(r"[A-Za-z_]\w*(?:\.\w+)*", text))
 
 
-def declaration(lines, name):
-    found = [re.match(r"\s*logic\b([^;]*?)\b%s\s*;" % name, line) for line in lines]
-    found = [match.group(1).strip() for match in found if match]
-    return found[0] if len(found) == 1 else None
-
-
 def state_cut_text(path, cut):
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -289,9 +283,9 @@ def state_cut_text(path, cut):
             conditions = len(re.findall(r"(?:\(|!|&&|\|\|)\s*%s\s*(?=\)|&&|\|\|)" % re.escape(name), flat))
             if uses != conditions:
                 sys.exit("%s: %s is not only used as a condition" % (path, name))
-            declarations[name] = ""
+            declarations[name] = ("logic", "", "")
         else:
-            declarations[name] = declaration(lines, name)
+            declarations[name] = declaration_of(lines, module_context(lines)[0], name)
             if declarations[name] is None:
                 sys.exit("%s: no single declaration of %s" % (path, name))
     params = [line for line in lines if re.match(r"  localparam ", line)]
@@ -312,14 +306,16 @@ def state_cut_module(mutant, row, gate_file, p):
     text = ["module osd_state_cut", "  import osd_pkg::*;", "(",
             ",\n".join("    " + name for name in ports), ");", "  parameter int P = %d;" % p]
     text += params + ["  input logic clk;", "  input logic rst;"]
-    text += ["  input logic %s %s;" % (declarations[name], name.replace(".", "_")) for name in free]
+    text += ["  input %s %s %s %s;" % (declarations[name][:2] + (name.replace(".", "_"),)
+                                       + declarations[name][2:]) for name in free]
     for copy in ("gold", "gate"):
         body = copies[copy][0]
         for name in sorted(declarations, key=len, reverse=True):
             if "." in name:
                 body = body.replace(name, name.replace(".", "_"))
         body = re.sub(r"\b(%s)\b" % "|".join(kept), copy + r"_\1", body)
-        text += ["  logic %s %s_%s;" % (declarations[name], copy, name) for name in kept]
+        text += ["  %s %s %s_%s %s;" % (declarations[name][:2] + (copy, name) + declarations[name][2:])
+                 for name in kept]
         text.append(body)
     same = ["gold_%s == gate_%s" % (name, name) for name in kept if name != cut["changed"]]
     agree = "gold_%s == gate_%s" % (cut["changed"], cut["changed"])
