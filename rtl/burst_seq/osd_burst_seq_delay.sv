@@ -69,6 +69,19 @@ module osd_burst_seq_delay
   localparam int EVQ_W = $clog2(EVQ);
   localparam int WIN_EXTRA = 1 + (2 * PLACE_TOL + 2 + P - 1) / P;
 
+  // Each field is split into groups of ten 64-bit macro columns, and each
+  // group has its own registered port controls. The group width is a
+  // multiple of the macro width, so the tiling keeps its macro count. The
+  // control registers are marked keep because synthesis would otherwise
+  // merge the copies back into one register driving every macro.
+  localparam int WORD_W = 2 * HALF_W;
+  localparam int GROUP_W = 640;
+  localparam int NGROUP = (WORD_W + GROUP_W - 1) / GROUP_W;
+  localparam int VALID_ROWS = 8;
+  localparam int VALID_ROW_W = $clog2(VALID_ROWS);
+  localparam int NVALID = (DEPTH + VALID_ROWS - 1) / VALID_ROWS;
+  localparam int VALID_SEL_W = $clog2(NVALID);
+
   // ---------------------------------------------------------------------------
   // Cycle pairs
   // ---------------------------------------------------------------------------
@@ -104,32 +117,79 @@ module osd_burst_seq_delay
     end
   end
 
-  always_ff @(posedge clk) begin
+  // ---------------------------------------------------------------------------
+  // Port controls of the next cycle
+  // ---------------------------------------------------------------------------
+  // The time base clears on reset and counts every cycle, so the next cycle
+  // parity is known here. Reset of the next cycle is not, and the registered
+  // chip enables are gated with rst where they are used.
+  logic              odd_next;
+  logic [ADDR_W-1:0] wr_addr_next;
+  logic [ADDR_W-1:0] rd_addr_next;
+  logic [ADDR_W-1:0] filled_next;
+  logic              en_next;
+  logic [ADDR_W-1:0] addr_next;
+
+  assign odd_next     = !rst && !odd;
+  assign rd_addr_next = (wr_addr_next == ADDR_W'(DEPTH - 1)) ? '0 : wr_addr_next + ADDR_W'(1);
+  assign en_next      = odd_next || filled_next == ADDR_W'(DEPTH - 1);
+  assign addr_next    = odd_next ? wr_addr_next : rd_addr_next;
+
+  always_comb begin
+    wr_addr_next = wr_addr;
+    filled_next  = filled;
     if (rst) begin
-      wr_addr <= '0;
-      filled  <= '0;
+      wr_addr_next = '0;
+      filled_next  = '0;
     end else if (ram_write) begin
-      wr_addr <= (wr_addr == ADDR_W'(DEPTH - 1)) ? '0 : wr_addr + ADDR_W'(1);
+      wr_addr_next = rd_addr;
       if (!primed) begin
-        filled <= filled + ADDR_W'(1);
+        filled_next = filled + ADDR_W'(1);
       end
     end
   end
 
-  for (genvar f = 0; f < NFIELD; f++) begin : g_bank
-    logic [2*HALF_W-1:0] rdata;
+  always_ff @(posedge clk) begin
+    wr_addr <= wr_addr_next;
+    filled  <= filled_next;
+  end
 
-    osd_ram_1p #(
-        .WIDTH(2 * HALF_W),
-        .DEPTH(DEPTH)
-    ) u_ram (
-        .clk  (clk),
-        .en   (ram_write || ram_read),
-        .we   (ram_write),
-        .addr (ram_write ? wr_addr : rd_addr),
-        .wdata({live_word[f], even_word[f]}),
-        .rdata(rdata)
-    );
+  // ---------------------------------------------------------------------------
+  // Data macros
+  // ---------------------------------------------------------------------------
+  logic [NFIELD-1:0][NGROUP-1:0]             port_en;
+  logic [NFIELD-1:0][NGROUP-1:0]             port_we;
+  logic [NFIELD-1:0][NGROUP-1:0][ADDR_W-1:0] port_addr;
+
+  for (genvar f = 0; f < NFIELD; f++) begin : g_bank
+    logic [WORD_W-1:0] wdata;
+    logic [WORD_W-1:0] rdata;
+
+    assign wdata = {live_word[f], even_word[f]};
+
+    for (genvar g = 0; g < NGROUP; g++) begin : g_group
+      localparam int LSB = g * GROUP_W;
+      localparam int WIDTH = (g == NGROUP - 1) ? WORD_W - LSB : GROUP_W;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        port_en[f][g]   <= en_next;
+        port_we[f][g]   <= odd_next;
+        port_addr[f][g] <= addr_next;
+      end
+
+      osd_ram_1p #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .en   (port_en[f][g] && !rst),
+          .we   (port_we[f][g]),
+          .addr (port_addr[f][g]),
+          .wdata(wdata[LSB+:WIDTH]),
+          .rdata(rdata[LSB+:WIDTH])
+      );
+    end
 
     always_ff @(posedge clk) begin
       if (snap_valid) begin
@@ -140,17 +200,45 @@ module osd_burst_seq_delay
     end
   end
 
-  osd_ram_1p #(
-      .WIDTH(2),
-      .DEPTH(DEPTH)
-  ) u_valid_ram (
-      .clk  (clk),
-      .en   (ram_write || ram_read),
-      .we   (ram_write),
-      .addr (ram_write ? wr_addr : rd_addr),
-      .wdata({live_valid, even_valid}),
-      .rdata(rd_valid_pair)
-  );
+  // ---------------------------------------------------------------------------
+  // Valid store
+  // ---------------------------------------------------------------------------
+  // Split by address into blocks of VALID_ROWS, each with its own registered
+  // controls, to keep the write select fanout small.
+  logic [     NVALID-1:0]                  valid_en;
+  logic [     NVALID-1:0]                  valid_we;
+  logic [     NVALID-1:0][VALID_ROW_W-1:0] valid_addr;
+  logic [     NVALID-1:0][            1:0] valid_rdata;
+  logic [VALID_SEL_W-1:0]                  valid_read_sel;
+
+  for (genvar v = 0; v < NVALID; v++) begin : g_valid
+    (* keep *)
+    always_ff @(posedge clk) begin
+      valid_en[v]   <= en_next && addr_next[ADDR_W-1:VALID_ROW_W] == (ADDR_W - VALID_ROW_W)'(v);
+      valid_we[v]   <= odd_next;
+      valid_addr[v] <= addr_next[VALID_ROW_W-1:0];
+    end
+
+    osd_ram_1p #(
+        .WIDTH(2),
+        .DEPTH(VALID_ROWS)
+    ) u_valid_ram (
+        .clk  (clk),
+        .en   (valid_en[v] && !rst),
+        .we   (valid_we[v]),
+        .addr (valid_addr[v]),
+        .wdata({live_valid, even_valid}),
+        .rdata(valid_rdata[v])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      valid_read_sel <= VALID_SEL_W'(rd_addr >> VALID_ROW_W);
+    end
+  end
+
+  assign rd_valid_pair = valid_rdata[valid_read_sel];
 
   always_ff @(posedge clk) begin
     if (rst) begin
