@@ -218,6 +218,14 @@ bind osd_top osd_demapper_sva #(
 
 bind osd_tap_update osd_tap_update_sva #(.P(P)) u_tap_update_sva (.*);
 
+bind osd_burst_seq_delay osd_burst_seq_delay_sva #(
+    .NFIELD     (NFIELD),
+    .NGROUP     (NGROUP),
+    .NVALID     (NVALID),
+    .ADDR_W     (ADDR_W),
+    .VALID_ROW_W(VALID_ROW_W)
+) u_delay_sva (.*);
+
 bind osd_top osd_carrier_sva #(
     .P(P)
 ) u_carrier_sva (
