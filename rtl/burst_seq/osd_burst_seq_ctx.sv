@@ -386,68 +386,80 @@ module osd_burst_seq_ctx
   // ---------------------------------------------------------------------------
   // Trial records and snapshot buffers, one per context
   // ---------------------------------------------------------------------------
-  logic        [  NCTX-1:0]                        rec_valid;
-  logic        [  NCTX-1:0][SEQ_W-1:0]             rec_seq;
-  logic        [  NCTX-1:0][      7:0]             rec_age;
-  logic        [  NCTX-1:0]                        rec_clear;
-  logic        [  NCTX-1:0]                        rec_trunc;
-  logic        [  NCTX-1:0]                        rec_trunc_early;
-  logic        [  NCTX-1:0]                        rec_go;
-  logic        [  NCTX-1:0]                        at_prepare;
-  logic        [  NCTX-1:0]                        at_read;
-  logic        [  NCTX-1:0]                        at_seed;
-  logic        [  NCTX-1:0]                        at_snap;
-  logic        [  NCTX-1:0][      3:0][HALF_W-1:0] snap_rdata;
-  logic                                            look_ctx;
-  logic                                            look_found;
-  logic                                            look_stk_done;
-  osd_bs_acq_t                                     look;
-  logic                                            look_trunc_early;
-  logic        [GAIN_W-1:0]                        look_gain;
+  logic         [  NCTX-1:0]                        rec_valid;
+  logic         [  NCTX-1:0][SEQ_W-1:0]             rec_seq;
+  logic         [  NCTX-1:0][      7:0]             rec_age;
+  logic         [  NCTX-1:0]                        rec_clear;
+  logic         [  NCTX-1:0]                        rec_trunc;
+  logic         [  NCTX-1:0]                        rec_trunc_early;
+  logic         [  NCTX-1:0]                        rec_go;
+  logic         [  NCTX-1:0]                        at_prepare;
+  logic         [  NCTX-1:0]                        at_read;
+  logic         [  NCTX-1:0]                        at_seed;
+  logic         [  NCTX-1:0]                        at_snap;
+  logic         [  NCTX-1:0][      3:0][HALF_W-1:0] snap_rdata;
+  logic                                             look_ctx;
+  logic                                             look_found;
+  logic                                             look_stk_done;
+  osd_bs_acq_t                                      look;
+  logic                                             look_trunc_early;
+  logic         [GAIN_W-1:0]                        look_gain;
+  osd_bs_snap_t [  NCTX-1:0]                        snap_next;
+
+  // ---------------------------------------------------------------------------
+  // Snapshot steps of a record
+  // ---------------------------------------------------------------------------
+  // An allocation must not land on a snapshot step, because the controls of
+  // an allocated record are cleared without decoding its age.
+  if (T_SNAP_FIRST < 4 || AGE_READ < 4) begin : g_alloc_check
+    $error("osd_burst_seq_ctx: a snapshot step lies at an allocation age");
+  end
+
+  function automatic osd_bs_snap_t snap_step(input logic valid_in, input logic [7:0] age_in);
+    osd_bs_snap_t step;
+    logic         read;
+    step.we   = valid_in && age_in >= 8'(T_SNAP_FIRST) && age_in < 8'(T_SNAP_FIRST + SNAP_CYCLES);
+    read      = valid_in && (age_in == 8'(AGE_READ) || age_in == 8'(AGE_READ + 1));
+    step.en   = step.we || read;
+    step.addr = step.we ? 1'(age_in - 8'(T_SNAP_FIRST)) : !(valid_in && age_in == 8'(AGE_READ));
+    return step;
+  endfunction
 
   for (genvar k = 0; k < NCTX; k++) begin : g_trial
-    logic snap_write;
-    logic snap_read;
-    logic snap_addr;
+    logic       alloc_here;
+    logic       valid_next;
+    logic [7:0] age_next;
 
     assign at_prepare[k] = rec_valid[k] && rec_age[k] == 8'(AGE_PREPARE);
     assign at_read[k] = rec_valid[k] && rec_age[k] == 8'(AGE_READ);
     assign at_seed[k] = rec_valid[k] && rec_age[k] == 8'(AGE_SEED);
     assign at_snap[k]  = rec_go[k] && (rec_age[k] == 8'(AGE_READ + 1) || rec_age[k] == 8'(AGE_READ + 2));
-    assign snap_write  = rec_valid[k] && rec_age[k] >= 8'(T_SNAP_FIRST)
-                      && rec_age[k] < 8'(T_SNAP_FIRST + SNAP_CYCLES);
-    assign snap_read = at_read[k] || (rec_valid[k] && rec_age[k] == 8'(AGE_READ + 1));
-    assign snap_addr = snap_write ? 1'(rec_age[k] - 8'(T_SNAP_FIRST)) : !at_read[k];
+    assign alloc_here = alloc_valid && alloc_ctx == 1'(k);
+    assign valid_next = !rst && (alloc_here || (rec_valid[k] && rec_age[k] != 8'(T_TRIAL_SEED)));
+    assign age_next = alloc_here ? 8'(alloc_age) : rec_age[k] + 8'(rec_age[k] != '1);
+
+    assign snap_next[k] = alloc_here ? '0 : snap_step(valid_next, age_next);
 
     always_ff @(posedge clk) begin
-      if (rst) begin
-        rec_valid[k] <= 1'b0;
-        rec_go[k]    <= 1'b0;
-      end else if (alloc_valid && alloc_ctx == 1'(k)) begin
-        rec_valid[k] <= 1'b1;
-        rec_go[k]    <= 1'b0;
-      end else begin
-        if (at_read[k]) begin
-          rec_go[k] <= trial_enable && rec_clear[k] && look_found;
-        end
-        if (rec_age[k] == 8'(T_TRIAL_SEED)) begin
-          rec_valid[k] <= 1'b0;
-          rec_go[k]    <= 1'b0;
-        end
+      rec_valid[k] <= valid_next;
+      rec_age[k]   <= age_next;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || alloc_here || rec_age[k] == 8'(T_TRIAL_SEED)) begin
+        rec_go[k] <= 1'b0;
+      end else if (at_read[k]) begin
+        rec_go[k] <= trial_enable && rec_clear[k] && look_found;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (alloc_valid && alloc_ctx == 1'(k)) begin
+      if (alloc_here) begin
         rec_seq[k]         <= alloc_seq;
-        rec_age[k]         <= 8'(alloc_age);
         rec_clear[k]       <= 1'b0;
         rec_trunc[k]       <= 1'b0;
         rec_trunc_early[k] <= 1'b0;
       end else begin
-        if (rec_age[k] != '1) begin
-          rec_age[k] <= rec_age[k] + 8'd1;
-        end
         if (new_valid && new_ctx == 1'(k)) begin
           rec_clear[k] <= new_clear;
         end
@@ -457,18 +469,6 @@ module osd_burst_seq_ctx
         end
       end
     end
-
-    osd_ram_1p #(
-        .WIDTH(4 * HALF_W),
-        .DEPTH(SNAP_CYCLES)
-    ) u_snap (
-        .clk  (clk),
-        .en   (snap_write || snap_read),
-        .we   (snap_write),
-        .addr (snap_addr),
-        .wdata(live_word),
-        .rdata(snap_rdata[k])
-    );
   end
 
   // ---------------------------------------------------------------------------
@@ -566,6 +566,55 @@ module osd_burst_seq_ctx
       seed_b_im      <= look_stk_now ? stk_b_im : look.b_im;
       seed_confident <= look_stk_now ? stk_confident : look.confident;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot stores
+  // ---------------------------------------------------------------------------
+  // Each store is split into groups of 40 macro columns, each with its own
+  // control registers loaded one cycle ahead. A group stays above the flop
+  // limit of the RAM wrapper (4,096 bits), so it remains on macros. The
+  // registers are marked keep because synthesis would otherwise merge the
+  // copies back into one register driving every macro.
+  localparam int SNAP_W = 4 * HALF_W;
+  localparam int SNAP_GROUP_W = 2560;
+  localparam int SNAP_NGROUP = (SNAP_W + SNAP_GROUP_W - 1) / SNAP_GROUP_W;
+
+  logic [  NCTX-1:0][SNAP_NGROUP-1:0] snap_en;
+  logic [  NCTX-1:0][SNAP_NGROUP-1:0] snap_we;
+  logic [  NCTX-1:0][SNAP_NGROUP-1:0] snap_addr;
+  logic [SNAP_W-1:0]                  snap_wdata;
+
+  assign snap_wdata = live_word;
+
+  for (genvar k = 0; k < NCTX; k++) begin : g_snap
+    logic [SNAP_W-1:0] rdata;
+
+    for (genvar g = 0; g < SNAP_NGROUP; g++) begin : g_group
+      localparam int LSB = g * SNAP_GROUP_W;
+      localparam int WIDTH = (g == SNAP_NGROUP - 1) ? SNAP_W - LSB : SNAP_GROUP_W;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        snap_en[k][g]   <= snap_next[k].en;
+        snap_we[k][g]   <= snap_next[k].we;
+        snap_addr[k][g] <= snap_next[k].addr;
+      end
+
+      osd_ram_1p #(
+          .WIDTH(WIDTH),
+          .DEPTH(SNAP_CYCLES)
+      ) u_snap (
+          .clk  (clk),
+          .en   (snap_en[k][g]),
+          .we   (snap_we[k][g]),
+          .addr (snap_addr[k][g]),
+          .wdata(snap_wdata[LSB+:WIDTH]),
+          .rdata(rdata[LSB+:WIDTH])
+      );
+    end
+
+    assign snap_rdata[k] = rdata;
   end
 
   // ---------------------------------------------------------------------------

@@ -88,4 +88,13 @@ package osd_burst_seq_pkg;
     logic signed [15:0]        pdl;
   } osd_bs_acq_t;
 
+  // ---------------------------------------------------------------------------
+  // Snapshot store port
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic en;
+    logic we;
+    logic addr;
+  } osd_bs_snap_t;
+
 endpackage
