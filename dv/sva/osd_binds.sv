@@ -226,6 +226,8 @@ bind osd_burst_seq_delay osd_burst_seq_delay_sva #(
     .VALID_ROW_W(VALID_ROW_W)
 ) u_delay_sva (.*);
 
+bind osd_burst_seq_ctx osd_burst_seq_snap_sva #(.SNAP_NGROUP(SNAP_NGROUP)) u_snap_sva (.*);
+
 bind osd_top osd_carrier_sva #(
     .P(P)
 ) u_carrier_sva (
