@@ -81,18 +81,18 @@ test: $(TEST_TARGETS)
 # Mutants
 # -----------------------------------------------------------------------------
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
-# copy of the tree in build/mutants and run against its catching test. Only
-# the units whose own tests pass take part.
-MUTANT_UNITS ?= frontend burst_seq timing stokes freq mimo tap_update carrier demapper monitor regfile
-MUTANT_JOBS  ?= 4
-MUTANT_TEST  ?=
+# copy of the tree in build/mutants and run against its catching tests, with
+# the equivalence proofs of the survivors that have one.
+MUTANT_JOBS       ?= 4
+MUTANT_PROOF_JOBS ?= 2
+MUTANT_TEST       ?=
 
 # The unmutated builds come first, so the copies find their objects in the
 # cache. Under make -j the stage starts as soon as they exist.
 MUTANT_BUILDS += $(TB_BUILD)/tb_p8/Vosd_tb_top
 
 mutants: $(PYTHON) model-lib $(MUTANT_BUILDS)
-	$(PYTHON) scripts/osd_mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+	$(PYTHON) scripts/osd_mutants.py run --jobs $(MUTANT_JOBS) --proof-jobs $(MUTANT_PROOF_JOBS)
 
 # One catching test: top:NAME[,NAME] runs top-level tests at P = 8, any other
 # value is a make target of a unit testbench.

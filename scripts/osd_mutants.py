@@ -2,22 +2,13 @@
 # =============================================================================
 # osd_mutants.py : draw and run the one-line RTL mutants
 # =============================================================================
-"""Draws mutant lines once with shuf and runs each mutant against its test.
-
-draw: lists candidate lines per unit, splits them into control and datapath
-lines, draws them with shuf from a fixed random source and picks each fault
-from a fixed operator list. Rows are appended to the table, never rewritten.
-
-run: applies each mutant of the selected units to a copy of the tree, builds
-and runs the row's test there, and records killed or survived. A mutant that
-does not build is reported as such and is not a kill.
-"""
 
 import argparse
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -26,6 +17,10 @@ import time
 TABLE = "dv/mutants/mutants.tsv"
 KNOWN = "dv/tests/known_failures.txt"
 WAIVERS = "dv/mutants/waivers.txt"
+EQY = "dv/mutants/osd_mutant_eqy.py"
+
+# Proofs start longest first, by their last measured times
+PROOF_ORDER = ["M25", "M14", "M24", "M23", "M36", "M40", "M27", "M38"]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 UNITS = ["frontend", "burst_seq", "timing", "stokes", "freq", "mimo",
          "tap_update", "carrier", "demapper", "monitor", "regfile"]
@@ -180,7 +175,7 @@ def draw(args):
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
-    # A row whose line is gone leaves the table, so new ids follow the largest
+    # ids of rows that left the table are never reused
     last_id = max((int(row["id"][1:]) for row in existing), default=0)
     with open(TABLE, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
@@ -217,30 +212,31 @@ def cache_environment():
     return env
 
 
-def build_key(row):
-    test = row["test"]
-    return "top" if test.startswith("top:") else test
+def test_items(row):
+    """The row's catching tests, in the order they run."""
+    return row["test"].split()
+
+
+def build_keys(row):
+    return {"top" if item.startswith("top:") else item for item in test_items(row)}
 
 
 def row_cost(row):
     """Relative run time of a row, for ordering only."""
-    test = row["test"]
-    if not test.startswith("top:"):
-        return 1
-    return 10 + len(test.split(","))
+    return sum(10 + len(item.split(",")) if item.startswith("top:") else 1
+               for item in test_items(row))
 
 
-def run_test(work, row, env):
-    """Builds and runs the row's catching test in the copy."""
-    test = row["test"]
-    if not test.startswith("top:"):
-        return subprocess.run(["make", "-C", work, "mutant-test", "MUTANT_TEST=" + test],
+def run_item(work, item, env):
+    """Builds and runs one catching test in the copy."""
+    if not item.startswith("top:"):
+        return subprocess.run(["make", "-C", work, "mutant-test", "MUTANT_TEST=" + item],
                               capture_output=True, text=True, env=env)
     built = subprocess.run(["make", "-C", work, "tb-p8"], capture_output=True, text=True,
                            env=env)
     if built.returncode != 0:
         return built
-    names = test[len("top:"):].split(",")
+    names = item[len("top:"):].split(",")
     # at most four tests side by side, so two rows fit the host's cores
     jobs = min(len(names), 4)
     ran = subprocess.run(["dv/tb/run_tests.sh", "-j", str(jobs), "build/tb_p8"] + names,
@@ -248,6 +244,20 @@ def run_test(work, row, env):
     ran.stdout = built.stdout + ran.stdout
     ran.stderr = built.stderr + ran.stderr
     return ran
+
+
+def run_tests(work, row, env):
+    """Runs the row's tests until one fails."""
+    log = ""
+    for item in test_items(row):
+        result = run_item(work, item, env)
+        output = result.stdout + result.stderr
+        log += output
+        if result.returncode == 0:
+            continue
+        ran = re.search(r"^(\d+ passed, \d+ failed|FAIL |TEST \S+ FAIL)", output, re.M)
+        return ("KILLED" if ran else "NO-BUILD"), log
+    return "SURVIVED", log
 
 
 def run_one(row, build, env):
@@ -285,16 +295,65 @@ def run_one(row, build, env):
         with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
             handle.write(elaborated.stdout + elaborated.stderr)
         return "NO-BUILD", time.time() - start
-    result = run_test(work, row, env)
-    seconds = time.time() - start
-    log = result.stdout + result.stderr
+    verdict, log = run_tests(work, row, env)
     with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
         handle.write(log)
-    ran = re.search(r"^(\d+ passed, \d+ failed|FAIL |TEST \S+ FAIL)", log, re.M) is not None
-    if result.returncode != 0 and not ran:
-        return "NO-BUILD", seconds
-    shutil.rmtree(work, ignore_errors=True)
-    return ("KILLED" if result.returncode != 0 else "SURVIVED"), seconds
+    if verdict != "NO-BUILD":
+        shutil.rmtree(work, ignore_errors=True)
+    return verdict, time.time() - start
+
+
+# =============================================================================
+# Equivalence proofs
+# =============================================================================
+PROVER = ("import sys; sys.path.insert(0, 'dv/mutants'); import osd_mutant_eqy; "
+          "sys.exit(0 if osd_mutant_eqy.prove_row(sys.argv[1], int(sys.argv[2]), sys.argv[3]) "
+          "else 1)")
+
+
+def proof_table():
+    sys.path.insert(0, os.path.dirname(EQY))
+    import osd_mutant_eqy
+    return osd_mutant_eqy.PROOFS
+
+
+def run_proof(mutant, size, build, limit):
+    """Runs one proof in its own process group, so a time-out ends all of it."""
+    env = dict(os.environ, TMPDIR="/tmp")
+    start = time.time()
+    process = subprocess.Popen([sys.executable, "-c", PROVER, mutant, str(size), build],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               env=env, start_new_session=True)
+    try:
+        output = process.communicate(timeout=limit)[0]
+        verdict = "EQUIVALENT" if process.returncode == 0 else "NOT-PROVED"
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output = process.communicate()[0]
+        verdict = "TIMEOUT"
+    with open(os.path.join(build, "%s_p%d.log" % (mutant, size)), "w") as handle:
+        handle.write(output)
+    return verdict, time.time() - start
+
+
+# =============================================================================
+# Stage
+# =============================================================================
+def listed_ids(path, prefix):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        words = [line.split()[0] for line in handle
+                 if line.strip() and not line.startswith("#")]
+    return {word[len(prefix):] for word in words if word.startswith(prefix)}
+
+
+def pool(count, take, work):
+    threads = [threading.Thread(target=lambda: [work(item) for item in iter(take, None)])
+               for _ in range(count)]
+    for thread in threads:
+        thread.start()
+    return threads
 
 
 def run(args):
@@ -308,89 +367,126 @@ def run(args):
     rows = [r for r in rows if not ids or r["id"] in ids]
     if not rows:
         sys.exit("no rows selected")
+    waived = listed_ids(WAIVERS, "") | set(args.waived)
+    if len(waived) > 2:
+        sys.exit("more than two waived mutants")
+    known = listed_ids(KNOWN, "mutant:")
+    proofs = proof_table()
     os.makedirs(args.build, exist_ok=True)
     env = cache_environment()
 
+    # Proofs start at once, beside the rows, at the smallest size of each. A
+    # waived row runs no proof.
+    proof_dir = os.path.abspath(os.path.join(args.build, "proofs"))
+    os.makedirs(proof_dir, exist_ok=True)
+    proof_jobs = [r["id"] for r in rows if r["id"] in proofs and r["id"] not in waived]
+    proof_jobs.sort(key=lambda i: PROOF_ORDER.index(i) if i in PROOF_ORDER else len(PROOF_ORDER))
+    proved = {}
+    proof_lock = threading.Lock()
+
+    def take_proof():
+        with proof_lock:
+            return proof_jobs.pop(0) if proof_jobs else None
+
+    def prove(mutant):
+        size = min(proofs[mutant][2])
+        try:
+            result = run_proof(mutant, size, proof_dir, args.proof_timeout)
+        except OSError as error:
+            print("proof %s: %s" % (mutant, error), file=sys.stderr)
+            result = ("NO-RUN", 0.0)
+        proved[mutant] = (size,) + result
+
+    threads = pool(args.proof_jobs, take_proof, prove) if proof_jobs else []
+
     # The unmutated P = 8 testbench is built first, so every copy finds its
     # objects in the cache. After make test this is a no-op.
-    if any(build_key(r) == "top" for r in rows):
+    if any("top" in build_keys(r) for r in rows):
         with open(os.path.join(args.build, "reference.log"), "w") as handle:
             subprocess.run(["make", "tb-p8"], stdout=handle, stderr=subprocess.STDOUT, env=env)
 
     # The first mutant of each unit testbench runs before the others of that
-    # testbench, for the same reason. Otherwise the longest rows start first,
-    # so no long row is left to run alone at the end of the stage.
+    # testbench, for the same reason. Rows with a proof go first, so their
+    # verdicts are in when the proofs end. Otherwise the longest rows start
+    # first, so no long row is left to run alone at the end of the stage.
     leaders = {}
     for row in rows:
-        if build_key(row) != "top":
-            leaders.setdefault(build_key(row), row["id"])
-    pending = sorted(rows, key=lambda r: (leaders.get(build_key(r)) != r["id"], -row_cost(r)))
+        for key in build_keys(row) - {"top"}:
+            leaders.setdefault(key, row["id"])
+    pending = sorted(rows, key=lambda r: (r["id"] not in leaders.values(),
+                                          r["id"] not in proofs, -row_cost(r)))
     warm = {"top"}
     outcome = {}
     turn = threading.Condition()
 
-    def take():
+    def ready(row):
+        return all(key in warm or leaders.get(key) == row["id"] for key in build_keys(row))
+
+    def take_row():
         with turn:
             while pending:
                 for row in pending:
-                    if build_key(row) in warm or leaders.get(build_key(row)) == row["id"]:
+                    if ready(row):
                         pending.remove(row)
                         return row
                 turn.wait()
             return None
 
-    def worker():
-        while True:
-            row = take()
-            if row is None:
-                return
-            try:
-                verdict = run_one(row, args.build, env)
-            except (OSError, subprocess.SubprocessError) as error:
-                print("mutant %s: %s" % (row["id"], error), file=sys.stderr)
-                verdict = ("NO-RUN", 0.0)
-            with turn:
-                outcome[row["id"]] = verdict
-                warm.add(build_key(row))
-                turn.notify_all()
+    def test(row):
+        try:
+            verdict = run_one(row, args.build, env)
+        except (OSError, subprocess.SubprocessError) as error:
+            print("mutant %s: %s" % (row["id"], error), file=sys.stderr)
+            verdict = ("NO-RUN", 0.0)
+        with turn:
+            outcome[row["id"]] = verdict
+            warm.update(build_keys(row))
+            turn.notify_all()
 
-    workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
-    for thread in workers:
-        thread.start()
-    for thread in workers:
+    threads += pool(args.jobs, take_row, test)
+    for thread in threads:
         thread.join()
-    verdicts = [outcome[r["id"]] for r in rows]
 
-    waived = set(args.waived)
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
-            waived |= {line.split()[0] for line in handle
-                       if line.strip() and not line.startswith("#")}
-    if len(waived) > 2:
-        sys.exit("more than two waived mutants")
-    known = set()
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as handle:
-            for line in handle:
-                if line.startswith("mutant:"):
-                    known.add(line.split()[0].split(":", 1)[1])
-    failures = 0
-    kills = 0
-    for row, (verdict, seconds) in zip(rows, verdicts):
-        print("MUTANT %s %s %s %s:%s %s %.0f s" % (row["id"], verdict, row["unit"], row["file"],
+    # Verdicts
+    counts = dict.fromkeys(("killed", "proved", "waived", "listed", "failed"), 0)
+    for row in rows:
+        mutant = row["id"]
+        verdict, seconds = outcome[mutant]
+        print("MUTANT %s %s %s %s:%s %s %.0f s" % (mutant, verdict, row["unit"], row["file"],
                                                   row["line"], row["test"], seconds))
+        if mutant in proved:
+            size, result, proof_seconds = proved[mutant]
+            print("PROOF  %s P=%d %s %.0f s" % (mutant, size, result, proof_seconds))
         if verdict == "KILLED":
-            kills += 1
-            print("PASS  mutant %s" % row["id"])
-        elif verdict == "SURVIVED" and row["id"] in waived:
-            print("KNOWN mutant %s: survivor waived in the table" % row["id"])
-        elif verdict == "SURVIVED" and row["id"] in known:
-            print("KNOWN mutant %s: survivor listed as a known issue" % row["id"])
+            counts["killed"] += 1
+            print("PASS  mutant %s: killed" % mutant)
+        elif verdict != "SURVIVED":
+            counts["failed"] += 1
+            print("FAIL  mutant %s: %s" % (mutant, verdict))
+        elif mutant in waived:
+            counts["waived"] += 1
+            print("KNOWN mutant %s: survivor waived in the table" % mutant)
+        elif mutant in proofs:
+            size, result, _ = proved[mutant]
+            if result == "EQUIVALENT":
+                counts["proved"] += 1
+                print("PASS  mutant %s: survivor proved equivalent at P = %d" % (mutant, size))
+            else:
+                counts["failed"] += 1
+                print("FAIL  mutant %s: survivor, proof at P = %d %s" % (mutant, size, result))
+        elif mutant in known:
+            counts["listed"] += 1
+            print("KNOWN mutant %s: survivor listed as a known issue" % mutant)
         else:
-            failures += 1
-            print("FAIL  mutant %s: %s" % (row["id"], verdict))
-    print("%d passed, %d failed" % (kills, failures))
-    return 1 if failures else 0
+            counts["failed"] += 1
+            print("FAIL  mutant %s: survivor" % mutant)
+    print("MUTANT TABLE %d rows: %d killed, %d proved, %d waived, %d listed, %d failed"
+          % (len(rows), counts["killed"], counts["proved"], counts["waived"],
+             counts["listed"], counts["failed"]))
+    # known survivors count among the failures, as known test failures do
+    print("%d passed, %d failed" % (counts["killed"] + counts["proved"],
+                                    counts["waived"] + counts["listed"] + counts["failed"]))
+    return 1 if counts["failed"] else 0
 
 
 def main():
@@ -413,6 +509,8 @@ def main():
     r.add_argument("--ids", nargs="*", default=[], help="rows, space or comma separated")
     r.add_argument("--waived", nargs="*", default=[])
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--proof-jobs", type=int, default=2)
+    r.add_argument("--proof-timeout", type=int, default=1800, help="seconds per proof")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

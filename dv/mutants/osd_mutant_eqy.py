@@ -254,6 +254,16 @@ def prove(mutant, row, module, from_top, p, work):
     return result.returncode == 0 and passed in log
 
 
+def prove_row(mutant, p, build):
+    """One proof of one row at one size, for the mutant stage."""
+    with open(TABLE) as handle:
+        row = next(r for r in csv.DictReader(handle, delimiter="\t") if r["id"] == mutant)
+    module, from_top, _ = PROOFS[mutant]
+    work = os.path.abspath(os.path.join(build, "%s_p%d" % (mutant, p)))
+    os.makedirs(work, exist_ok=True)
+    return prove(mutant, row, module, from_top, p, work)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", default=sorted(PROOFS))
