@@ -91,23 +91,26 @@ def repoint(args):
     """Follows each row's line through the edits since a revision."""
     with open(TABLE, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
-    kept = []
+    lost = 0
     for row in rows:
         number = line_map(row["file"], args.since)(int(row["line"])) \
             if os.path.exists(row["file"]) else None
         lines = open(row["file"]).read().split("\n") if number else []
         if number is None or lines[number - 1].strip() != row["old"]:
-            print("%s: line %s of %s is gone, the row leaves the table"
+            # The row stays. Its fault is put by hand on the line that now
+            # does the job of the old one.
+            print("%s: line %s of %s was rewritten, re-point the row by hand"
                   % (row["id"], row["line"], row["file"]))
+            lost += 1
             continue
         if number != int(row["line"]):
             print("%s: %s line %s -> %d" % (row["id"], row["file"], row["line"], number))
             row["line"] = str(number)
-        kept.append(row)
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         writer.writeheader()
-        writer.writerows(kept)
+        writer.writerows(rows)
+    return 1 if lost else 0
 
 
 def candidates(unit, since=None):
@@ -176,7 +179,10 @@ def draw(args):
         with open(TABLE) as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
     # ids of rows that left the table are never reused
-    last_id = max((int(row["id"][1:]) for row in existing), default=0)
+    history = subprocess.run(["git", "log", "--format=", "-p", "--", TABLE],
+                             capture_output=True, text=True, check=True).stdout
+    used = [int(number) for number in re.findall(r"^[+-]M(\d+)\t", history, re.M)]
+    last_id = max(used + [int(row["id"][1:]) for row in existing], default=0)
     with open(TABLE, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         if not existing:
@@ -516,8 +522,7 @@ def main():
         draw(args)
         return 0
     if args.command == "repoint":
-        repoint(args)
-        return 0
+        return repoint(args)
     return run(args)
 
 
