@@ -84,7 +84,7 @@ test: $(TEST_TARGETS)
 # copy of the tree in build/mutants and run against its catching tests, with
 # the equivalence proofs of the survivors that have one.
 MUTANT_JOBS       ?= 4
-MUTANT_PROOF_JOBS ?= 2
+MUTANT_PROOF_JOBS ?= 3
 MUTANT_TEST       ?=
 
 # The unmutated builds come first, so the copies find their objects in the

@@ -20,7 +20,7 @@ WAIVERS = "dv/mutants/waivers.txt"
 EQY = "dv/mutants/osd_mutant_eqy.py"
 
 # Proofs start longest first, by their last measured times
-PROOF_ORDER = ["M25", "M14", "M24", "M23", "M36", "M40", "M27", "M38"]
+PROOF_ORDER = ["M25", "M24", "M14", "M23", "M36", "M40", "M27", "M38"]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 UNITS = ["frontend", "burst_seq", "timing", "stokes", "freq", "mimo",
          "tap_update", "carrier", "demapper", "monitor", "regfile"]
@@ -516,7 +516,7 @@ def main():
     r.add_argument("--waived", nargs="*", default=[])
     r.add_argument("--jobs", type=int, default=2)
     r.add_argument("--proof-jobs", type=int, default=2)
-    r.add_argument("--proof-timeout", type=int, default=1800, help="seconds per proof")
+    r.add_argument("--proof-timeout", type=int, default=3600, help="seconds per proof")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
