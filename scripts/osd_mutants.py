@@ -337,9 +337,12 @@ def run_proof(mutant, size, build, limit):
         os.killpg(process.pid, signal.SIGKILL)
         output = process.communicate()[0]
         verdict = "TIMEOUT"
+    seconds = time.time() - start
     with open(os.path.join(build, "%s_p%d.log" % (mutant, size)), "w") as handle:
         handle.write(output)
-    return verdict, time.time() - start
+        handle.write("%s P=%d %s %.0f s, log in %s_p%d/proof.log\n"
+                     % (mutant, size, verdict, seconds, mutant, size))
+    return verdict, seconds
 
 
 # =============================================================================

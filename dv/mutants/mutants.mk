@@ -6,6 +6,7 @@ MUTANT_PROOFS ?=
 
 .PHONY: mutant-proofs
 
-# Outside CI, see dv/mutants/README.rst for the run time of each proof.
+# Every size of each proof. The mutant stage runs only the smallest, and
+# the P = 64 proofs take up to half an hour each.
 mutant-proofs:
 	TMPDIR=/tmp python3 dv/mutants/osd_mutant_eqy.py $(MUTANT_PROOFS)
