@@ -197,13 +197,19 @@ def draw(args):
             })
 
 
-def cache_environment():
-    """Compiler cache settings for the sub-makes."""
-    env = dict(os.environ)
+def plain_environment():
+    """The environment without the make flags of the stage."""
     # A copy builds as a plain make with the tree's job counts, also when the
     # stage itself runs under make -j.
+    env = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         env.pop(name, None)
+    return env
+
+
+def cache_environment():
+    """Compiler cache settings for the sub-makes."""
+    env = plain_environment()
     if shutil.which("ccache") and "OBJCACHE" not in env:
         env["OBJCACHE"] = "ccache"
     if env.get("OBJCACHE") == "ccache":
@@ -325,7 +331,7 @@ def proof_table():
 
 def run_proof(mutant, size, build, limit):
     """Runs one proof in its own process group, so a time-out ends all of it."""
-    env = dict(os.environ, TMPDIR="/tmp")
+    env = dict(plain_environment(), TMPDIR="/tmp")
     start = time.time()
     process = subprocess.Popen([sys.executable, "-c", PROVER, mutant, str(size), build],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
