@@ -45,10 +45,13 @@ rtl/burst_seq/osd_burst_seq_grant.sv
 rtl/burst_seq/osd_burst_seq_run.sv
 rtl/burst_seq/osd_burst_seq_table.sv
 rtl/timing/osd_timing.sv
+rtl/timing/osd_timing_line_lane.sv
 rtl/timing/osd_timing_clock.sv
 rtl/timing/osd_timing_cordic.sv
+rtl/timing/osd_timing_farrow_lane.sv
 rtl/timing/osd_timing_farrow.sv
 rtl/timing/osd_timing_pmd.sv
+rtl/timing/osd_timing_ted_lane.sv
 rtl/timing/osd_timing_track.sv
 rtl/stokes/osd_stokes.sv
 rtl/stokes/osd_stokes_accum.sv

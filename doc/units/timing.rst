@@ -65,6 +65,9 @@ The stages after the last window cycle te are listed in the following table.
    * - te + 8 to te + 10
      - six CORDIC iterations, half angle, half-symbol choice, line test
 
+The 16 products of one sample and its partner (stage te + 1) form the lane
+module ``osd_timing_line_lane``, which is instantiated P times.
+
 ``acq.clk_valid`` is asserted for one cycle at t0 + 40 at P = 64 (t0 + 39 at
 P = 8) with ``clk_ctx``, ``clk_phase`` and ``clk_weak``. The six iterations
 leave an angle error below 0.0025 symbols.
@@ -446,6 +449,12 @@ The stages of the main path are listed in the following table.
      - output register, which takes a replay cycle in place of the delayed
        cycle
 
+One sample position of one real lane is the lane module
+``osd_timing_farrow_lane``, which is instantiated 4 x 2P times. It holds the
+input register, the gain product of stage 2 and stages 4 and 5 for output m.
+The gain choice, the hold of stage 3 and the window stay in
+``osd_timing_farrow``, and every lane receives its nine window samples.
+
 Output m of a cycle is the gained input interpolated at position m + o, where
 the offset o is a fixed-point number of samples with 16 fractional bits. At a
 handover o is set to 2 tau, which puts the symbol centres on the even outputs.
@@ -545,6 +554,11 @@ that toggles at every handover, so values in flight at a handover are
 dropped. The loop delay is 7 cycles at P = 64, and shifts below 4 are not
 recommended. The loop was compiled and run but its convergence has not been
 measured.
+
+Each of the 4 NG terms is formed by an instance of the lane module
+``osd_timing_ted_lane``. At P = 8 the last symbol of a cycle takes
+y(2m + 2) from output 0 of the next cycle, and its instance uses that sample
+without the register that the other instances place on it.
 
 Registers
 ~~~~~~~~~

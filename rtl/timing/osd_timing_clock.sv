@@ -94,7 +94,7 @@ module osd_timing_clock #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: products
+  // Stage 1: products of each sample pair
   // ---------------------------------------------------------------------------
   typedef logic signed [PROD_W-1:0] prod_t;
 
@@ -116,42 +116,33 @@ module osd_timing_clock #(
   prod_t xny_ri [P];
 
   for (genvar k = 0; k < P; k++) begin : g_prod
-    logic signed [FE_W-1:0] xr;
-    logic signed [FE_W-1:0] xi;
-    logic signed [FE_W-1:0] yr;
-    logic signed [FE_W-1:0] yi;
-    logic signed [FE_W-1:0] xr1;
-    logic signed [FE_W-1:0] xi1;
-    logic signed [FE_W-1:0] yr1;
-    logic signed [FE_W-1:0] yi1;
-
-    assign xr  = x_re[k];
-    assign xi  = x_im[k];
-    assign yr  = y_re[k];
-    assign yi  = y_im[k];
-    assign xr1 = x_re[k+1];
-    assign xi1 = x_im[k+1];
-    assign yr1 = y_re[k+1];
-    assign yi1 = y_im[k+1];
-
-    always_ff @(posedge clk) begin
-      xr_sq[k]   <= xr * xr;
-      xi_sq[k]   <= xi * xi;
-      yr_sq[k]   <= yr * yr;
-      yi_sq[k]   <= yi * yi;
-      xr_next[k] <= xr * xr1;
-      xi_next[k] <= xi * xi1;
-      yr_next[k] <= yr * yr1;
-      yi_next[k] <= yi * yi1;
-      xy_rr[k]   <= xr * yr;
-      xy_ii[k]   <= xi * yi;
-      xy_ir[k]   <= xi * yr;
-      xy_ri[k]   <= xr * yi;
-      xny_rr[k]  <= xr * yr1;
-      xny_ii[k]  <= xi * yi1;
-      xny_ir[k]  <= xi * yr1;
-      xny_ri[k]  <= xr * yi1;
-    end
+    osd_timing_line_lane u_lane (
+        .clk    (clk),
+        .xr     (x_re[k]),
+        .xi     (x_im[k]),
+        .yr     (y_re[k]),
+        .yi     (y_im[k]),
+        .xr1    (x_re[k+1]),
+        .xi1    (x_im[k+1]),
+        .yr1    (y_re[k+1]),
+        .yi1    (y_im[k+1]),
+        .xr_sq  (xr_sq[k]),
+        .xi_sq  (xi_sq[k]),
+        .yr_sq  (yr_sq[k]),
+        .yi_sq  (yi_sq[k]),
+        .xr_next(xr_next[k]),
+        .xi_next(xi_next[k]),
+        .yr_next(yr_next[k]),
+        .yi_next(yi_next[k]),
+        .xy_rr  (xy_rr[k]),
+        .xy_ii  (xy_ii[k]),
+        .xy_ir  (xy_ir[k]),
+        .xy_ri  (xy_ri[k]),
+        .xny_rr (xny_rr[k]),
+        .xny_ii (xny_ii[k]),
+        .xny_ir (xny_ir[k]),
+        .xny_ri (xny_ri[k])
+    );
   end
 
   // ---------------------------------------------------------------------------

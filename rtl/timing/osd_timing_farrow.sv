@@ -18,29 +18,12 @@ module osd_timing_farrow #(
   import osd_pkg::*;
 
   localparam int NS = 2 * P;
-  localparam int PROD_W = FE_W + GAIN_W + 1;
-  localparam int COEF_FRAC = 14;
-  localparam int TERM_W = SMP_W + 16;
-  localparam int SUM_W = TERM_W + 2;
   localparam int BACK = 3;  // window samples from the previous cycle
   localparam int AHEAD = 5;  // window samples from the next cycle
   localparam int WIN = NS + BACK + AHEAD;
   localparam int OFF_MIN = -2;
   localparam int OFF_SPAN = 6;
-
-  function automatic logic [SMP_W-1:0] clip_gain(input logic signed [PROD_W-1:0] value);
-    if (&value[PROD_W-1:SMP_W-1] || ~|value[PROD_W-1:SMP_W-1]) begin
-      return value[SMP_W-1:0];
-    end
-    return value[PROD_W-1] ? {1'b1, {(SMP_W - 1) {1'b0}}} : {1'b0, {(SMP_W - 1) {1'b1}}};
-  endfunction
-
-  function automatic logic [SMP_W-1:0] clip_sum(input logic signed [SUM_W-1:0] value);
-    if (&value[SUM_W-1:SMP_W-1] || ~|value[SUM_W-1:SMP_W-1]) begin
-      return value[SMP_W-1:0];
-    end
-    return value[SUM_W-1] ? {1'b1, {(SMP_W - 1) {1'b0}}} : {1'b0, {(SMP_W - 1) {1'b1}}};
-  endfunction
+  localparam int TAP_SPAN = OFF_SPAN + 3;
 
   // ---------------------------------------------------------------------------
   // Interpolation weights, three cycles from the offset
@@ -60,19 +43,14 @@ module osd_timing_farrow #(
   );
 
   // ---------------------------------------------------------------------------
-  // Input register and burst gain
+  // Burst gain
   // ---------------------------------------------------------------------------
   // The gain of a burst applies from its window cycle 0, which is on the input
   // in the cycle of the handover. A trial cycle takes its own gain and leaves
   // the burst gain as it was.
-  logic [       3:0][NS-1:0][ FE_W-1:0] in_reg;
   logic [GAIN_W-1:0]                    gain;
   logic [GAIN_W-1:0]                    in_gain;
   logic [       3:0][NS-1:0][SMP_W-1:0] gained;
-
-  always_ff @(posedge clk) begin
-    in_reg <= in_lanes;
-  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -92,19 +70,6 @@ module osd_timing_farrow #(
     end
   end
 
-  for (genvar l = 0; l < 4; l++) begin : g_gain_lane
-    for (genvar k = 0; k < NS; k++) begin : g_gain_smp
-      always_ff @(posedge clk) begin
-        gained[l][k] <= clip_gain(
-            ($signed(
-                in_reg[l][k]
-            ) * $signed(
-                {1'b0, in_gain}) + PROD_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC
-        );
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Window across the cycle boundary
   // ---------------------------------------------------------------------------
@@ -119,7 +84,7 @@ module osd_timing_farrow #(
   end
 
   // ---------------------------------------------------------------------------
-  // Products and sums
+  // Sample lanes
   // ---------------------------------------------------------------------------
   // Output m is the input at position m + offset, base sample m + whole and
   // taps at base - 1 to base + 2. whole runs from -2 to 3.
@@ -133,31 +98,18 @@ module osd_timing_farrow #(
     assign window = {gained[l][AHEAD-1:0], hold[l], tail[l]};
 
     for (genvar m = 0; m < NS; m++) begin : g_out
-      logic signed [TERM_W-1:0] product[4];
-
-      for (genvar j = 0; j < 4; j++) begin : g_tap
-        logic        [OFF_SPAN-1:0][SMP_W-1:0] choice;
-        logic signed [   SMP_W-1:0]            sample;
-
-        for (genvar d = 0; d < OFF_SPAN; d++) begin : g_choice
-          assign choice[d] = window[m+d+j];
-        end
-
-        assign sample = (select < 3'(OFF_SPAN)) ? $signed(choice[select]) : $signed(choice[0]);
-
-        always_ff @(posedge clk) begin
-          if (j == 0) begin
-            product[j] <= $signed(coef[j]) * sample + TERM_W'(1 << (COEF_FRAC - 1));
-          end else begin
-            product[j] <= $signed(coef[j]) * sample;
-          end
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        out_lanes[l][m] <= clip_sum(((SUM_W'(product[0]) + SUM_W'(product[1]))
-                                     + (SUM_W'(product[2]) + SUM_W'(product[3]))) >>> COEF_FRAC);
-      end
+      osd_timing_farrow_lane #(
+          .SPAN(OFF_SPAN)
+      ) u_lane (
+          .clk       (clk),
+          .in_sample (in_lanes[l][m]),
+          .gain      (in_gain),
+          .gained    (gained[l][m]),
+          .window    (window[m+TAP_SPAN-1:m]),
+          .coef      (coef),
+          .select    (select),
+          .out_sample(out_lanes[l][m])
+      );
     end
   end
 

@@ -24,8 +24,7 @@ module osd_timing_track #(
   localparam int NG = (P < 16) ? P : 16;
   localparam int STRIDE = P / NG;
   localparam int NTERM = 4 * NG;
-  localparam int DIFF_W = SMP_W + 1;
-  localparam int PROD_W = SMP_W + DIFF_W;
+  localparam int PROD_W = 2 * SMP_W + 1;
   localparam int SUM_W = PROD_W + $clog2(NTERM);
   localparam int TREE_REGS = $clog2(NTERM) / 2;
   localparam int OFF_W = 19;
@@ -70,23 +69,31 @@ module osd_timing_track #(
   // ---------------------------------------------------------------------------
   // Symbol m = g * STRIDE of the previous cycle uses outputs 2m, 2m + 1 and
   // 2m + 2, the last of which can be output 0 of the current cycle.
-  logic [3:0][NG-1:0][SMP_W-1:0] prev_early;
-  logic [3:0][NG-1:0][SMP_W-1:0] prev_mid;
-  logic [3:0][NG-1:0][SMP_W-1:0] prev_late;
-  logic                          prev_active;
-  logic                          prev_tag;
+  logic                         prev_active;
+  logic                         prev_tag;
+  logic [NTERM-1:0][PROD_W-1:0] ted_term;
 
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < 4; l++) begin
-      for (int g = 0; g < NG; g++) begin
-        prev_early[l][g] <= interp[l][2*g*STRIDE];
-        prev_mid[l][g]   <= interp[l][2*g*STRIDE+1];
+  for (genvar l = 0; l < 4; l++) begin : g_lane
+    for (genvar g = 0; g < NG; g++) begin : g_group
+      logic [SMP_W-1:0] late;
+
+      always_comb begin
         if (2 * g * STRIDE + 2 < NS) begin
-          prev_late[l][g] <= interp[l][(2*g*STRIDE+2)%NS];
+          late = interp[l][(2*g*STRIDE+2)%NS];
         end else begin
-          prev_late[l][g] <= '0;
+          late = interp[l][0];
         end
       end
+
+      osd_timing_ted_lane #(
+          .WRAP(2 * g * STRIDE + 2 >= NS)
+      ) u_lane (
+          .clk  (clk),
+          .early(interp[l][2*g*STRIDE]),
+          .mid  (interp[l][2*g*STRIDE+1]),
+          .late (late),
+          .term (ted_term[l*NG+g])
+      );
     end
   end
 
@@ -97,32 +104,6 @@ module osd_timing_track #(
     end else begin
       prev_active <= interp_active;
       prev_tag    <= interp_tag;
-    end
-  end
-
-  logic [3:0][NG-1:0][DIFF_W-1:0] swing;
-  logic [3:0][NG-1:0][ SMP_W-1:0] middle;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < 4; l++) begin
-      for (int g = 0; g < NG; g++) begin
-        if (2 * g * STRIDE + 2 < NS) begin
-          swing[l][g] <= DIFF_W'($signed(prev_late[l][g])) - DIFF_W'($signed(prev_early[l][g]));
-        end else begin
-          swing[l][g] <= DIFF_W'($signed(interp[l][0])) - DIFF_W'($signed(prev_early[l][g]));
-        end
-        middle[l][g] <= prev_mid[l][g];
-      end
-    end
-  end
-
-  logic [NTERM-1:0][PROD_W-1:0] ted_term;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < 4; l++) begin
-      for (int g = 0; g < NG; g++) begin
-        ted_term[l*NG+g] <= $signed(middle[l][g]) * $signed(swing[l][g]);
-      end
     end
   end
 
