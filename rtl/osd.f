@@ -94,7 +94,9 @@ rtl/carrier/osd_car_bps.sv
 rtl/carrier/osd_car_bps_lane.sv
 rtl/carrier/osd_car_class.sv
 rtl/carrier/osd_car_delay.sv
+rtl/carrier/osd_car_derot_lane.sv
 rtl/carrier/osd_car_derot.sv
+rtl/carrier/osd_car_err_lane.sv
 rtl/carrier/osd_car_err.sv
 rtl/carrier/osd_car_frame.sv
 rtl/carrier/osd_car_known.sv
@@ -102,8 +104,10 @@ rtl/carrier/osd_car_noise.sv
 rtl/carrier/osd_car_pilot.sv
 rtl/carrier/osd_car_quad.sv
 rtl/carrier/osd_car_sincos.sv
+rtl/carrier/osd_car_sync_lane.sv
 rtl/carrier/osd_car_sync.sv
 rtl/carrier/osd_car_tree.sv
+rtl/carrier/osd_car_vv_lane.sv
 rtl/carrier/osd_car_vv.sv
 rtl/carrier/osd_carrier.sv
 rtl/demapper/osd_demapper.sv

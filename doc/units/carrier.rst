@@ -159,6 +159,10 @@ the runner-up is a sidelobe of the sequences at about a quarter of the peak,
 so M / R is near 4 at high SNR and stays above about 3.5 at P = 64 and 2.2 at
 P = 8 at Es/N0 of 7 dB.
 
+The differential product of one position and output, its scaling and the
+magnitude that enters E form the lane module ``osd_car_sync_lane``, which is
+instantiated 2P times.
+
 On success ``q0``, the order and the skew are those of the winner. On
 failure the payload is placed at the detected start (q0 = c), the order is
 straight, there is no skew, and the burst is delivered with zero LLRs
@@ -195,6 +199,9 @@ truncated or idle cycles and for sub-blocks whose last position is at or past
 the end of the output's own burst (its own position plus L P), so the estimate never mixes in symbols taken
 before the NCO estimate or noise after the burst.
 
+The two squarings of one symbol form the lane module ``osd_car_vv_lane``,
+which is instantiated P times per output.
+
 The window sum of sub-block b is ``W_b = S_(b-h) + ... + S_(b+h)`` with
 ``h = min(vv_half, 15, P/4)``, taken across lane and cycle boundaries. The raw
 phase is ``theta_b = (angle(W_b) + 1/2) / 4`` turns, in 0 to 1/4, from an
@@ -224,6 +231,9 @@ Each symbol is derotated by the phase of its sub-block,
 ``u = z exp(-j 2 pi phi_b)``. Cosine and sine come from a quarter-wave table
 of 256 steps (1.0 = 4096), with the phase rounded to 10 bits. The product is
 rounded to the symbol format and saturated to +/-2047.
+The products, the rounding and the two registers that follow for one symbol
+of one output form the lane module ``osd_car_derot_lane``, which is
+instantiated 2P times.
 
 7.8.6 Blind phase search
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -551,6 +561,12 @@ compares and the differences d - u for every candidate level are all formed
 from the product sum side by side, and a multiplexer picks the result, so
 the stage holds two adder levels. The result equals the sequential
 definition above.
+
+Stages 18 to 21 of one gradient lane and output, with the register of theta
+in stage 17, form the lane module ``osd_car_err_lane``, which is
+instantiated 2 NG times. The cosine and sine of theta and the lane NCO phase
+stay in ``osd_car_err``, because the lanes of one sub-block or of one lane
+index share them.
 
 Note that derotating by phi_b instead of theta_b gives the same error except
 where the rounding of u meets an exact tie or u is exactly 0, because the

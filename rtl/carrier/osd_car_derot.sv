@@ -27,9 +27,6 @@ module osd_car_derot
 
   // phases arrive at S_PHASE, the symbols and the cosines at S_DEROT
   localparam int NB = P / SUB_SYMS;
-  localparam int DPROD_W = SYM_W + COS_W;
-
-  typedef logic [P-1:0][SYM_W-1:0] lanes_t;
 
   // ---------------------------------------------------------------------------
   // Cosine and sine per sub-block
@@ -51,45 +48,28 @@ module osd_car_derot
   end
 
   // ---------------------------------------------------------------------------
-  // Products, rounding and saturation
+  // Symbol lanes
   // ---------------------------------------------------------------------------
-  logic signed [DPROD_W-1:0] dp_rc [2] [P];
-  logic signed [DPROD_W-1:0] dp_is [2] [P];
-  logic signed [DPROD_W-1:0] dp_ic [2] [P];
-  logic signed [DPROD_W-1:0] dp_rs [2] [P];
-  lanes_t                    u_re  [2];
-  lanes_t                    u_im  [2];
-  lanes_t                    u_re_d[2];
-  lanes_t                    u_im_d[2];
+  for (genvar k = 0; k < P; k++) begin : g_lane
+    osd_car_derot_lane u_lane_x (
+        .clk   (clk),
+        .z_re  (z_x_re[k]),
+        .z_im  (z_x_im[k]),
+        .cosine(cos_x[k/SUB_SYMS]),
+        .sine  (sin_x[k/SUB_SYMS]),
+        .u_re  (u_x_re[k]),
+        .u_im  (u_x_im[k])
+    );
 
-  // u = z (cos - j sin)
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < P; k++) begin
-      dp_rc[0][k] <= $signed(z_x_re[k]) * $signed(cos_x[k/SUB_SYMS]);
-      dp_is[0][k] <= $signed(z_x_im[k]) * $signed(sin_x[k/SUB_SYMS]);
-      dp_ic[0][k] <= $signed(z_x_im[k]) * $signed(cos_x[k/SUB_SYMS]);
-      dp_rs[0][k] <= $signed(z_x_re[k]) * $signed(sin_x[k/SUB_SYMS]);
-      dp_rc[1][k] <= $signed(z_y_re[k]) * $signed(cos_y[k/SUB_SYMS]);
-      dp_is[1][k] <= $signed(z_y_im[k]) * $signed(sin_y[k/SUB_SYMS]);
-      dp_ic[1][k] <= $signed(z_y_im[k]) * $signed(cos_y[k/SUB_SYMS]);
-      dp_rs[1][k] <= $signed(z_y_re[k]) * $signed(sin_y[k/SUB_SYMS]);
-    end
+    osd_car_derot_lane u_lane_y (
+        .clk   (clk),
+        .z_re  (z_y_re[k]),
+        .z_im  (z_y_im[k]),
+        .cosine(cos_y[k/SUB_SYMS]),
+        .sine  (sin_y[k/SUB_SYMS]),
+        .u_re  (u_y_re[k]),
+        .u_im  (u_y_im[k])
+    );
   end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        u_re[p][k] <= sym_limit(LIMIT_W'(dp_rc[p][k]) + LIMIT_W'(dp_is[p][k]), 1'b1);
-        u_im[p][k] <= sym_limit(LIMIT_W'(dp_ic[p][k]) - LIMIT_W'(dp_rs[p][k]), 1'b1);
-      end
-    end
-    u_re_d <= u_re;
-    u_im_d <= u_im;
-  end
-
-  assign u_x_re = u_re_d[0];
-  assign u_x_im = u_im_d[0];
-  assign u_y_re = u_re_d[1];
-  assign u_y_im = u_im_d[1];
 
 endmodule

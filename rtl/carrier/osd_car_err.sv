@@ -40,17 +40,9 @@ module osd_car_err
   localparam int LOG_P = $clog2(P);
   localparam int POS_W = CYC_W + LOG_P + 2;
   localparam int STEP_W = FREQ_W + LOG_P + 2;
-  localparam int DPROD_W = SYM_W + COS_W;
-  localparam int RAW_W = DPROD_W + 1 - COS_FRAC;
-  localparam int DEV_W = SYM_W + 1;
-  localparam int PROD_W = DEV_W + COS_W;
-  localparam int SYM_MAX = 2 ** (SYM_W - 1) - 1;
 
   typedef logic signed [SYM_W-1:0] sym_t;
   typedef logic signed [COS_W-1:0] cos_t;
-  typedef logic signed [DPROD_W-1:0] dprod_t;
-  typedef logic signed [DEV_W-1:0] dev_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
 
   // ---------------------------------------------------------------------------
   // NCO phase, gradient lanes, their classes and validity
@@ -109,12 +101,11 @@ module osd_car_err
   // ---------------------------------------------------------------------------
   // Cosine and sine of the raw phase, lane NCO phase
   // ---------------------------------------------------------------------------
-  logic        [    NB-1:0][THETA_W-1:0] theta     [ 2];
-  cos_t        [    NB-1:0]              raw_cos   [ 2];
-  cos_t        [    NB-1:0]              raw_sin   [ 2];
-  logic        [    NG-1:0][THETA_W-1:0] theta_lane[ 2];
+  logic        [    NB-1:0][THETA_W-1:0] theta    [ 2];
+  cos_t        [    NB-1:0]              raw_cos  [ 2];
+  cos_t        [    NB-1:0]              raw_sin  [ 2];
   logic        [    NG-1:0][PHASE_W-1:0] lane_nco;
-  logic signed [STEP_W-1:0]              lane_step [NG];
+  logic signed [STEP_W-1:0]              lane_step[NG];
 
   assign theta[0] = theta_x;
   assign theta[1] = theta_y;
@@ -139,153 +130,42 @@ module osd_car_err
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < NG; g++) begin
-      lane_nco[g]      <= nco_phase + PHASE_W'(lane_step[g] >>> 6);
-      theta_lane[0][g] <= theta[0][(g*STRIDE)/SUB_SYMS];
-      theta_lane[1][g] <= theta[1][(g*STRIDE)/SUB_SYMS];
+      lane_nco[g] <= nco_phase + PHASE_W'(lane_step[g] >>> 6);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Gradient lanes derotated by the raw phase, angle back to the equalizer
+  // Gradient lanes
   // ---------------------------------------------------------------------------
-  dprod_t                       dp_rc[2] [NG];
-  dprod_t                       dp_is[2] [NG];
-  dprod_t                       dp_ic[2] [NG];
-  dprod_t                       dp_rs[2] [NG];
-  logic   [NG-1:0][PHASE_W-1:0] angle[2];
+  logic [NG-1:0][SYM_W-1:0] err_re[2];
+  logic [NG-1:0][SYM_W-1:0] err_im[2];
 
-  // The operands are elements of packed arrays of signed types. Some products
-  // of such elements came out unsigned in the tap update under Verilator
-  // 5.052, so both are sign-extended by hand.
-  function automatic dprod_t times(logic [SYM_W-1:0] value, logic [COS_W-1:0] factor);
-    dprod_t value_wide;
-    dprod_t factor_wide;
-    value_wide  = {{(DPROD_W - SYM_W) {value[SYM_W-1]}}, value};
-    factor_wide = {{(DPROD_W - COS_W) {factor[COS_W-1]}}, factor};
-    return value_wide * factor_wide;
-  endfunction
-
-  // u = z (cos - j sin)
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int g = 0; g < NG; g++) begin
-        dp_rc[p][g] <= times(z_re[p][g], raw_cos[p][(g*STRIDE)/SUB_SYMS]);
-        dp_is[p][g] <= times(z_im[p][g], raw_sin[p][(g*STRIDE)/SUB_SYMS]);
-        dp_ic[p][g] <= times(z_im[p][g], raw_cos[p][(g*STRIDE)/SUB_SYMS]);
-        dp_rs[p][g] <= times(z_re[p][g], raw_sin[p][(g*STRIDE)/SUB_SYMS]);
-        angle[p][g] <= PHASE_W'(theta_lane[p][g]) + lane_nco[g];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Decision and deviation d - u
-  // ---------------------------------------------------------------------------
-  // u is the rounded and saturated product sum. The compares that choose
-  // the level and the saturation, and the difference to every candidate
-  // level, all hang off the rounded sum, so the stage holds two adder levels
-  // and a multiplexer.
-  function automatic dev_t deviation(logic signed [DPROD_W:0] sum, logic qam);
-    logic signed [RAW_W-1:0] raw;
-    dev_t                    diff_inner;
-    dev_t                    diff_outer;
-    dev_t                    diff_qpsk;
-    dev_t                    diff;
-    logic                    negative;
-    logic                    outer;
-    logic                    high;
-    logic                    low;
-    logic signed [DEV_W-1:0] level;
-
-    raw        = RAW_W'((sum + (DPROD_W + 1)'(2 ** (COS_FRAC - 1))) >>> COS_FRAC);
-
-    negative   = raw < 0;
-    outer      = raw >= RAW_W'(QAM_EDGE) || raw <= -RAW_W'(QAM_EDGE);
-    high       = raw > RAW_W'(SYM_MAX);
-    low        = raw < -RAW_W'(SYM_MAX);
-
-    diff_qpsk  = negative ? -DEV_W'(QPSK_AMP) - DEV_W'(raw) : DEV_W'(QPSK_AMP) - DEV_W'(raw);
-    diff_inner = negative ? -DEV_W'(QAM_INNER) - DEV_W'(raw) : DEV_W'(QAM_INNER) - DEV_W'(raw);
-    diff_outer = negative ? -DEV_W'(QAM_OUTER) - DEV_W'(raw) : DEV_W'(QAM_OUTER) - DEV_W'(raw);
-
-    if (!qam) begin
-      level = DEV_W'(QPSK_AMP);
-      diff  = diff_qpsk;
-    end else if (outer) begin
-      level = DEV_W'(QAM_OUTER);
-      diff  = diff_outer;
-    end else begin
-      level = DEV_W'(QAM_INNER);
-      diff  = diff_inner;
-    end
-
-    if (negative) begin
-      level = -level;
-    end
-
-    if (high) begin
-      return level - DEV_W'(SYM_MAX);
-    end else if (low) begin
-      return level + DEV_W'(SYM_MAX);
-    end
-    return diff;
-  endfunction
-
-  dev_t dev_re  [2][NG];
-  dev_t dev_im  [2][NG];
-  cos_t back_cos[2][NG];
-  cos_t back_sin[2][NG];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int g = 0; g < NG; g++) begin
-        dev_re[p][g] <= deviation(
-            (DPROD_W + 1)'(dp_rc[p][g]) + (DPROD_W + 1)'(dp_is[p][g]), dense[p][g]
-        );
-        dev_im[p][g] <= deviation(
-            (DPROD_W + 1)'(dp_ic[p][g]) - (DPROD_W + 1)'(dp_rs[p][g]), dense[p][g]
-        );
-      end
-    end
-  end
-
-  for (genvar p = 0; p < 2; p++) begin : g_back_pol
-    for (genvar g = 0; g < NG; g++) begin : g_back_lane
-      osd_car_sincos u_sincos (
-          .clk   (clk),
-          .phase (angle[p][g]),
-          .cosine(back_cos[p][g]),
-          .sine  (back_sin[p][g])
+  for (genvar p = 0; p < 2; p++) begin : g_pol
+    for (genvar g = 0; g < NG; g++) begin : g_lane
+      osd_car_err_lane u_lane (
+          .clk     (clk),
+          .z_re    (z_re[p][g]),
+          .z_im    (z_im[p][g]),
+          .raw_cos (raw_cos[p][(g*STRIDE)/SUB_SYMS]),
+          .raw_sin (raw_sin[p][(g*STRIDE)/SUB_SYMS]),
+          .theta   (theta[p][(g*STRIDE)/SUB_SYMS]),
+          .lane_nco(lane_nco[g]),
+          .dense   (dense[p][g]),
+          .err_re  (err_re[p][g]),
+          .err_im  (err_im[p][g])
       );
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Deviation rotated back by the raw phase and the NCO phase
-  // ---------------------------------------------------------------------------
-  prod_t prod_rc[2][NG];
-  prod_t prod_is[2][NG];
-  prod_t prod_rs[2][NG];
-  prod_t prod_ic[2][NG];
+  assign err.x_re = err_re[0];
+  assign err.x_im = err_im[0];
+  assign err.y_re = err_re[1];
+  assign err.y_im = err_im[1];
 
+  // ---------------------------------------------------------------------------
+  // Burst fields and valid
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int g = 0; g < NG; g++) begin
-        prod_rc[p][g] <= dev_re[p][g] * back_cos[p][g];
-        prod_is[p][g] <= dev_im[p][g] * back_sin[p][g];
-        prod_rs[p][g] <= dev_re[p][g] * back_sin[p][g];
-        prod_ic[p][g] <= dev_im[p][g] * back_cos[p][g];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < NG; g++) begin
-      err.x_re[g] <= sym_limit(LIMIT_W'(prod_rc[0][g]) - LIMIT_W'(prod_is[0][g]), 1'b0);
-      err.x_im[g] <= sym_limit(LIMIT_W'(prod_rs[0][g]) + LIMIT_W'(prod_ic[0][g]), 1'b0);
-      err.y_re[g] <= sym_limit(LIMIT_W'(prod_rc[1][g]) - LIMIT_W'(prod_is[1][g]), 1'b0);
-      err.y_im[g] <= sym_limit(LIMIT_W'(prod_rs[1][g]) + LIMIT_W'(prod_ic[1][g]), 1'b0);
-    end
     err.epoch <= epoch;
     err.cycle <= ctl_err.cycle;
   end

@@ -65,11 +65,6 @@ module osd_car_sync
   // ---------------------------------------------------------------------------
   logic signed [  SYM_W-1:0]           last_re [2];
   logic signed [  SYM_W-1:0]           last_im [2];
-  logic signed [2*SYM_W-1:0]           prod_rr [2] [P];
-  logic signed [2*SYM_W-1:0]           prod_ii [2] [P];
-  logic signed [2*SYM_W-1:0]           prod_ir [2] [P];
-  logic signed [2*SYM_W-1:0]           prod_ri [2] [P];
-  logic        [      P-1:0]           mask_s1;
   logic        [      P-1:0]           mask_s0;
   logic        [      P-1:0][DR_W-1:0] dr_re   [2];
   logic        [      P-1:0][DR_W-1:0] dr_im   [2];
@@ -109,45 +104,29 @@ module osd_car_sync
   end
 
   always_ff @(posedge clk) begin
-    mask_s1 <= mask_s0;
     for (int p = 0; p < 2; p++) begin
       last_re[p] <= cur_re[p][P-1];
       last_im[p] <= cur_im[p][P-1];
-      for (int k = 0; k < P; k++) begin
-        prod_rr[p][k] <= cur_re[p][k] * old_re[p][k];
-        prod_ii[p][k] <= cur_im[p][k] * old_im[p][k];
-        prod_ir[p][k] <= cur_im[p][k] * old_re[p][k];
-        prod_ri[p][k] <= cur_re[p][k] * old_im[p][k];
-      end
     end
   end
 
-  function automatic logic [DR_W-1:0] scale_dr(logic signed [2*SYM_W:0] value);
-    logic signed [2*SYM_W:0] shifted;
-    shifted = value >>> 12;
-    if (shifted > (2 ** (DR_W - 1) - 1)) begin
-      return DR_W'(2 ** (DR_W - 1) - 1);
-    end else if (shifted < -(2 ** (DR_W - 1) - 1)) begin
-      return DR_W'(-(2 ** (DR_W - 1) - 1));
-    end
-    return shifted[DR_W-1:0];
-  endfunction
+  logic [2*P-1:0][EMAG_W:0] dr_mag;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        if (mask_s1[k]) begin
-          dr_re[p][k] <= scale_dr(
-              (2 * SYM_W + 1)'(prod_rr[p][k]) + (2 * SYM_W + 1)'(prod_ii[p][k])
-          );
-          dr_im[p][k] <= scale_dr(
-              (2 * SYM_W + 1)'(prod_ir[p][k]) - (2 * SYM_W + 1)'(prod_ri[p][k])
-          );
-        end else begin
-          dr_re[p][k] <= '0;
-          dr_im[p][k] <= '0;
-        end
-      end
+  for (genvar p = 0; p < 2; p++) begin : g_pol
+    for (genvar k = 0; k < P; k++) begin : g_lane
+      osd_car_sync_lane #(
+          .DR_W(DR_W)
+      ) u_lane (
+          .clk   (clk),
+          .cur_re(cur_re[p][k]),
+          .cur_im(cur_im[p][k]),
+          .old_re(old_re[p][k]),
+          .old_im(old_im[p][k]),
+          .mask  (mask_s0[k]),
+          .dr_re (dr_re[p][k]),
+          .dr_im (dr_im[p][k]),
+          .dr_mag(dr_mag[p*P+k])
+      );
     end
   end
 
@@ -298,34 +277,9 @@ module osd_car_sync
   // ---------------------------------------------------------------------------
   // Energy for the normalization
   // ---------------------------------------------------------------------------
-  logic        [   2*P-1:0][EMAG_W-1:0] dr_abs_re;
-  logic        [   2*P-1:0][EMAG_W-1:0] dr_abs_im;
-  logic        [   2*P-1:0][  EMAG_W:0] dr_mag;
-  logic signed [ESUM_W-1:0]             energy_cycle;
-  logic        [ESUM_W-1:0]             energy;
-  logic        [      31:0]             threshold;
-
-  function automatic logic [EMAG_W-1:0] magnitude_of(logic [DR_W-1:0] value);
-    logic signed [DR_W-1:0] s;
-    s = value;
-    return (s < 0) ? EMAG_W'(-s) : EMAG_W'(s);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        dr_abs_re[p*P+k] <= magnitude_of(dr_re[p][k]);
-        dr_abs_im[p*P+k] <= magnitude_of(dr_im[p][k]);
-      end
-    end
-    for (int i = 0; i < 2 * P; i++) begin
-      if (dr_abs_re[i] >= dr_abs_im[i]) begin
-        dr_mag[i] <= (EMAG_W + 1)'(dr_abs_re[i]) + (EMAG_W + 1)'(dr_abs_im[i] >> 1);
-      end else begin
-        dr_mag[i] <= (EMAG_W + 1)'(dr_abs_im[i]) + (EMAG_W + 1)'(dr_abs_re[i] >> 1);
-      end
-    end
-  end
+  logic signed [ESUM_W-1:0] energy_cycle;
+  logic        [ESUM_W-1:0] energy;
+  logic        [      31:0] threshold;
 
   osd_car_tree #(
       .N    (2 * P),

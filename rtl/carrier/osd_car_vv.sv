@@ -55,42 +55,19 @@ module osd_car_vv
   // ---------------------------------------------------------------------------
   // Fourth powers
   // ---------------------------------------------------------------------------
-  function automatic logic [POW_W-1:0] saturate(logic signed [2*POW_W:0] value, int shift);
-    logic signed [2*POW_W:0] s;
-    s = value >>> shift;
-    if (s > (2 ** (POW_W - 1) - 1)) begin
-      return POW_W'(2 ** (POW_W - 1) - 1);
-    end else if (s < -(2 ** (POW_W - 1))) begin
-      return POW_W'(-(2 ** (POW_W - 1)));
-    end
-    return s[POW_W-1:0];
-  endfunction
+  logic signed [POW_W-1:0] pw_re[P];
+  logic signed [POW_W-1:0] pw_im[P];
 
-  logic signed [2*SYM_W-1:0] sq_rr[P];
-  logic signed [2*SYM_W-1:0] sq_ii[P];
-  logic signed [2*SYM_W-1:0] sq_ri[P];
-  logic signed [  POW_W-1:0] sq_re[P];
-  logic signed [  POW_W-1:0] sq_im[P];
-  logic signed [2*POW_W-1:0] qd_rr[P];
-  logic signed [2*POW_W-1:0] qd_ii[P];
-  logic signed [2*POW_W-1:0] qd_ri[P];
-  logic signed [  POW_W-1:0] pw_re[P];
-  logic signed [  POW_W-1:0] pw_im[P];
-
-  // square 1.0 = 256, fourth power 1.0 = 64
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < P; k++) begin
-      sq_rr[k] <= $signed(z_re[k]) * $signed(z_re[k]);
-      sq_ii[k] <= $signed(z_im[k]) * $signed(z_im[k]);
-      sq_ri[k] <= $signed(z_re[k]) * $signed(z_im[k]);
-      sq_re[k] <= saturate((2 * POW_W + 1)'(sq_rr[k]) - (2 * POW_W + 1)'(sq_ii[k]), 10);
-      sq_im[k] <= saturate((2 * POW_W + 1)'(sq_ri[k]), 9);
-      qd_rr[k] <= sq_re[k] * sq_re[k];
-      qd_ii[k] <= sq_im[k] * sq_im[k];
-      qd_ri[k] <= sq_re[k] * sq_im[k];
-      pw_re[k] <= saturate((2 * POW_W + 1)'(qd_rr[k]) - (2 * POW_W + 1)'(qd_ii[k]), 10);
-      pw_im[k] <= saturate((2 * POW_W + 1)'(qd_ri[k]), 9);
-    end
+  for (genvar k = 0; k < P; k++) begin : g_lane
+    osd_car_vv_lane #(
+        .POW_W(POW_W)
+    ) u_lane (
+        .clk  (clk),
+        .z_re (z_re[k]),
+        .z_im (z_im[k]),
+        .pw_re(pw_re[k]),
+        .pw_im(pw_im[k])
+    );
   end
 
   // ---------------------------------------------------------------------------
