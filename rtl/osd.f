@@ -100,8 +100,11 @@ rtl/carrier/osd_car_err_lane.sv
 rtl/carrier/osd_car_err.sv
 rtl/carrier/osd_car_frame.sv
 rtl/carrier/osd_car_known.sv
+rtl/carrier/osd_car_known_block.sv
+rtl/carrier/osd_car_noise_block.sv
 rtl/carrier/osd_car_noise.sv
 rtl/carrier/osd_car_pilot.sv
+rtl/carrier/osd_car_quad_block.sv
 rtl/carrier/osd_car_quad.sv
 rtl/carrier/osd_car_sincos.sv
 rtl/carrier/osd_car_sync_lane.sv

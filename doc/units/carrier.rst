@@ -416,6 +416,12 @@ normalized mantissa m in 1 to 2, refined by linear interpolation, so the
 scale is within about 2^-12 of the exact value. When ``llr_scale_man`` is
 nonzero it replaces the scale on ``out``.
 
+Both estimates work on sub-blocks of four symbols. The known-symbol
+correlation of one sub-block is the module ``osd_car_known_block``, which
+the sub-block modules ``osd_car_quad_block`` (with the derotation by phi_b)
+and ``osd_car_noise_block`` (with the residual power) both contain. Each is
+instantiated P / 2 times, once per sub-block and output.
+
 7.8.8 Output framing
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -26,9 +26,7 @@ module osd_car_noise
 );
 
   localparam int NB = P / SUB_SYMS;
-  localparam int CORR_W = SYM_W + 3;
-  localparam int SQ_W = 2 * SYM_W + 3;
-  localparam int EB_W = SQ_W - 6 + 1;
+  localparam int EB_W = 2 * SYM_W - 2;
   localparam int TL = tree_lat(2 * NB);
   localparam int TOTAL_W = EB_W + $clog2(2 * NB) + 3;
   localparam int T_EB = 4;
@@ -63,113 +61,28 @@ module osd_car_noise
   // ---------------------------------------------------------------------------
   // Each sub-block fits its own phase, which leaves three of its four noise
   // dimensions, so the expected sum is 3 sigma^2 per sub-block.
-  logic signed [ SYM_W-1:0]           sym_re   [2][   P];
-  logic signed [ SYM_W-1:0]           sym_im   [2][   P];
-  logic        [       1:0]           sym_known[2][   P];
-  logic signed [CORR_W-1:0]           corr_re  [2][   P];
-  logic signed [CORR_W-1:0]           corr_im  [2][   P];
-  logic signed [CORR_W-1:0]           half_re  [2][2*NB];
-  logic signed [CORR_W-1:0]           half_im  [2][2*NB];
-  logic signed [  SQ_W-1:0]           pow_rr   [2][   P];
-  logic signed [  SQ_W-1:0]           pow_ii   [2][   P];
-  logic signed [  SQ_W-1:0]           pow_pair [2][2*NB];
-  logic signed [CORR_W-1:0]           blk_re   [2][  NB];
-  logic signed [CORR_W-1:0]           blk_im   [2][  NB];
-  logic signed [  SQ_W-1:0]           blk_pow  [2][  NB];
-  logic signed [  SQ_W-1:0]           blk_rr   [2][  NB];
-  logic signed [  SQ_W-1:0]           blk_ii   [2][  NB];
-  logic signed [  SQ_W-1:0]           blk_sum  [2][  NB];
-  logic        [  2*NB-1:0][EB_W-1:0] residual;
+  logic [   P-1:0][SYM_W-1:0] sym_re   [2];
+  logic [   P-1:0][SYM_W-1:0] sym_im   [2];
+  logic [   P-1:0][      1:0] sym_known[2];
+  logic [2*NB-1:0][ EB_W-1:0] residual;
 
-  always_comb begin
-    for (int k = 0; k < P; k++) begin
-      sym_re[0][k]    = x_re[k];
-      sym_im[0][k]    = x_im[k];
-      sym_re[1][k]    = y_re[k];
-      sym_im[1][k]    = y_im[k];
-      sym_known[0][k] = known_x[k];
-      sym_known[1][k] = known_y[k];
-    end
-    // z (a - jb) for p = (a + jb) / sqrt(2)
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        logic signed [CORR_W-1:0] re;
-        logic signed [CORR_W-1:0] im;
-        re = CORR_W'(sym_re[p][k]);
-        im = CORR_W'(sym_im[p][k]);
-        case ({
-          sym_known[p][k][1], sym_known[p][k][0]
-        })
-          2'b00: begin
-            corr_re[p][k] = re + im;
-            corr_im[p][k] = im - re;
-          end
-          2'b01: begin
-            corr_re[p][k] = im - re;
-            corr_im[p][k] = -im - re;
-          end
-          2'b10: begin
-            corr_re[p][k] = re - im;
-            corr_im[p][k] = im + re;
-          end
-          default: begin
-            corr_re[p][k] = -re - im;
-            corr_im[p][k] = re - im;
-          end
-        endcase
-      end
-    end
-  end
+  assign sym_re[0]    = x_re;
+  assign sym_im[0]    = x_im;
+  assign sym_re[1]    = y_re;
+  assign sym_im[1]    = y_im;
+  assign sym_known[0] = known_x;
+  assign sym_known[1] = known_y;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int i = 0; i < 2 * NB; i++) begin
-        half_re[p][i] <= corr_re[p][2*i] + corr_re[p][2*i+1];
-        half_im[p][i] <= corr_im[p][2*i] + corr_im[p][2*i+1];
-      end
-      for (int k = 0; k < P; k++) begin
-        pow_rr[p][k] <= SQ_W'(sym_re[p][k] * sym_re[p][k]);
-        pow_ii[p][k] <= SQ_W'(sym_im[p][k] * sym_im[p][k]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int i = 0; i < 2 * NB; i++) begin
-        pow_pair[p][i] <= pow_rr[p][2*i] + pow_ii[p][2*i] + pow_rr[p][2*i+1] + pow_ii[p][2*i+1];
-      end
-      for (int b = 0; b < NB; b++) begin
-        blk_re[p][b] <= half_re[p][2*b] + half_re[p][2*b+1];
-        blk_im[p][b] <= half_im[p][2*b] + half_im[p][2*b+1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int b = 0; b < NB; b++) begin
-        blk_rr[p][b]  <= SQ_W'(blk_re[p][b] * blk_re[p][b]);
-        blk_ii[p][b]  <= SQ_W'(blk_im[p][b] * blk_im[p][b]);
-        blk_pow[p][b] <= pow_pair[p][2*b] + pow_pair[p][2*b+1];
-      end
-    end
-  end
-
-  // z conj(p) carries a factor sqrt(2), so the square is divided by 8
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int b = 0; b < NB; b++) begin
-        blk_sum[p][b] = blk_pow[p][b] - ((blk_rr[p][b] + blk_ii[p][b]) >>> 3);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int b = 0; b < NB; b++) begin
-        residual[p*NB+b] <= window_d[T_EB-1] ? EB_W'(blk_sum[p][b] >>> 6) : '0;
-      end
+  for (genvar p = 0; p < 2; p++) begin : g_block_pol
+    for (genvar b = 0; b < NB; b++) begin : g_block
+      osd_car_noise_block u_block (
+          .clk     (clk),
+          .z_re    (sym_re[p][b*SUB_SYMS+:SUB_SYMS]),
+          .z_im    (sym_im[p][b*SUB_SYMS+:SUB_SYMS]),
+          .known   (sym_known[p][b*SUB_SYMS+:SUB_SYMS]),
+          .keep    (window_d[T_EB-1]),
+          .residual(residual[p*NB+b])
+      );
     end
   end
 

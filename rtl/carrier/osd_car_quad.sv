@@ -29,9 +29,7 @@ module osd_car_quad
 );
 
   localparam int NB = P / SUB_SYMS;
-  localparam int CORR_W = SYM_W + 3;
-  localparam int PROD_W = CORR_W + COS_W;
-  localparam int AB_W = CORR_W + 2;
+  localparam int AB_W = SYM_W + 5;
   localparam int TL = tree_lat(NB);
   localparam int SUM_W = AB_W + $clog2(NB) + 1;
   localparam int ACC_W = SUM_W + 3;
@@ -58,110 +56,40 @@ module osd_car_quad
   end
 
   // ---------------------------------------------------------------------------
-  // Sub-block correlation with the known symbols, z (a - jb)
+  // Sub-blocks correlated with the known symbols and derotated
   // ---------------------------------------------------------------------------
-  logic signed [ SYM_W-1:0] sym_re   [2][   P];
-  logic signed [ SYM_W-1:0] sym_im   [2][   P];
-  logic        [       1:0] sym_known[2][   P];
-  logic signed [CORR_W-1:0] corr_re  [2][   P];
-  logic signed [CORR_W-1:0] corr_im  [2][   P];
-  logic signed [CORR_W-1:0] half_re  [2][2*NB];
-  logic signed [CORR_W-1:0] half_im  [2][2*NB];
-  logic signed [CORR_W-1:0] blk_re   [2][  NB];
-  logic signed [CORR_W-1:0] blk_im   [2][  NB];
-  logic signed [ COS_W-1:0] rot_cos  [2][  NB];
-  logic signed [ COS_W-1:0] rot_sin  [2][  NB];
+  logic [ P-1:0][SYM_W-1:0] sym_re   [2];
+  logic [ P-1:0][SYM_W-1:0] sym_im   [2];
+  logic [ P-1:0][      1:0] sym_known[2];
+  logic [NB-1:0][COS_W-1:0] rot_cos  [2];
+  logic [NB-1:0][COS_W-1:0] rot_sin  [2];
+  logic [NB-1:0][ AB_W-1:0] rot_re   [2];
+  logic [NB-1:0][ AB_W-1:0] rot_im   [2];
 
-  always_comb begin
-    for (int k = 0; k < P; k++) begin
-      sym_re[0][k]    = x_re[k];
-      sym_im[0][k]    = x_im[k];
-      sym_re[1][k]    = y_re[k];
-      sym_im[1][k]    = y_im[k];
-      sym_known[0][k] = known_x[k];
-      sym_known[1][k] = known_y[k];
-    end
-    for (int b = 0; b < NB; b++) begin
-      rot_cos[0][b] = cos_x[b];
-      rot_sin[0][b] = sin_x[b];
-      rot_cos[1][b] = cos_y[b];
-      rot_sin[1][b] = sin_y[b];
-    end
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < P; k++) begin
-        logic signed [CORR_W-1:0] re;
-        logic signed [CORR_W-1:0] im;
-        re = CORR_W'(sym_re[p][k]);
-        im = CORR_W'(sym_im[p][k]);
-        case ({
-          sym_known[p][k][1], sym_known[p][k][0]
-        })
-          2'b00: begin
-            corr_re[p][k] = re + im;
-            corr_im[p][k] = im - re;
-          end
-          2'b01: begin
-            corr_re[p][k] = im - re;
-            corr_im[p][k] = -im - re;
-          end
-          2'b10: begin
-            corr_re[p][k] = re - im;
-            corr_im[p][k] = im + re;
-          end
-          default: begin
-            corr_re[p][k] = -re - im;
-            corr_im[p][k] = re - im;
-          end
-        endcase
-      end
-    end
-  end
+  assign sym_re[0]    = x_re;
+  assign sym_im[0]    = x_im;
+  assign sym_re[1]    = y_re;
+  assign sym_im[1]    = y_im;
+  assign sym_known[0] = known_x;
+  assign sym_known[1] = known_y;
+  assign rot_cos[0]   = cos_x;
+  assign rot_sin[0]   = sin_x;
+  assign rot_cos[1]   = cos_y;
+  assign rot_sin[1]   = sin_y;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int i = 0; i < 2 * NB; i++) begin
-        half_re[p][i] <= corr_re[p][2*i] + corr_re[p][2*i+1];
-        half_im[p][i] <= corr_im[p][2*i] + corr_im[p][2*i+1];
-      end
-      for (int b = 0; b < NB; b++) begin
-        blk_re[p][b] <= half_re[p][2*b] + half_re[p][2*b+1];
-        blk_im[p][b] <= half_im[p][2*b] + half_im[p][2*b+1];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Derotation by the carrier phase of each sub-block
-  // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0]           prod_rc[2] [NB];
-  logic signed [PROD_W-1:0]           prod_is[2] [NB];
-  logic signed [PROD_W-1:0]           prod_ic[2] [NB];
-  logic signed [PROD_W-1:0]           prod_rs[2] [NB];
-  logic        [    NB-1:0][AB_W-1:0] rot_re [2];
-  logic        [    NB-1:0][AB_W-1:0] rot_im [2];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int b = 0; b < NB; b++) begin
-        prod_rc[p][b] <= blk_re[p][b] * rot_cos[p][b];
-        prod_is[p][b] <= blk_im[p][b] * rot_sin[p][b];
-        prod_ic[p][b] <= blk_im[p][b] * rot_cos[p][b];
-        prod_rs[p][b] <= blk_re[p][b] * rot_sin[p][b];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int b = 0; b < NB; b++) begin
-        if (window_d[T_AB-1]) begin
-          rot_re[p][b] <= AB_W'((prod_rc[p][b] + prod_is[p][b]) >>> COS_FRAC);
-          rot_im[p][b] <= AB_W'((prod_ic[p][b] - prod_rs[p][b]) >>> COS_FRAC);
-        end else begin
-          rot_re[p][b] <= '0;
-          rot_im[p][b] <= '0;
-        end
-      end
+  for (genvar p = 0; p < 2; p++) begin : g_block_pol
+    for (genvar b = 0; b < NB; b++) begin : g_block
+      osd_car_quad_block u_block (
+          .clk   (clk),
+          .z_re  (sym_re[p][b*SUB_SYMS+:SUB_SYMS]),
+          .z_im  (sym_im[p][b*SUB_SYMS+:SUB_SYMS]),
+          .known (sym_known[p][b*SUB_SYMS+:SUB_SYMS]),
+          .cosine(rot_cos[p][b]),
+          .sine  (rot_sin[p][b]),
+          .keep  (window_d[T_AB-1]),
+          .rot_re(rot_re[p][b]),
+          .rot_im(rot_im[p][b])
+      );
     end
   end
 
