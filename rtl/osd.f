@@ -50,10 +50,13 @@ rtl/burst_seq/osd_burst_seq_grant.sv
 rtl/burst_seq/osd_burst_seq_run.sv
 rtl/burst_seq/osd_burst_seq_table.sv
 rtl/timing/osd_timing.sv
+rtl/timing/osd_timing_line_lane.sv
 rtl/timing/osd_timing_clock.sv
 rtl/timing/osd_timing_cordic.sv
+rtl/timing/osd_timing_farrow_lane.sv
 rtl/timing/osd_timing_farrow.sv
 rtl/timing/osd_timing_pmd.sv
+rtl/timing/osd_timing_ted_lane.sv
 rtl/timing/osd_timing_track.sv
 rtl/stokes/osd_stokes.sv
 rtl/stokes/osd_stokes_accum.sv
@@ -98,16 +101,23 @@ rtl/carrier/osd_car_bps.sv
 rtl/carrier/osd_car_bps_lane.sv
 rtl/carrier/osd_car_class.sv
 rtl/carrier/osd_car_delay.sv
+rtl/carrier/osd_car_derot_lane.sv
 rtl/carrier/osd_car_derot.sv
+rtl/carrier/osd_car_err_lane.sv
 rtl/carrier/osd_car_err.sv
 rtl/carrier/osd_car_frame.sv
 rtl/carrier/osd_car_known.sv
+rtl/carrier/osd_car_known_block.sv
+rtl/carrier/osd_car_noise_block.sv
 rtl/carrier/osd_car_noise.sv
 rtl/carrier/osd_car_pilot.sv
+rtl/carrier/osd_car_quad_block.sv
 rtl/carrier/osd_car_quad.sv
 rtl/carrier/osd_car_sincos.sv
+rtl/carrier/osd_car_sync_lane.sv
 rtl/carrier/osd_car_sync.sv
 rtl/carrier/osd_car_tree.sv
+rtl/carrier/osd_car_vv_lane.sv
 rtl/carrier/osd_car_vv.sv
 rtl/carrier/osd_carrier.sv
 rtl/demapper/osd_demapper_lane.sv
