@@ -20,7 +20,7 @@ WAIVERS = "dv/mutants/waivers.txt"
 EQY = "dv/mutants/osd_mutant_eqy.py"
 
 # Proofs start longest first, by their last measured times
-PROOF_ORDER = ["M27", "M25", "M24", "M14", "M23", "M36", "M40", "M38"]
+PROOF_ORDER = ["M27", "M24", "M14", "M23", "M36", "M40", "M38"]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 UNITS = ["frontend", "burst_seq", "timing", "stokes", "freq", "mimo",
          "tap_update", "carrier", "demapper", "monitor", "regfile"]

@@ -21,7 +21,6 @@ PROOFS = {
     "M18": ("osd_tap_update", True, (8,)),
     "M23": ("osd_fe_iq", False, (8, 64)),
     "M24": ("osd_freq_nco", False, (8, 64)),
-    "M25": ("osd_car_sync", False, (8, 64)),
     "M27": ("osd_car_vv", False, (8, 64)),
     "M36": ("osd_car_bps", False, (8, 64)),
     "M38": ("osd_monitor", True, (8,)),
@@ -78,7 +77,6 @@ BLOCK_CUT = {
     "M14": (8, 64),
     "M23": (8, 64),
     "M24": (8, 64),
-    "M25": (8, 64),
     "M27": (8, 64),
     "M36": (8, 64),
     "M40": (8, 64),
@@ -87,12 +85,9 @@ BLOCK_CUT = {
 # At the given sizes these cuts also hold the blocks that contain the given
 # lines, keep their registers, and are proved by k-induction with sby. M23
 # only differs while the IQ accumulator lies outside its clamped range, so the
-# cut holds the block that clamps it and is proved after reset. At P = 8 M14
-# changes an element of a register that the next stage never uses, so the cut
-# holds that stage. A variable read nowhere outside the cut is not compared.
+# cut holds the block that clamps it and is proved after reset. A variable
+# read nowhere outside the cut is not compared.
 STATE_BLOCKS = {
-    "M14": ((8,), ("swing[l][g] <= DIFF_W'($signed(prev_late[l][g]))"
-                   " - DIFF_W'($signed(prev_early[l][g]));",)),
     "M23": ((8, 64), ("beta_acc  <= ONE;",)),
 }
 

@@ -69,29 +69,32 @@ module osd_timing_track #(
   // ---------------------------------------------------------------------------
   // Symbol m = g * STRIDE of the previous cycle uses outputs 2m, 2m + 1 and
   // 2m + 2, the last of which can be output 0 of the current cycle.
-  logic                         prev_active;
-  logic                         prev_tag;
-  logic [NTERM-1:0][PROD_W-1:0] ted_term;
+  logic                                    prev_active;
+  logic                                    prev_tag;
+  logic [NTERM-1:0][PROD_W-1:0]            ted_term;
+  logic [      3:0][    NG-1:0][SMP_W-1:0] late;
+
+  always_comb begin
+    for (int l = 0; l < 4; l++) begin
+      for (int g = 0; g < NG; g++) begin
+        if (2 * g * STRIDE + 2 < NS) begin
+          late[l][g] = interp[l][(2*g*STRIDE+2)%NS];
+        end else begin
+          late[l][g] = interp[l][0];
+        end
+      end
+    end
+  end
 
   for (genvar l = 0; l < 4; l++) begin : g_lane
     for (genvar g = 0; g < NG; g++) begin : g_group
-      logic [SMP_W-1:0] late;
-
-      always_comb begin
-        if (2 * g * STRIDE + 2 < NS) begin
-          late = interp[l][(2*g*STRIDE+2)%NS];
-        end else begin
-          late = interp[l][0];
-        end
-      end
-
       osd_timing_ted_lane #(
           .WRAP(2 * g * STRIDE + 2 >= NS)
       ) u_lane (
           .clk  (clk),
           .early(interp[l][2*g*STRIDE]),
           .mid  (interp[l][2*g*STRIDE+1]),
-          .late (late),
+          .late (late[l][g]),
           .term (ted_term[l*NG+g])
       );
     end
