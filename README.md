@@ -61,13 +61,13 @@ KNOWN and do not fail the run. Every such test is a known issue below.
 | `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update, carrier recovery), top-level default list at P = 64 and P = 8 |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of the test plan, from the P = 8 top-level default list and the P = 8 unit testbenches built with Verilator coverage; fails below 90% of the lines or of the branches, on a cover point never hit or on a stale exclusion (`dv/coverage/exclusions.txt`), unless listed as known; table and hit counts in `build/cov/summary.txt` |
 | `make formal` | SymbiYosys proofs of the burst sequencer's grant order, fill order, head progress and context-table forwarding at reduced sizes (`dv/formal`), each also a concurrent assertion in simulation |
-| `make mutants` | the 50 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching test |
+| `make mutants` | the 50 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching tests, and the equivalence proofs of the surviving rows at every size; ends with the table's counts (`MUTANT TABLE ...`) |
 | `make test-acq`, `test-penalty`, `test-tracking` and `test-acq16`, `test-penalty16`, `test-tracking16` | the target runs of both formats at P = 64 (not in CI) |
 | `make test-pdl-long` | eight runs of ten bursts of 4,095 cycles at 3 dB PDL, both formats, with and without rotation, at the tracking points, at high Es/N0 and with `dd_enable` low, at P = 64 (not in CI) |
 | `make test-monitor` | monitor estimates of 200 bursts against their bounds at both sizes (not in CI) |
 | `make model-stats`, `model-dgd`, `model-stats16`, `model-ber16`, `model-penalty16` | reference-model statistics of both formats (not in CI) |
 | `make syn-units`, `syn-hier`, `syn-module`, `synth-p8`, `pnr`, `pnr-report`, `synth`, `netlist-test` | synthesis, per-unit timing, layout and the netlist test (not in CI, see `syn/README.rst`) |
-| `make mutant-proofs` | equivalence proofs of surviving mutants with eqy (not in CI, see `dv/mutants/README.rst`) |
+| `make mutant-proofs` | the equivalence proofs of the surviving mutants alone, cuts of the mutated file proved with Yosys SAT or sby (the mutant stage runs them too, see `dv/mutants/README.rst`) |
 
 ### CI run time
 
@@ -214,7 +214,7 @@ model figures are those of this tree's model.
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.9% (6,814 of 7,182) and branches 97.1% (1,441 of 1,484) of `rtl/` at P = 8, after 154 line and 86 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` needs 8 GB or more (0.65, 1.28 and 3.20 GB at P = 8, 16 and 32) and stopped with a segmentation fault at 8.37 GB under a 9 GB cap, and every Yosys run on the shared host is capped at 8 GB; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth SYNTH_WRAP=1` |
-| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; demapper, sequencer and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile` |
+| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; the sequencer's first run (commit ac814e7) placed 58,099 instances at 40% utilization (+90 ps setup, -11 ps hold with ideal clocks) and stopped in the clock tree step, where 7,581 endpoints failed hold by up to 447 ps at the fast corner, every worst one a write-data pin of a delay-line macro driven straight from a delay-line register, and the hold repair reached the flow's buffer limit after 11,848 buffers with -386 ps left; demapper and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile`, `make pnr PNR_UNITS=osd_burst_seq` |
 | Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait); no top-level netlist: P = 8 is the smallest build of `osd_top`, about 6.84 million cells, which Icarus would need about 54 GB to compile and about 15 s per cycle to run (scaled from the register file netlist, `syn/README.rst` section 7.1) | `make netlist-test` |
 
 ## Known issues
@@ -361,25 +361,20 @@ found by a probe or by reasoning, with its reason.
   report field or flag.
 - The half-symbol trial at P = 8 scores about seven lanes per polarization
   and snapshot cycle, so it is much noisier than at P = 64.
-- Mutant M53 (the tap update's record of the seed's path offsets at its
-  first health check) survives its top-level tests and the tap-update unit
-  testbench, because a re-seed now loads the turned kept tap set and the
-  record acts only on a centred re-seed before the first kept set. It has
-  no catching test or proof.
-- Mutants. Every other row of the table is killed, proved or waived. M01 was
-  killed only by chance before: at P = 8 it moves every start by 8 symbols,
-  inside the 16-symbol tolerance, and it is now killed by `det_place`,
-  which checks each burst's detection cycle against the model's detector.
-  M45 and M51 are killed by the seed-engine unit testbench (`make
-  test-unit-tap-seed`) and M47 by the handover-half testbench (`make
-  test-unit-tap-half-p8`). `det_place` is not in the default list, because
-  it has not been run at P = 64. M39 and M41 left the table when the lane
-  loops of the blind phase search became a generate loop. M24 and M36 were
-  proved again at P = 8 on their new lines, and M36 and M40 rest at P = 64
-  on proofs made before the lane module. M14, M23, M25 and M27 are proved
-  at P = 8 only, M38 by a cut proof, and M04 and M18 are waived
-  (`dv/mutants/waivers.txt`). No lint tool flags the out-of-range loop
-  passes of M25 and M40, so they are covered by proofs only.
+- Mutants. Every row of the table is killed or proved, and none is waived
+  or listed. Three rows rest on a single narrow check: M04 (the EVM
+  divider's range check) cannot be seen at the monitor's ports for any
+  legal burst and is killed only by the monitor unit testbench's read of the
+  internal quotient q, which the specification defines; M57 (the DGD
+  CORDIC, back from M33) is killed by one burst of `monitor_dgd`; and M24 is
+  killed by `smoke` only because the Verilator build does not leave its
+  out-of-range write without effect, while its proof shows it equivalent.
+  M25, M39 and M41 (out-of-range lane loops) and M43 (an inverted
+  elaboration check) have no row, because their faults stand on generate
+  loops or checks that slang rejects at every supported P. The proofs are
+  cuts of the mutated file (block cuts with SAT, state cuts with sby
+  k-induction), built by the script from both copies, which stops when the
+  cut's assumptions no longer hold in the RTL.
 - Timing at P = 8. The tap update, the equalizer and the carrier recovery
   were timed with `make syn-hier`, which maps each submodule on its own and
   reads about 75 to 110 ps more pessimistic than a flattened run on the
@@ -400,9 +395,14 @@ found by a probe or by reasoning, with its reason.
   after 51 min, 30% into the router's first pass (2,394 violations so far),
   while CI ran beside it. The best
   figures are those after the global route (47,099 cells, 5,843 um2,
-  +110 ps setup, +38 ps hold). The demapper, sequencer and monitor have not
-  been started, and the router's memory on the register file suggests that
-  they would not fit under the 14 GB cap.
+  +110 ps setup, +38 ps hold). The sequencer's first run stopped in the
+  clock tree step: the macro clock pins arrive about 400 ps after the
+  clocks of the delay-line registers that drive their write data, and the
+  hold repair ran out of buffers with -386 ps left (`syn/README.rst`
+  section 5.1). A second run needs the macro and register clock trees
+  balanced against each other and was not made. The demapper and monitor
+  have not been started, and the router's memory on the register file
+  suggests that they would not fit under the 14 GB cap.
 - The netlist test runs the register file netlist with a directed test of
   that unit. The requirement asks for one top-level test on the synthesized
   netlist. No top-level netlist has been synthesized, Icarus would need more
