@@ -15,13 +15,16 @@ set units   $::env(OSD_UNITS)
 # -----------------------------------------------------------------------------
 # Processes stay unlowered here, because lowering them for all of osd_top at
 # P = 64 ran out of memory. Each unit lowers its own in its synthesis run.
+# Instance caching is off by default in read_slang. It is switched on, so
+# that instances with the same parameters share one module, and each lane
+# module is converted and mapped once.
 set bb_args {}
 foreach lib $macros {
   read_liberty -lib $lib
   lappend bb_args --blackboxed-module [file rootname [file tail $lib]]
 }
 read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
-  --unroll-limit 1000000 --no-proc -f $flist {*}$bb_args --top osd_top -G P=$p
+  --disable-instance-caching=false --unroll-limit 1000000 --no-proc -f $flist {*}$bb_args --top osd_top -G P=$p
 hierarchy -top osd_top
 log "osd_split: elaborated"
 

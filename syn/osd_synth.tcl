@@ -138,13 +138,26 @@ if {$rtlil ne ""} {
   read_rtlil $rtlil
 } else {
   read_slang -D SYNTHESIS -D OSD_RAM_MACROS --ignore-assertions --keep-hierarchy \
-    --unroll-limit 1000000 {*}$proc_args -f $flist {*}$bb_args --top $read_top -G P=$p
+    --disable-instance-caching=false --unroll-limit 1000000 {*}$proc_args -f $flist \
+    {*}$bb_args --top $read_top -G P=$p
 }
 setattr -unset init
 if {$unit ne ""} {
   set inst "u_[string range $unit 4 end]"
   hierarchy -top "$unit\$osd_top.$inst"
   yosys rename "$unit\$osd_top.$inst" $unit
+
+  # A module that the unit shares with another unit is named after its first
+  # instance, which lies in the other unit. It is renamed after this unit, so
+  # that the unit netlists can be linked without two modules of one name.
+  set own "\$osd_top.$inst."
+  foreach mod [split [tee -q -s result.string select -list-mod =* =A:blackbox %d] "\n"] {
+    set mod [string trim $mod]
+    if {$mod ne "" && $mod ne $unit && [string first $own $mod] < 0} {
+      yosys rename $mod "$mod\$$unit"
+      chtype -map $mod "$mod\$$unit"
+    }
+  }
 }
 hierarchy -check -top $top
 

@@ -62,18 +62,23 @@ endef
 # status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
 SYNTH_P       ?= $(PRODUCT_P)
 SYNTH_UNITS   ?= $(SYN_UNITS)
-SYNTH_MEM_KB  ?= 8000000
+SYNTH_MEM_KB  ?= 7000000
 SYNTH_TIMEOUT ?= 7200
 SYNTH_DIR      = $(SYN_DIR)/top_p$(SYNTH_P)
 SYNTH_SPLIT    = $(SYNTH_DIR)/split
 
+# peak memory from the closing line of a Yosys log
+syn_peak = $$(grep -o '[0-9.]* MB peak' $(1) | tail -1)
+
 $(SYNTH_SPLIT)/osd_top.il:
 	@mkdir -p $(SYNTH_SPLIT)
 	@echo "split osd_top P=$(SYNTH_P)"
-	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_P=$(SYNTH_P) OSD_OUT=$(SYNTH_SPLIT) \
+	@start=$$(date +%s); \
+	( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_P=$(SYNTH_P) OSD_OUT=$(SYNTH_SPLIT) \
 	   OSD_UNITS="$(SYN_UNITS)" timeout $(SYNTH_TIMEOUT) nice -n 10 \
 	   yosys -q -l $(SYNTH_SPLIT)/yosys.log -c syn/osd_split.tcl > /dev/null 2>&1 ); rc=$$?; \
-	  echo "exit $$rc" > $(SYNTH_SPLIT)/status.txt; \
+	  echo "exit $$rc after $$(( $$(date +%s) - start )) s $(call syn_peak,$(SYNTH_SPLIT)/yosys.log)" \
+	    | tee $(SYNTH_SPLIT)/status.txt; \
 	  [ $$rc -eq 0 ] || { echo "split exit $$rc: $$(tail -1 $(SYNTH_SPLIT)/yosys.log)"; rm -f $@; exit 1; }
 
 # With SYNTH_WRAP=1 each unit is elaborated on its own through its flat-port
@@ -99,7 +104,7 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	  ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) env $$src OSD_TOP=$$top OSD_P=$(SYNTH_P) OSD_OUT=$$out \
 	    OSD_HIER=1 OSD_ABC_FAST=$(SYN_FAST) OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
 	    timeout $(SYNTH_TIMEOUT) nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ); \
-	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s" > $$out/status.txt; \
+	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s $(call syn_peak,$$out/yosys.log)" > $$out/status.txt; \
 	  if [ $$rc -eq 0 ] && $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
 	       nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
 	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
