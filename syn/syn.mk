@@ -17,7 +17,7 @@ SYN_STD     := AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_21
                INVBUF_RVT_SS_nldm_220122
 SYN_SEQ     := SEQ_RVT_SS_nldm_220123
 
-.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr pnr-report syn-libs
+.PHONY: synth synth-p8 syn-units syn-hier syn-module syn-share-check pnr pnr-report syn-libs
 
 # -----------------------------------------------------------------------------
 # Slow-corner libraries, unpacked once
@@ -127,6 +127,23 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
 	@! grep "Creating black box" $(SYNTH_DIR)/sta.log
 	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Shared instance modules
+# -----------------------------------------------------------------------------
+# A module is read with and without instance caching, flattened both times and
+# proved equal, for example osd_freq_nco with its lanes
+# (SYN_SHARE_PARAMS="-G P=8" for a short run). Results go to build/syn/share.
+SYN_SHARE_TOP    ?= osd_freq_nco
+SYN_SHARE_PARAMS ?=
+
+syn-share-check:
+	@out=$(SYN_DIR)/share/$(SYN_SHARE_TOP); mkdir -p $$out; \
+	OSD_FLIST=$(RTL_F) OSD_TOP=$(SYN_SHARE_TOP) OSD_PARAMS="$(SYN_SHARE_PARAMS)" OSD_OUT=$$out \
+	  nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_share_check.tcl > /dev/null 2>&1 \
+	  || { tail -5 $$out/yosys.log; exit 1; }; \
+	grep "osd_share_check:" $$out/yosys.log; grep -E "cells$$" $$out/stat_gold.txt $$out/stat_gate.txt; \
+	grep -E "proven|Equivalence" $$out/status.txt
 
 # -----------------------------------------------------------------------------
 # Layout-size synthesis and per-unit timing
