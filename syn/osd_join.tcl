@@ -10,6 +10,7 @@ set libs    $::env(OSD_LIBS)
 set macros  $::env(OSD_MACRO_LIBS)
 set units   $::env(OSD_UNITS)
 set period  $::env(OSD_PERIOD)
+set dff_lib $::env(OSD_DFF_LIB)
 
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -37,6 +38,8 @@ osd_proc_noprune
 opt -purge osd_top
 techmap osd_top
 opt -fast osd_top
+dfflibmap -liberty $dff_lib {*}$du_args osd_top
+opt osd_top
 abc {*}$lib_args {*}$du_args -D $period osd_top
 setundef -zero osd_top
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L osd_top
