@@ -99,9 +99,9 @@ proc map_module {mod} {
 }
 
 # With OSD_FLATTEN_BELOW set, only the direct submodules of the top keep their
-# own module, and everything under them is flattened into them. This avoids
-# one ABC call per instance of a small module repeated hundreds of times (the
-# carrier frame sync holds 296 lane trees).
+# own module, and everything under them is flattened into them. ABC then sees
+# the nets that cross the lower ports, but a shared lane module is mapped once
+# per copy.
 proc map_hier {top} {
   hierarchy -check -top $top
   if {[info exists ::env(OSD_FLATTEN_BELOW)] && $::env(OSD_FLATTEN_BELOW) ne ""} {
