@@ -60,6 +60,8 @@ endef
 # The glue of osd_top is mapped around the units, and the hierarchical
 # netlist is timed whole when every unit has a netlist. Each run writes
 # status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
+# OpenSTA runs under the same memory cap. It expands every instance of a
+# shared module, and timing the equalizer at P = 64 took over 19 GB.
 SYNTH_P       ?= $(PRODUCT_P)
 SYNTH_UNITS   ?= $(SYN_UNITS)
 SYNTH_MEM_KB  ?= 7000000
@@ -105,8 +107,8 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	    OSD_HIER=1 OSD_ABC_FAST=$(SYN_FAST) OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
 	    timeout $(SYNTH_TIMEOUT) nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ); \
 	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s $(call syn_peak,$$out/yosys.log)" > $$out/status.txt; \
-	  if [ $$rc -eq 0 ] && $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
-	       nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
+	  if [ $$rc -eq 0 ] && ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out \
+	       OSD_NETLIST=$$out/netlist.v nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1 ); then \
 	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
 	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
 	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
@@ -121,9 +123,9 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	@$(SYN_ENV) OSD_OUT=$(SYNTH_DIR) OSD_RTLIL=$(SYNTH_SPLIT)/osd_top.il OSD_UNITS="$(SYN_UNITS)" \
 	  yosys -q -l $(SYNTH_DIR)/join.log -c syn/osd_join.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/join.log; exit 1; }
-	@$(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
+	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
 	  OSD_NETLIST="$(abspath $(SYNTH_DIR)/osd_top.v $(foreach u,$(SYN_UNITS),$(SYNTH_DIR)/$(u)/netlist.v))" \
-	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 ) \
 	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
 	@! grep "Creating black box" $(SYNTH_DIR)/sta.log
 	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
