@@ -97,7 +97,7 @@ $(SYNTH_DIR)/wrap.f: $(RTL_F)
 
 synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	@for u in $(SYNTH_UNITS); do \
-	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v; start=$$(date +%s); \
+	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v $$out/netlist_untimed.v; start=$$(date +%s); \
 	  if [ -n "$(SYNTH_WRAP)" ]; then \
 	    top=osd_pnr_$${u#osd_}; src="OSD_FLIST=$(SYNTH_DIR)/wrap.f OSD_PROC_NOPRUNE=1"; \
 	  else \
@@ -112,6 +112,11 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
 	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
 	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
+	  elif [ $$rc -eq 0 ]; then \
+	    mv $$out/netlist.v $$out/netlist_untimed.v; \
+	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
+	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
+	      "not timed after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/sta.log)"; \
 	  else \
 	    rm -f $$out/netlist.v; \
 	    echo "$$u no result, exit $$rc after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
