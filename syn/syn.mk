@@ -17,7 +17,7 @@ SYN_STD     := AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_21
                INVBUF_RVT_SS_nldm_220122
 SYN_SEQ     := SEQ_RVT_SS_nldm_220123
 
-.PHONY: synth synth-p8 syn-units syn-hier syn-module pnr pnr-report syn-libs
+.PHONY: synth synth-p8 syn-units syn-hier syn-module syn-share-check pnr pnr-report syn-libs
 
 # -----------------------------------------------------------------------------
 # Slow-corner libraries, unpacked once
@@ -60,20 +60,27 @@ endef
 # The glue of osd_top is mapped around the units, and the hierarchical
 # netlist is timed whole when every unit has a netlist. Each run writes
 # status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
+# OpenSTA runs under the same memory cap. It expands every instance of a
+# shared module, and timing the equalizer at P = 64 took over 19 GB.
 SYNTH_P       ?= $(PRODUCT_P)
 SYNTH_UNITS   ?= $(SYN_UNITS)
-SYNTH_MEM_KB  ?= 8000000
+SYNTH_MEM_KB  ?= 7000000
 SYNTH_TIMEOUT ?= 7200
 SYNTH_DIR      = $(SYN_DIR)/top_p$(SYNTH_P)
 SYNTH_SPLIT    = $(SYNTH_DIR)/split
 
+# peak memory from the closing line of a Yosys log
+syn_peak = $$(grep -o '[0-9.]* MB peak' $(1) | tail -1)
+
 $(SYNTH_SPLIT)/osd_top.il:
 	@mkdir -p $(SYNTH_SPLIT)
 	@echo "split osd_top P=$(SYNTH_P)"
-	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_P=$(SYNTH_P) OSD_OUT=$(SYNTH_SPLIT) \
+	@start=$$(date +%s); \
+	( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_P=$(SYNTH_P) OSD_OUT=$(SYNTH_SPLIT) \
 	   OSD_UNITS="$(SYN_UNITS)" timeout $(SYNTH_TIMEOUT) nice -n 10 \
 	   yosys -q -l $(SYNTH_SPLIT)/yosys.log -c syn/osd_split.tcl > /dev/null 2>&1 ); rc=$$?; \
-	  echo "exit $$rc" > $(SYNTH_SPLIT)/status.txt; \
+	  echo "exit $$rc after $$(( $$(date +%s) - start )) s $(call syn_peak,$(SYNTH_SPLIT)/yosys.log)" \
+	    | tee $(SYNTH_SPLIT)/status.txt; \
 	  [ $$rc -eq 0 ] || { echo "split exit $$rc: $$(tail -1 $(SYNTH_SPLIT)/yosys.log)"; rm -f $@; exit 1; }
 
 # With SYNTH_WRAP=1 each unit is elaborated on its own through its flat-port
@@ -90,7 +97,7 @@ $(SYNTH_DIR)/wrap.f: $(RTL_F)
 
 synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	@for u in $(SYNTH_UNITS); do \
-	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v; start=$$(date +%s); \
+	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v $$out/netlist_untimed.v; start=$$(date +%s); \
 	  if [ -n "$(SYNTH_WRAP)" ]; then \
 	    top=osd_pnr_$${u#osd_}; src="OSD_FLIST=$(SYNTH_DIR)/wrap.f OSD_PROC_NOPRUNE=1"; \
 	  else \
@@ -99,12 +106,17 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	  ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) env $$src OSD_TOP=$$top OSD_P=$(SYNTH_P) OSD_OUT=$$out \
 	    OSD_HIER=1 OSD_ABC_FAST=$(SYN_FAST) OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
 	    timeout $(SYNTH_TIMEOUT) nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ); \
-	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s" > $$out/status.txt; \
-	  if [ $$rc -eq 0 ] && $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out OSD_NETLIST=$$out/netlist.v \
-	       nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1; then \
+	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s $(call syn_peak,$$out/yosys.log)" > $$out/status.txt; \
+	  if [ $$rc -eq 0 ] && ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out \
+	       OSD_NETLIST=$$out/netlist.v nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1 ); then \
 	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
 	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
 	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
+	  elif [ $$rc -eq 0 ]; then \
+	    mv $$out/netlist.v $$out/netlist_untimed.v; \
+	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
+	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
+	      "not timed after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/sta.log)"; \
 	  else \
 	    rm -f $$out/netlist.v; \
 	    echo "$$u no result, exit $$rc after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
@@ -116,12 +128,29 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	@$(SYN_ENV) OSD_OUT=$(SYNTH_DIR) OSD_RTLIL=$(SYNTH_SPLIT)/osd_top.il OSD_UNITS="$(SYN_UNITS)" \
 	  yosys -q -l $(SYNTH_DIR)/join.log -c syn/osd_join.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/join.log; exit 1; }
-	@$(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
+	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
 	  OSD_NETLIST="$(abspath $(SYNTH_DIR)/osd_top.v $(foreach u,$(SYN_UNITS),$(SYNTH_DIR)/$(u)/netlist.v))" \
-	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 ) \
 	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
 	@! grep "Creating black box" $(SYNTH_DIR)/sta.log
 	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Shared instance modules
+# -----------------------------------------------------------------------------
+# A module is read with and without instance caching, flattened both times and
+# proved equal, for example osd_freq_nco with its lanes
+# (SYN_SHARE_PARAMS="-G P=8" for a short run). Results go to build/syn/share.
+SYN_SHARE_TOP    ?= osd_freq_nco
+SYN_SHARE_PARAMS ?=
+
+syn-share-check:
+	@out=$(SYN_DIR)/share/$(SYN_SHARE_TOP); mkdir -p $$out; \
+	OSD_FLIST=$(RTL_F) OSD_TOP=$(SYN_SHARE_TOP) OSD_PARAMS="$(SYN_SHARE_PARAMS)" OSD_OUT=$$out \
+	  nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_share_check.tcl > /dev/null 2>&1 \
+	  || { tail -5 $$out/yosys.log; exit 1; }; \
+	grep "osd_share_check:" $$out/yosys.log; grep -E "cells$$" $$out/stat_gold.txt $$out/stat_gate.txt; \
+	grep -E "proven|Equivalence" $$out/status.txt
 
 # -----------------------------------------------------------------------------
 # Layout-size synthesis and per-unit timing
