@@ -213,7 +213,7 @@ model figures are those of this tree's model.
 | Mutants | every mutant killed | 38 of 48 rows killed (M39 and M41 left the table with the lane loops of the blind phase search); M01, M45, M47 and M51 now killed (`det_place`, `make test-unit-tap-seed`, `make test-unit-tap-half-p8`); M53 survives and is listed; M14, M23, M24, M25, M27, M36 and M40 proved equivalent at P = 8 (M24, M36 and M40 again on their new lines), M36 and M40 also at P = 64 before the lane module, M38 by a cut proof (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` (`.ci/run` of this tree) |
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.9% (6,814 of 7,182) and branches 97.1% (1,441 of 1,484) of `rtl/` at P = 8, after 154 line and 86 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of this tree) | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
-| Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the unit-by-unit flow's elaboration of `osd_top` needs 8 GB or more (0.65, 1.28 and 3.20 GB at P = 8, 16 and 32) and stopped with a segmentation fault at 8.37 GB under a 9 GB cap, and every Yosys run on the shared host is capped at 8 GB; per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 78,229 cells, 122,093 um2 with 322 RAM macros, setup -6,456 ps on unbuffered nets driving the 160 delay-line macro enables (not an RTL path figure), hold +38 ps; demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth SYNTH_WRAP=1` |
+| Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the split of `osd_top` with shared instance modules takes 1.47 GB at P = 64 (it crashed above 8.37 GB before); from it the regfile gave 30,612 cells and +680 ps, the monitor 89,166 cells and -18 ps, the sequencer (before its macro-control change) -7,707 ps, the equalizer (9.6 million cells) and frequency estimator (8.1 million) were mapped but OpenSTA ran out of memory, the Stokes estimator stopped in Yosys under the 7 GB cap, and four units were not run (`make synth SYNTH_UNITS=...`, `syn/README.rst` 6.6); per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 83,113 cells, 122,816 um2 with 322 RAM macros, setup +250 ps flattened below the unit and -189 ps mapped module by module (an input path through the detector), hold +38 ps, after the delay-line and snapshot macro controls were registered per group (-7,673 ps before, unbuffered nets to the macro enables); demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth SYNTH_WRAP=1` |
 | Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; the sequencer's first run (commit ac814e7) placed 58,099 instances at 40% utilization (+90 ps setup, -11 ps hold with ideal clocks) and stopped in the clock tree step, where 7,581 endpoints failed hold by up to 447 ps at the fast corner, every worst one a write-data pin of a delay-line macro driven straight from a delay-line register, and the hold repair reached the flow's buffer limit after 11,848 buffers with -386 ps left; demapper and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile`, `make pnr PNR_UNITS=osd_burst_seq` |
 | Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait); no top-level netlist: P = 8 is the smallest build of `osd_top`, about 6.84 million cells, which Icarus would need about 54 GB to compile and about 15 s per cycle to run (scaled from the register file netlist, `syn/README.rst` section 7.1) | `make netlist-test` |
 
@@ -316,11 +316,19 @@ found by a probe or by reasoning, with its reason.
   bit-exact with the model. Its synthesis after the change was not run to
   the end, and by a per-multiplier estimate most of the unit's cells are the
   512 lag-product multipliers, so the saving is likely well under 10%.
-- Lane modules (`osd_mimo_lane`, `osd_freq_lane`, `osd_freq_nco_lane`,
-  `osd_car_bps_lane`) are placed per lane, but the slang front end makes
-  every instance its own module, so the synthesis flow still maps each
-  instance on its own (about 110 s per lag lane of the frequency estimator
-  at P = 8). The other units have no lane modules.
+- Every unit with per-lane work now places lane modules: the equalizer,
+  the frequency estimator, the carrier (blind phase search, frame sync,
+  Viterbi-Viterbi, derotation, error path, quadrant and noise blocks), the
+  timing unit (interpolator, Gardner detector, clock-line products), the
+  Stokes estimator, the front end (DC, skew, IQ, sub-block power), the
+  demapper and the tap gradient. Each move was checked bit-exact against
+  the default list at P = 8 (seed 1). The synthesis flow now reads with
+  slang's instance caching, so a lane module is mapped once
+  (`make syn-share-check` proves a shared module equal to one read per
+  instance). The gradient lane (97,730 cells at P = 8) is large for a lane
+  module and was not narrowed. No unit's `make syn-hier` figure was taken
+  after its lane modules, because the synthesis lock of the shared host was
+  busy.
 - The seed and the clock phase can be centred on the ONU context's stored
   offset (design-review DR-17, `offset_seed_enable`, clear at reset, and
   DISP_CFG). At half a symbol of DGD with an even split the model gives
@@ -382,11 +390,22 @@ found by a probe or by reasoning, with its reason.
   script, whose error on the sequencer was over 300 ps. Their slacks are
   estimates. osd_stokes was timed on an earlier tree, and no layout was
   routed.
-- `make synth` at P = 64 does not finish: the elaboration of `osd_top`
-  needs 8 GB or more, the cap of every Yosys run on the shared host, so no
-  unit is cut out and the whole design is not timed. The register file,
-  the monitor and the sequencer have P = 64 results through their wrappers
-  (see the results table), and the seven large units have no wrapper.
+- `make synth` at P = 64 is not complete. The split of `osd_top` now takes
+  74 s and 1.47 GB with shared instance modules (it crashed above 8.37 GB
+  before), and the register file, monitor and sequencer were mapped and
+  timed from it; the equalizer (9.6 million cells) and the frequency
+  estimator (8.1 million) were mapped but not timed, because OpenSTA needs
+  about 2 KB per cell and ran out of memory; the Stokes estimator stopped
+  in Yosys under the 7 GB cap, the front end was cut off by the lock's time
+  limit, and the timing unit, tap update, carrier and demapper were not
+  run. The whole hierarchical netlist cannot be timed in one OpenSTA
+  process on this host. The sequencer meets timing through its wrapper
+  after its delay-line and snapshot macro controls were registered per
+  group (+250 ps flattened below the unit), but fails by 189 ps mapped
+  module by module on an input path through the detector into the context
+  entries, and the monitor reads -18 ps from the split against +138 ps
+  through its wrapper on the DGD CORDIC path (`syn/README.rst` sections 6.4
+  and 6.6).
 - No unit has been signed off after layout, after two attempts on the
   register file (the first stopped by hand in detailed routing on a loaded
   host, the second out of memory at the start of the detailed router's
