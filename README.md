@@ -112,7 +112,8 @@ coverage is given in the following table.
 | `.ci/run` of commit 7e8419a (coverage, formal placeholder) from a clean clone with an empty HOME, `nice`, shared host at a load of 27 to 49 | not finished within this measurement: started 07:57 UTC, still in the P = 64 build and the mutant stage (5 of 40 rows done) after 5,400 s. The instrumented P = 8 build ended at 5,023 s and the coverage report at 5,376 s (lines 93.8%, branches 96.1% with the exclusions of that commit, 78 checks passed and 12 KNOWN); the plain P = 8 build ended at 4,319 s and elab at 4,546 s. Lint, the unit tests at both sizes and the P = 8 list passed with their known failures, and `formal` failed as a placeholder. On this load the run misses the 30-minute aim and may pass the 120-minute limit |
 | `.ci/run` of commit 0379bb4 (lint, test, elab, coverage, formal, mutants) from a clean clone with an empty HOME, host otherwise idle | 1,612 s (26.9 min) wall time; every stage passed with its listed known failures except the mutant stage, where M01 survived unlisted (34 of 35 rows of the stage as expected, 38 KNOWN lines in all); M01 was listed afterwards, and M37's test was changed to the tap-update unit testbench, which kills it (run alone, 201 s); the tree with those two changes was not run through `.ci/run` again |
 | `.ci/run` of commit fa92f67 from a clean clone with an empty HOME, host otherwise idle | 1,495 s (24.9 min), make exit status 0; 17,434 checks passed, 22 failed, all 22 among the 38 KNOWN lines; M37 killed by the tap-update unit testbench, M01 reported KNOWN |
-| `.ci/run` of commit 75f8fd0 (this tree but for README lines) from a clean clone with an empty HOME, shared host with one other build at its start | 1,762 s (29.4 min), make exit status 0; 17,419 checks passed and 14 failed, all 14 among the known lines; both default lists 59 of 63; coverage 94.9% of lines and 97.1% of branches; six formal proofs passed; 38 of 48 mutant rows killed, the other 10 proved, waived or listed (M53) |
+| `.ci/run` of commit 75f8fd0 (an earlier tree) from a clean clone with an empty HOME, shared host with one other build at its start | 1,762 s (29.4 min), make exit status 0; 17,419 checks passed and 14 failed, all 14 among the known lines; both default lists 59 of 63; coverage 94.9% of lines and 97.1% of branches; six formal proofs passed; 38 of 48 mutant rows killed, the other 10 proved, waived or listed (M53) |
+| `.ci/run` of commit fe2386b (this tree but for README and notes lines) from a clean clone with an empty HOME, host otherwise idle | 2,045 s (34.1 min), make exit status 0; 17,445 checks passed and 14 failed, all 14 among the known lines; both default lists 61 of 65; coverage 94.8% of lines and 97.2% of branches; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved in the stage, none waived or listed. The run is over the 30-minute aim by 4 minutes, from the two new default-list tests, the two new unit testbenches and the three rows added back |
 
 ## Features
 
@@ -209,9 +210,9 @@ model figures are those of this tree's model.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 59 of 63 at P = 8 and 59 of 63 at P = 64 (seed 1, `.ci/run` of this tree): `monitor_short` fails on the SNR and EVM bounds and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed; `half_reseed`, `pmd_solver`, `pmd_weak`, `pmd_reset_early` and the new `offset_seed` pass at both sizes | `make test` |
-| Mutants | every mutant killed | 38 of 48 rows killed (M39 and M41 left the table with the lane loops of the blind phase search); M01, M45, M47 and M51 now killed (`det_place`, `make test-unit-tap-seed`, `make test-unit-tap-half-p8`); M53 survives and is listed; M14, M23, M24, M25, M27, M36 and M40 proved equivalent at P = 8 (M24, M36 and M40 again on their new lines), M36 and M40 also at P = 64 before the lane module, M38 by a cut proof (`make mutant-proofs`); M04 and M18 waived with reasons | `make mutants` (`.ci/run` of this tree) |
-| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.9% (6,814 of 7,182) and branches 97.1% (1,441 of 1,484) of `rtl/` at P = 8, after 154 line and 86 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of this tree) | `make coverage` |
+| Default top-level list | every test passes | 61 of 65 at P = 8 and 61 of 65 at P = 64 (seed 1, `.ci/run` of commit fe2386b): `monitor_short` fails on the SNR and EVM bounds (and at P = 8 one burst on its frequency) and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed; `det_place` and `pmd_estimate` joined the list and pass at both sizes | `make test` |
+| Mutants | every mutant killed | 50 rows: 43 killed and 7 proved equivalent in the stage (M14, M18, M23, M27, M36 and M40 at P = 8 and 64, M18 and M38 at P = 8), none waived or listed; M04 killed only through the monitor unit testbench's check of the internal quotient, M53 by the re-seed unit testbench, M24 by `smoke` although its proof ends equivalent; M19, M20 and M33 back as M55 to M57 (killed); M25, M39, M41 and M43 have no row, because slang rejects their faults at every supported P | `make mutants` (`.ci/run` of commit fe2386b) |
+| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.8% (6,712 of 7,079) and branches 97.2% (1,441 of 1,483) of `rtl/` at P = 8, after 151 line and 77 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of commit fe2386b); the monitor and re-seed unit testbenches are not in the coverage build | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the split of `osd_top` with shared instance modules takes 1.47 GB at P = 64 (it crashed above 8.37 GB before); from it the regfile gave 30,612 cells and +680 ps, the monitor 89,166 cells and -18 ps, the sequencer (before its macro-control change) -7,707 ps, the equalizer (9.6 million cells) and frequency estimator (8.1 million) were mapped but OpenSTA ran out of memory, the Stokes estimator stopped in Yosys under the 7 GB cap, and four units were not run (`make synth SYNTH_UNITS=...`, `syn/README.rst` 6.6); per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 83,113 cells, 122,816 um2 with 322 RAM macros, setup +250 ps flattened below the unit and -189 ps mapped module by module (an input path through the detector), hold +38 ps, after the delay-line and snapshot macro controls were registered per group (-7,673 ps before, unbuffered nets to the macro enables); demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth`, `make synth SYNTH_WRAP=1` |
 | Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; the sequencer's first run (commit ac814e7) placed 58,099 instances at 40% utilization (+90 ps setup, -11 ps hold with ideal clocks) and stopped in the clock tree step, where 7,581 endpoints failed hold by up to 447 ps at the fast corner, every worst one a write-data pin of a delay-line macro driven straight from a delay-line register, and the hold repair reached the flow's buffer limit after 11,848 buffers with -386 ps left; demapper and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile`, `make pnr PNR_UNITS=osd_burst_seq` |
