@@ -113,7 +113,7 @@ coverage is given in the following table.
 | `.ci/run` of commit 0379bb4 (lint, test, elab, coverage, formal, mutants) from a clean clone with an empty HOME, host otherwise idle | 1,612 s (26.9 min) wall time; every stage passed with its listed known failures except the mutant stage, where M01 survived unlisted (34 of 35 rows of the stage as expected, 38 KNOWN lines in all); M01 was listed afterwards, and M37's test was changed to the tap-update unit testbench, which kills it (run alone, 201 s); the tree with those two changes was not run through `.ci/run` again |
 | `.ci/run` of commit fa92f67 from a clean clone with an empty HOME, host otherwise idle | 1,495 s (24.9 min), make exit status 0; 17,434 checks passed, 22 failed, all 22 among the 38 KNOWN lines; M37 killed by the tap-update unit testbench, M01 reported KNOWN |
 | `.ci/run` of commit 75f8fd0 (an earlier tree) from a clean clone with an empty HOME, shared host with one other build at its start | 1,762 s (29.4 min), make exit status 0; 17,419 checks passed and 14 failed, all 14 among the known lines; both default lists 59 of 63; coverage 94.9% of lines and 97.1% of branches; six formal proofs passed; 38 of 48 mutant rows killed, the other 10 proved, waived or listed (M53) |
-| `.ci/run` of commit fe2386b (this tree but for README and notes lines) from a clean clone with an empty HOME, host otherwise idle | 2,045 s (34.1 min), make exit status 0; 17,445 checks passed and 14 failed, all 14 among the known lines; both default lists 61 of 65; coverage 94.8% of lines and 97.2% of branches; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved in the stage, none waived or listed. The run is over the 30-minute aim by 4 minutes, from the two new default-list tests, the two new unit testbenches and the three rows added back |
+| `.ci/run` of commit fe2386b (this tree but for README and notes lines) from a clean clone with an empty HOME, host otherwise idle | 2,045 s (34.1 min), make exit status 0; 17,445 checks passed and 14 failed, all 14 among the known lines; both default lists 61 of 65; coverage 94.8% of lines and 97.2% of branches; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved in the stage, none waived or listed. The run is 4 minutes over the 30-minute aim, and the stages were not timed apart |
 
 ## Features
 
