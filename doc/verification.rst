@@ -2005,10 +2005,12 @@ and not the window.
 ==========
 
 The mutant table, its runner and its proofs are described in
-``dv/mutants/README.rst``. The rows that survived on this tree without a
-proof or a waiver now have catching tests, as listed in the following
-table. Each row was run alone by ``scripts/osd_mutants.py run --ids`` at
-P = 8 and seed 1 on the shared host.
+``dv/mutants/README.rst``. The CI stage runs every row and the proofs of
+the surviving rows, and in the ``.ci/run`` of commit fe2386b its 50 rows
+ended with 43 killed and 7 proved, none waived or listed. The rows of the
+following table survived an earlier tree without a proof or a waiver and
+now have catching tests. Each was run alone by ``scripts/osd_mutants.py run
+--ids`` at P = 8 and seed 1 on the shared host.
 
 .. list-table::
    :header-rows: 1
@@ -2039,10 +2041,24 @@ P = 8 and seed 1 on the shared host.
      - ``test-unit-tap-seed``
      - killed
      - 10 s
+   * - M53
+     - the record of the seed's path offsets at the first health check of
+       a handover epoch is never made
+     - ``test-unit-tap-reseed-p8``
+     - killed, 4 of 4 bursts
+     - 120 s
+   * - M04
+     - the EVM divider's range check lets sums just above n x 2^18 through
+       the division
+     - ``test-unit-monitor-p8``
+     - killed by the check of the quotient q
+     - 19 s
 
 M45 changes the seed buffers only after ``ready``, where the tap update no
 longer reads a re-seed buffer, and M47 only where the handover comes later
 than the sequencer gives it. Both are killed at the ports of their own
-module, and ``dv/mutants/README.rst`` gives the reasons. The waivers stay with M04 and
-M18, so no survivor is left without a catching test, a proof or a waiver.
-The whole stage was not run on this tree.
+module, and ``dv/mutants/README.rst`` gives the reasons. M53 acts only on a
+centred re-seed that finds a stored healthy response but no kept tap set,
+which no top-level test reaches. M04 cannot be seen at the monitor's ports
+for any legal burst, so its bench reads the quotient that the monitor's EVM
+section defines. M18, waived before, is proved by a state cut.

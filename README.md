@@ -211,7 +211,7 @@ model figures are those of this tree's model.
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
 | Default top-level list | every test passes | 61 of 65 at P = 8 and 61 of 65 at P = 64 (seed 1, `.ci/run` of commit fe2386b): `monitor_short` fails on the SNR and EVM bounds (and at P = 8 one burst on its frequency) and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed; `det_place` and `pmd_estimate` joined the list and pass at both sizes | `make test` |
-| Mutants | every mutant killed | 50 rows: 43 killed and 7 proved equivalent in the stage (M14, M18, M23, M27, M36 and M40 at P = 8 and 64, M18 and M38 at P = 8), none waived or listed; M04 killed only through the monitor unit testbench's check of the internal quotient, M53 by the re-seed unit testbench, M24 by `smoke` although its proof ends equivalent; M19, M20 and M33 back as M55 to M57 (killed); M25, M39, M41 and M43 have no row, because slang rejects their faults at every supported P | `make mutants` (`.ci/run` of commit fe2386b) |
+| Mutants | every mutant killed | 50 rows: 43 killed and 7 proved equivalent in the stage (M14, M23, M27, M36 and M40 at P = 8 and 64, M18 and M38 at P = 8), none waived or listed; M04 killed only through the monitor unit testbench's check of the internal quotient, M53 by the re-seed unit testbench, M24 by `smoke` although its proof ends equivalent; M19, M20 and M33 back as M55 to M57 (killed); M25, M39, M41 and M43 have no row, because slang rejects their faults at every supported P | `make mutants` (`.ci/run` of commit fe2386b) |
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 94.8% (6,712 of 7,079) and branches 97.2% (1,441 of 1,483) of `rtl/` at P = 8, after 151 line and 77 branch exclusions with their reasons; 82 of 88 cover points hit, the 6 others listed as known (`.ci/run` of commit fe2386b); the monitor and re-seed unit testbenches are not in the coverage build | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the split of `osd_top` with shared instance modules takes 1.47 GB at P = 64 (it crashed above 8.37 GB before); from it the regfile gave 30,612 cells and +680 ps, the monitor 89,166 cells and -18 ps, the sequencer (before its macro-control change) -7,707 ps, the equalizer (9.6 million cells) and frequency estimator (8.1 million) were mapped but OpenSTA ran out of memory, the Stokes estimator stopped in Yosys under the 7 GB cap, and four units were not run (`make synth SYNTH_UNITS=...`, `syn/README.rst` 6.6); per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 83,113 cells, 122,816 um2 with 322 RAM macros, setup +250 ps flattened below the unit and -189 ps mapped module by module (an input path through the detector), hold +38 ps, after the delay-line and snapshot macro controls were registered per group (-7,673 ps before, unbuffered nets to the macro enables); demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth`, `make synth SYNTH_WRAP=1` |
