@@ -266,7 +266,16 @@ found by a probe or by reasoning, with its reason.
   Because of it `qam_clean`, `qam_mixed` and `qam_same_onu` fail on the
   SNR bound only (design-review R-15), and `monitor_short` fails on the SNR
   and EVM bounds at both sizes (17 of 20 bursts within every bound, 19
-  required). `make test-monitor` was not rerun on this tree.
+  required). The lower bound of the interface specification (9.4) is an
+  ideal-channel allowance: in the channel of `monitor_short` only 83% of
+  the model receiver's bursts lie within it (3,120 model bursts, tuning seed
+  141), which predicts the 17 of 20 seen. A bound that adds the receiver
+  floor was derived from the model but not adopted. At P = 8 one burst of
+  the test (7.4 dB, DGD 0.497 symbol) also misses both frequency estimates
+  by 0.052 turn per symbol, which was not investigated. `make test-monitor`
+  was not rerun on this tree.
+- `.ci/run` takes 34.1 min on this tree (commit fe2386b), above the
+  half-hour aim.
 - Clipped bursts. Above the usable input range (+16 to +20 dB) the burst
   gain is measured on the clipped samples, as the front-end section states,
   so it is 1.4 to 4.1 dB above the gain of the unclipped signal. Clipping
