@@ -161,6 +161,10 @@ The ONU transmit clocks are locked to the OLT clock, as in every PON, so the
 symbol rate of a burst equals P symbols per cycle and only its phase is
 unknown.
 
+The carrier offset of a burst must lie within +/-0.078 turn per symbol
+(+/-2 GHz at P = 64). Beyond it the outcome is undefined, and a burst can be
+reported OK and LOCKED with wrong data.
+
 5. Burst format
 ===============
 
@@ -315,7 +319,8 @@ The detector compares the power of each 8-symbol sub-block with
 ``DET_ON``. A start is placed at the first of ``det_count`` consecutive
 sub-blocks above ``DET_ON`` while no burst is active. At the acquisition
 conditions of section 12 the placed start is within 16 symbols of the true
-first preamble symbol.
+first preamble symbol. A write to DET_ON, DET_OFF or DET_CFG acts from the
+next cycle, also on a burst that is held or waiting for its loss.
 
 7.2 Matching
 ------------
@@ -817,8 +822,8 @@ and PDL.
 Registers are 32 bits wide at word-aligned byte addresses. Writes honour
 ``pstrb``. Register accesses complete without wait states, except CAP_DATA
 reads (10.5), and ONU context accesses insert wait states until the table is
-reached. An access to an address outside the map completes with ``pslverr``
-high, a read returning zero and a write changing nothing. Read-only registers
+reached. An address that is not word-aligned is outside the map. An access
+to an address outside the map completes with ``pslverr`` high, a read returning zero and a write changing nothing. Read-only registers
 ignore writes without an error.
 
 10.2 Map
@@ -828,6 +833,8 @@ The register map is given in the following table. Reset values are in
 hexadecimal. The reset value of STK_CFG depends on the build, because the
 Stokes window holds 30 P vectors and the smaller window of the layout build
 needs its own confidence limits. Builds with P below 64 take the P = 8 value.
+Bits outside the listed fields are reserved. Software writes them as zero,
+and their read value is undefined.
 
 .. list-table::
    :header-rows: 1
@@ -854,7 +861,10 @@ needs its own confidence limits. Builds with P below 64 take the P = 8 value.
      - STATUS
      - RO
      - 0
-     - 4:0 grant_level, 9:8 ctx_busy, 10 burst_live, 20:16 report_level
+     - 4:0 grant_level (valid grants queued), 9:8 ctx_busy (acquisition
+       contexts in use, one bit each), 10 burst_live (a received burst on
+       the live bus), 20:16 report_level (report slots reserved and not yet
+       freed)
    * - 0x00C
      - FE_CFG
      - RW
@@ -1249,7 +1259,7 @@ capture that filled it, no word written before the reset is ever returned.
 The table holds 256 entries of gain, clock phase, frequency and a valid bit.
 It is read when a grant becomes the head grant (arming), written when a
 received burst that ended in decision-directed lock leaves the monitor
-(write-back, all fields, valid set), and read or written from APB. A burst
+(write-back of the report's gain, clk_phase and freq, valid set), and read or written from APB. A burst
 that did not lock leaves its entry unchanged, so one failed burst cannot
 spoil the next burst of the same ONU. An entry that was not written since reset reads
 as zero.
@@ -1276,8 +1286,8 @@ that was consumed is left alone, so each use takes either the value the
 burst was armed with or a newer one, never a mix within one field.
 
 The gain, clock phase and frequency of the context are used as follows. The
-gain replaces the measured gain when the burst is truncated before its gain
-window ends. The clock phase replaces the measured one when the clock line is
+gain replaces the measured gain when the burst's loss is placed in a cycle up
+to t0 + 5, before its gain window (live cycles t0 + 2 to t0 + 5) ends. The clock phase replaces the measured one when the clock line is
 weak and the entry is valid, and the report then has CLK_FALLBACK set. When
 the line is weak and the entry is not valid (for example on the first burst
 of an ONU after reset), the measured phase is kept and CLK_FALLBACK stays
@@ -1338,7 +1348,13 @@ figures measured and the test that measured each.
        32-cycle guards
      - at least 99% of bursts in decision-directed lock with no cycle slip
    * - Penalty
-     - DP-QPSK, 500 kHz combined linewidth
+     - DP-QPSK, 500 kHz combined linewidth. Measured at the nominal input
+       level (16 LSB rms per lane) over an ADC floor of 1 LSB rms per lane,
+       uniform random polarization, offsets uniform within +/-2 GHz, DGD
+       uniform in 0 to 0.25 symbol, 340 ps/nm of dispersion with PRECOMP
+       and ``gd_coef`` programmed for it, no PDL, CTRL at its reset value
+       (``offset_seed_enable`` clear), 128-cycle bursts of one ONU and
+       32-cycle guards
      - pre-FEC BER 1e-3 within 0.6 dB of theory
    * - Tracking
      - 1 Mrad/s polarization rotation, 1 dB above the acquisition point

@@ -119,8 +119,8 @@ coverage is given in the following table.
 
 - Four 8-bit ADC lanes of 2P samples per cycle, per-lane DC removal, per-lane
   fractional deskew, Gram-Schmidt IQ orthogonalization, sub-block power for
-  burst detection, and a burst gain measured over 256 symbols and applied at
-  the delay-line output.
+  burst detection, and a burst gain measured over 4 cycles (256 symbols at
+  P = 64) and applied at the delay-line output.
 - Grant queue of 16 with grant validation, report-slot credits, matching in
   symbol time with 16 symbols of tolerance, early, missed, truncated,
   collision and invalid outcomes, a power step anywhere in a burst reported
@@ -202,8 +202,8 @@ model figures are those of this tree's model.
 | Acquisition, DP-QPSK, model | at least 99% of 20,000 bursts at 7 dB | met: 99.27% (19,853 of 20,000); 97.35% in the worst DGD decile; 93.6% of 1,000 bursts at half-symbol DGD with an even split (`make model-dgd`, seed 2), where the normal of the Stokes fit loses 60 | `make model-stats` |
 | Acquisition, DP-16QAM, RTL | at least 99% of 500 bursts at 14 dB | met: 99.8% (499 of 500) without a slip; the model predicts 500 and agrees on 499; frequency error 1.6 MHz rms, gain error 0.06 dB rms | `make test-acq16`, seed 1, ec3c735 |
 | Acquisition, DP-16QAM, model | at least 99% of 20,000 bursts at 14 dB | met: 99.96% (19,992 of 20,000); 99.90% in the worst DGD decile | `make model-stats16` |
-| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | met: 0.576 dB (theory 9.80 dB); BER 4.4e-3, 1.6e-3, 4.4e-4 and 1.1e-4 at 9 to 12 dB; the model gives 0.51 dB (`make model-penalty`) | `make test-penalty`, seed 1, ec3c735 |
-| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | 1.77 dB (theory 16.54 dB), BER 6.1e-3 at 16 dB to 2.2e-4 at 20 dB; the model gives 1.74 dB at the same conditions (`make model-penalty16`) | `make test-penalty16`, seed 1, ec3c735 |
+| Penalty, DP-QPSK | within 0.6 dB of theory at BER 1e-3 | at the measurement conditions of the interface specification (section 12, Penalty row: nominal level over a 1 LSB floor, random polarization, +/-2 GHz, 500 kHz, DGD up to 0.25 symbol, 340 ps/nm with PRECOMP, no PDL, 128-cycle bursts of one ONU with 32-cycle guards), eight bursts per point; met: 0.576 dB (theory 9.80 dB); BER 4.4e-3, 1.6e-3, 4.4e-4 and 1.1e-4 at 9 to 12 dB; the model gives 0.51 dB (`make model-penalty`) | `make test-penalty`, seed 1, ec3c735 |
+| Penalty, DP-16QAM | within 1.0 dB of theory at BER 1e-3 | at the same conditions with DP-16QAM bursts, eight bursts per point; 1.77 dB (theory 16.54 dB), BER 6.1e-3 at 16 dB to 2.2e-4 at 20 dB; the model gives 1.74 dB at the same conditions (`make model-penalty16`) | `make test-penalty16`, seed 1, ec3c735 |
 | Tracking, DP-QPSK, 1 Mrad/s | no loss of lock at 8 dB | met: 50 of 50 bursts of 4,095 cycles held lock with no slip run, BER 7.8e-3 to 1.0e-2 (8.7e-3 over all bursts) | `make test-tracking`, seed 1, ec3c735 |
 | Tracking, DP-16QAM, 1 Mrad/s | no loss of lock at 15 dB | 45 of 50 bursts held lock; three lost it at DGD 0.39 to 0.49 symbol with 54 to 68 reported slips, as the model receiver does, and two (DGD 0.45 and 0.49) had a slip run without a reported slip where the model receiver holds | `make test-tracking16`, seed 1, ec3c735 |
 | Long bursts at 3 dB PDL | none of its own, each burst held to its end | 10 bursts of 4,095 cycles per test: DP-QPSK held 9 of 10 at 8 dB (`pdl_long`), 9 of 10 under rotation (`pdl_long_rot`), 10 of 10 at 20 dB (`pdl_long_high`) and 10 of 10 with `dd_enable` low (`pdl_long_cma`); DP-16QAM held 8 of 10 at 15 dB (`pdl_long16`), 6 of 10 under rotation (`pdl_long16_rot`), 7 of 10 with `dd_enable` low (`pdl_long16_cma`) and 9 of 10 at 22 dB under rotation (`pdl_long16_high_rot`); the model receiver loses every lost burst except that of `pdl_long_rot` | `make test-pdl-long`, seed 1, ec3c735 |
@@ -270,7 +270,18 @@ found by a probe or by reasoning, with its reason.
   ideal-channel allowance: in the channel of `monitor_short` only 83% of
   the model receiver's bursts lie within it (3,120 model bursts, tuning seed
   141), which predicts the 17 of 20 seen. A bound that adds the receiver
-  floor was derived from the model but not adopted. At P = 8 one burst of
+  floor was derived from the model but not adopted. At the DP-QPSK
+  acquisition point the reported SNR and EVM exceed the upper bound
+  instead. In 20 bursts at Es/N0 7 dB at P = 64 the reported SNR was 6.9 to
+  7.9 dB, with 10 bursts above the 7.5 dB bound on the SNR and 12 on the
+  EVM (`make tb-p64`, then `build/tb_p64/Vosd_tb_top +test=acquisition
+  +bursts=20 +seed=7`, seed 7 chosen for this probe). The preamble CMA sets
+  the output power of signal and noise together to that of the
+  constellation, so the gain of the signal stays below one, and the EVM
+  against fixed decision levels reads about 10 log10(1 + SNR) rather than
+  the SNR. This follows from the CMA's fixed point and the figures of the
+  probe; the equalizer's output gain itself was not measured. The running
+  values were not read in that probe. At P = 8 one burst of
   the test (7.4 dB, DGD 0.497 symbol) also misses both frequency estimates
   by 0.052 turn per symbol, which was not investigated. `make test-monitor`
   was not rerun on this tree.
