@@ -155,8 +155,15 @@ The live bus is stored in four ``osd_ram_1p`` banks (XI, XQ, YI, YQ) of 80
 words of ``4 P FE_W`` bits and a two-bit bank of valid flags. Even cycles are
 held in a register and written together with the following odd cycle. The
 oldest pair is read on even cycles, so no macro sees a read and a write in
-the same cycle. Reads begin once 79 pairs have been written after reset, and
-the bus is not valid before that.
+the same cycle. The read data is taken in the following odd cycle only,
+because a macro can change it on the write of that cycle. The even half goes
+to the output register, and the odd half to the register that held the even
+cycle for the write, which passes it to the output register in the next even
+cycle. The delayed bus therefore carries every live cycle 160 cycles later.
+The assertions ``a_data_read_fresh`` and ``a_valid_read_fresh`` check that
+every macro whose read data is taken was read in the cycle before. Reads
+begin once 79 pairs have been written after reset, and the bus is not valid
+before that.
 
 The sideband is prepared one cycle ahead from the head of the event queue. A
 window starts when the live cycle leaving the delay line reaches window cycle

@@ -88,14 +88,19 @@ module osd_burst_seq_delay
   // Even cycles are held one cycle and written with the odd cycle after them
   // as one double word. Reads use the even cycles, so a macro never sees a
   // read and a write in one cycle.
+  //
+  // Read data is valid only in the cycle after its read, because a macro
+  // may change it on the write that follows. The odd half of the word read
+  // is therefore taken into the register that held the even cycle for that
+  // write, and leaves from there in the next even cycle.
   logic                          odd;
   logic [ADDR_W-1:0]             wr_addr;
   logic [ADDR_W-1:0]             rd_addr;
   logic [ADDR_W-1:0]             filled;
   logic                          primed;
   logic [NFIELD-1:0][HALF_W-1:0] live_word;
-  logic [NFIELD-1:0][HALF_W-1:0] even_word;
-  logic                          even_valid;
+  logic [NFIELD-1:0][HALF_W-1:0] held_word;
+  logic                          held_valid;
   logic [NFIELD-1:0][HALF_W-1:0] out_word;
   logic [       1:0]             rd_valid_pair;
   logic                          rdata_ok;
@@ -109,13 +114,6 @@ module osd_burst_seq_delay
 
   // the word read is the oldest pair, written DEPTH - 1 pairs ago
   assign ram_read_written = primed;
-
-  always_ff @(posedge clk) begin
-    if (!odd) begin
-      even_word  <= live_word;
-      even_valid <= live_valid;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Port controls of the next cycle
@@ -165,7 +163,7 @@ module osd_burst_seq_delay
     logic [WORD_W-1:0] wdata;
     logic [WORD_W-1:0] rdata;
 
-    assign wdata = {live_word[f], even_word[f]};
+    assign wdata = {live_word[f], held_word[f]};
 
     for (genvar g = 0; g < NGROUP; g++) begin : g_group
       localparam int LSB = g * GROUP_W;
@@ -192,10 +190,14 @@ module osd_burst_seq_delay
     end
 
     always_ff @(posedge clk) begin
+      held_word[f] <= odd ? rdata[2*HALF_W-1:HALF_W] : live_word[f];
+    end
+
+    always_ff @(posedge clk) begin
       if (snap_valid) begin
         out_word[f] <= snap_word[f];
       end else begin
-        out_word[f] <= odd ? rdata[HALF_W-1:0] : rdata[2*HALF_W-1:HALF_W];
+        out_word[f] <= odd ? rdata[HALF_W-1:0] : held_word[f];
       end
     end
   end
@@ -227,7 +229,7 @@ module osd_burst_seq_delay
         .en   (valid_en[v] && !rst),
         .we   (valid_we[v]),
         .addr (valid_addr[v]),
-        .wdata({live_valid, even_valid}),
+        .wdata({live_valid, held_valid}),
         .rdata(valid_rdata[v])
     );
   end
@@ -241,6 +243,10 @@ module osd_burst_seq_delay
   assign rd_valid_pair = valid_rdata[valid_read_sel];
 
   always_ff @(posedge clk) begin
+    held_valid <= odd ? rd_valid_pair[1] : live_valid;
+  end
+
+  always_ff @(posedge clk) begin
     if (rst) begin
       rdata_ok  <= 1'b0;
       dly_valid <= 1'b0;
@@ -248,7 +254,7 @@ module osd_burst_seq_delay
       if (!odd) begin
         rdata_ok <= ram_read;
       end
-      dly_valid <= snap_valid || (rdata_ok && (odd ? rd_valid_pair[0] : rd_valid_pair[1]));
+      dly_valid <= snap_valid || (rdata_ok && (odd ? rd_valid_pair[0] : held_valid));
     end
   end
 
