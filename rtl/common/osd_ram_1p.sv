@@ -52,11 +52,11 @@ module osd_ram_1p #(
   localparam bit MAPPED = 1'b0;
 `endif
 
+  // Read data is valid only in the cycle after a read, because a macro can
+  // change it in any other cycle. Callers register what they need later.
   if (!MAPPED) begin : g_flops
 
-    // Behavioural model of a one-port macro without write mask. Read data
-    // appears the cycle after a read and holds until the next read, and a
-    // write leaves the read data unchanged, as on the macros.
+    // behavioural model of a one-port macro without write mask
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -99,7 +99,7 @@ module osd_ram_1p #(
 
     assign full_wdata = FULL_W'(wdata);
 
-    // row of the last read, selects the held output
+    // row of the read, selects the output
     always_ff @(posedge clk) begin
       if (en && !we) begin
         read_row <= row;

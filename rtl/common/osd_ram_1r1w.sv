@@ -52,11 +52,13 @@ module osd_ram_1r1w #(
   localparam bit MAPPED = 1'b0;
 `endif
 
+  // Read data is valid only in the cycle after a read, because a macro can
+  // change it in any other cycle. Callers register what they need later. A
+  // read of the address written in the same cycle returns the old word, so
+  // callers that need the new one must forward it themselves.
   if (!MAPPED) begin : g_flops
 
-    // Behavioural model of a register-file macro without write mask. A read
-    // of the address written in the same cycle returns the old word, so
-    // callers that need the new one must forward it themselves.
+    // behavioural model of a register-file macro without write mask
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -104,7 +106,7 @@ module osd_ram_1r1w #(
 
     assign full_wdata = FULL_W'(wdata);
 
-    // row of the last read, selects the held output
+    // row of the read, selects the output
     always_ff @(posedge clk) begin
       if (re) begin
         read_row <= row;
