@@ -84,9 +84,11 @@ task automatic test_ctx_prior();
   wait_done(w + 110 - now() + 2000);
 
   if (!first.reported || !first.report.flags[FLAG_FREQ_PRI])
-    osd_tb_log::error($sformatf("%s FREQ_PRIOR clear with a valid context entry", first.name()));
+    osd_tb_log::error($sformatf("%s FREQ_PRIOR clear with a valid context entry", first.name()),
+                      "freq_prior");
   if (!second.reported || second.report.flags[FLAG_FREQ_PRI])
-    osd_tb_log::error($sformatf("%s FREQ_PRIOR set with an empty context entry", second.name()));
+    osd_tb_log::error($sformatf("%s FREQ_PRIOR set with an empty context entry", second.name()),
+                      "freq_prior");
   figure($sformatf(
          "prior_code=%0d first_flags=%08b second_flags=%08b",
          code,
@@ -153,14 +155,15 @@ task automatic test_monitor_dgd();
          (MON_WITHIN_PCT * judged) / 100
          ));
   if (judged > 0) figure($sformatf("rms_error dgd_sym=%0.4f", $sqrt(square_sum / judged)));
-  if (judged == 0) osd_tb_log::error("no burst reported OK with LOCKED, no DGD judged");
+  if (judged == 0)
+    osd_tb_log::error("no burst reported OK with LOCKED, no DGD judged", "bounds_judged");
   else if (in_bound < (MON_WITHIN_PCT * judged) / 100)
     osd_tb_log::error($sformatf(
                       "%0d of %0d bursts within the DGD bound, %0d required",
                       in_bound,
                       judged,
                       (MON_WITHIN_PCT * judged) / 100
-                      ));
+                      ), "dgd_bound");
   summarize_llr();
 endtask
 
@@ -308,14 +311,15 @@ task automatic test_monitor_freq();
     foreach (rms[k]) rms[k] = $sqrt(square_sum[k] / judged);
     figure($sformatf("rms_error freq_acq=%0.5f freq=%0.5f turns_per_symbol", rms[0], rms[1]));
   end
-  if (judged == 0) osd_tb_log::error("no burst reported OK with LOCKED, no frequency judged");
+  if (judged == 0)
+    osd_tb_log::error("no burst reported OK with LOCKED, no frequency judged", "bounds_judged");
   else if (in_bound < (MON_WITHIN_PCT * judged) / 100)
     osd_tb_log::error($sformatf(
                       "%0d of %0d bursts within both frequency bounds, %0d required",
                       in_bound,
                       judged,
                       (MON_WITHIN_PCT * judged) / 100
-                      ));
+                      ), "freq_bound");
   summarize_llr();
 endtask
 
@@ -387,7 +391,8 @@ task automatic test_qam_llr();
 
   foreach (grants[i]) begin
     if (grants[i].reported && grants[i].report.flags[FLAG_COLLISION])
-      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()));
+      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()),
+                        "collision_flag");
     checked += grants[i].llr_sum_checked;
   end
   figure($sformatf("llr_pairs_checked=%0d expected_sum=%0.2f", checked, qam_llr_sum(QAM_SCALE_MAN)

@@ -110,6 +110,51 @@ function automatic real mon_db(real ratio);
 endfunction
 
 // ---------------------------------------------------------------------------
+// Estimate bounds
+// ---------------------------------------------------------------------------
+// Misses per burst, in the order dgd, pdl, freq_acq, freq, snr and evm
+typedef bit mon_bad_t[6];
+
+localparam int BOUND_DGD     = 0;
+localparam int BOUND_PDL     = 1;
+localparam int BOUND_FREQ    = 2;
+localparam int BOUND_SNR_EVM = 3;
+localparam int BOUND_OTHERS  = 4;  // DGD, PDL and both frequencies
+localparam int BOUND_ALL     = 5;
+
+function automatic void bound_count(mon_bad_t bad, inout int bound_met[6]);
+  bit others = !(bad[0] || bad[1] || bad[2] || bad[3]);
+  bound_met[BOUND_DGD] += int'(!bad[0]);
+  bound_met[BOUND_PDL] += int'(!bad[1]);
+  bound_met[BOUND_FREQ] += int'(!bad[2] && !bad[3]);
+  bound_met[BOUND_SNR_EVM] += int'(!bad[4] && !bad[5]);
+  bound_met[BOUND_OTHERS] += int'(others);
+  bound_met[BOUND_ALL] += int'(others && !bad[4] && !bad[5]);
+endfunction
+
+// The required share of the judged bursts must lie within every bound. The
+// DGD, PDL and frequency bounds are judged together first, so a shortfall
+// goes to the SNR and EVM bounds only while those three leave the share met.
+function automatic void bound_judge(string label, int judged, int bound_met[6]);
+  int    required = (MON_WITHIN_PCT * judged) / 100;
+  string names   [3] = '{"dgd_bound", "pdl_bound", "freq_bound"};
+  if (bound_met[BOUND_OTHERS] < required) begin
+    for (int k = BOUND_DGD; k <= BOUND_FREQ; k++)
+      if (bound_met[k] < judged)
+        osd_tb_log::error($sformatf(
+                          "%s: %0d of %0d bursts within the DGD, PDL and frequency bounds, %0d required, %s met by %0d",
+                          label, bound_met[BOUND_OTHERS], judged, required, names[k], bound_met[k]),
+                          names[k]);
+  end
+  if (bound_met[BOUND_SNR_EVM] < required ||
+      (bound_met[BOUND_ALL] < required && bound_met[BOUND_OTHERS] >= required))
+    osd_tb_log::error($sformatf(
+                      "%s: %0d of %0d bursts within every bound, %0d within the SNR and EVM bounds, %0d required",
+                      label, bound_met[BOUND_ALL], judged, bound_met[BOUND_SNR_EVM], required),
+                      "snr_evm_bound");
+endfunction
+
+// ---------------------------------------------------------------------------
 // LLR log
 // ---------------------------------------------------------------------------
 // Every LLR burst is logged with its first and last beat, the lane of payload
@@ -184,7 +229,7 @@ endfunction
 task automatic mon_read(int addr, output logic [31:0] data, output int waits);
   bit error;
   apb_access(1'b0, addr, 32'h0, 4'h0, data, error, waits);
-  if (error) osd_tb_log::error($sformatf("PSLVERR reading %03h", addr));
+  if (error) osd_tb_log::error($sformatf("PSLVERR reading %03h", addr), "apb");
 endtask
 
 task automatic mon_clear(logic [31:0] bits, logic [3:0] strobes = 4'hF);
@@ -193,7 +238,7 @@ task automatic mon_clear(logic [31:0] bits, logic [3:0] strobes = 4'hF);
   int          waits;
   apb_access(1'b1, MON_CLEAR_ADDR, bits, strobes, rdata, error, waits);
   if (error || waits != 0)
-    osd_tb_log::error($sformatf("MON_CLEAR write: error %0d waits %0d", error, waits));
+    osd_tb_log::error($sformatf("MON_CLEAR write: error %0d waits %0d", error, waits), "apb");
 endtask
 
 // An access whose access phase is the cycle 'complete' of the time base. It
@@ -530,35 +575,35 @@ task automatic mon_watch(int first, int count);
       if (burst_before[7:0] == b.grant.tag && burst_before[15:8] == b.grant.onu &&
           burst_before != expected_burst)
         osd_tb_log::error($sformatf("%s MON_BURST %08h, expected %08h", b.name(), burst_before,
-                                    expected_burst));
+                                    expected_burst), "monitor_registers");
       mon_reg_skipped++;
       continue;
     end
     mon_reg_checked++;
     if (value[0][15:0] != 16'(mon_field(r, 3, 63, 48)))
       osd_tb_log::error($sformatf("%s MON_DGD %08h, report dgd %04h", b.name(), value[0],
-                                  mon_field(r, 3, 63, 48)));
+                                  mon_field(r, 3, 63, 48)), "monitor_registers");
     if (value[1] != 32'(mon_field(r, 3, 47, 32, 1'b1)))
       osd_tb_log::error($sformatf("%s MON_PDL %08h, report pdl %04h", b.name(), value[1],
-                                  mon_field(r, 3, 47, 32)));
+                                  mon_field(r, 3, 47, 32)), "monitor_registers");
     if (longint'($signed(value[2])) >>> 8 != mon_field(r, 2, 63, 52, 1'b1) ||
         longint'($signed(value[2])) >= (longint'(1) << 19) ||
         longint'($signed(value[2])) < -(longint'(1) << 19))
       osd_tb_log::error($sformatf("%s MON_FREQ_ACQ %08h, report freq_acq %03h", b.name(),
-                                  value[2], mon_field(r, 2, 63, 52)));
+                                  value[2], mon_field(r, 2, 63, 52)), "monitor_registers");
     if (value[3] != 32'(mon_field(r, 2, 19, 0, 1'b1)))
       osd_tb_log::error($sformatf("%s MON_FREQ_END %08h, report freq %05h", b.name(), value[3],
-                                  mon_field(r, 2, 19, 0)));
+                                  mon_field(r, 2, 19, 0)), "monitor_registers");
     if (value[4][15:0] != 16'(mon_evm_code(r)) || value[5][15:0] != 16'(mon_field(r, 3, 31, 16)))
       osd_tb_log::error($sformatf("%s MON_EVM %08h MON_SNR %08h, report evm %04h snr %04h",
                                   b.name(), value[4], value[5], mon_evm_code(r),
-                                  mon_field(r, 3, 31, 16)));
+                                  mon_field(r, 3, 31, 16)), "monitor_registers");
     if (mon_run_loaded &&
         (value[4][31:16] != 16'(mon_run_evm) || value[5][31:16] != 16'(mon_run_snr)))
       osd_tb_log::error($sformatf(
                         "%s running EVM %04h SNR %04h, expected %04h %04h",
                         b.name(), value[4][31:16], value[5][31:16], 16'(mon_run_evm),
-                        16'(mon_run_snr)));
+                        16'(mon_run_snr)), "monitor_registers");
   end
 endtask
 
@@ -581,7 +626,7 @@ task automatic mon_check_counters(int first, int count, string where);
     mon_read(MON_CNT_LOCK_ADDR + 4 * c, value, waits);
     if (longint'(value) != expected[c] || waits != 0)
       osd_tb_log::error($sformatf("%s: MON_CNT_%s reads %0d, expected %0d", where, names[c],
-                                  value, expected[c]));
+                                  value, expected[c]), "monitor_counters");
   end
   figure($sformatf("%s counters lock=%0d unlock=%0d slip=%0d reseed=%0d error=%0d", where,
                    expected[0], expected[1], expected[2], expected[3], expected[4]));
@@ -594,6 +639,7 @@ task automatic mon_train(int count);
   int          judged = 0;
   int          in_bounds = 0;
   int          outside[6] = '{0, 0, 0, 0, 0, 0};
+  int          bound_met[6] = '{0, 0, 0, 0, 0, 0};
   int          unmeasured = 0;
   int          sync_fail = 0;
   real         sq[4] = '{0.0, 0.0, 0.0, 0.0};
@@ -642,7 +688,7 @@ task automatic mon_train(int count);
     real         snr_low;
     real         snr_high;
     real         err     [6];
-    bit          bad     [6];
+    mon_bad_t    bad;
     real         evm_snr;
     b = grants[i];
     r = b.report;
@@ -651,7 +697,8 @@ task automatic mon_train(int count);
       sync_fail++;
       if (mon_evm_code(r) != 16'hFFFF || mon_field(r, 3, 31, 16) != 0)
         osd_tb_log::error($sformatf("%s SYNC_FAIL with evm %04h snr %04h", b.name(),
-                                    mon_evm_code(r), mon_field(r, 3, 31, 16)));
+                                    mon_evm_code(r), mon_field(r, 3, 31, 16)),
+                          "sync_fail_fields");
     end
     if (mon_status(r) != ST_OK || !mon_locked(r)) begin
       unmeasured++;
@@ -677,6 +724,7 @@ task automatic mon_train(int count);
     bad[5]   = evm_snr < snr_low || evm_snr > snr_high;
     for (int f = 0; f < 4; f++) sq[f] += err[f] * err[f];
     for (int f = 0; f < 6; f++) outside[f] += int'(bad[f]);
+    bound_count(bad, bound_met);
     if (bad[0] || bad[1] || bad[2] || bad[3] || bad[4] || bad[5])
       $display(
           "OUTSIDE %s dgd %0.3f/%0.3f pdl %0.2f/%0.2f freq_acq %0.5f freq %0.5f/%0.5f snr %0.2f evm_snr %0.2f/%0.1f bounds %0d%0d%0d%0d%0d%0d",
@@ -695,20 +743,22 @@ task automatic mon_train(int count);
                      $sqrt(sq[0] / judged), $sqrt(sq[1] / judged), $sqrt(sq[2] / judged),
                      $sqrt(sq[3] / judged)));
   figure($sformatf("register_checks=%0d skipped=%0d", mon_reg_checked, mon_reg_skipped));
-  if (judged == 0) osd_tb_log::error("no burst reported OK with LOCKED, no bound judged");
-  else if (in_bounds < (MON_WITHIN_PCT * judged) / 100)
-    osd_tb_log::error($sformatf("%0d of %0d bursts within every bound, %0d required", in_bounds,
-                                judged, (MON_WITHIN_PCT * judged) / 100));
-  if (mon_reg_checked == 0) osd_tb_log::error("monitor registers never compared with a report");
+  if (judged == 0)
+    osd_tb_log::error("no burst reported OK with LOCKED, no bound judged", "bounds_judged");
+  else bound_judge("bounds", judged, bound_met);
+  if (mon_reg_checked == 0)
+    osd_tb_log::error("monitor registers never compared with a report", "monitor_registers");
 
   // counters, running values and the last measured burst
   mon_check_counters(first, count, "train");
   mon_read(MON_EVM_ADDR, value, waits);
   if (mon_run_loaded && value[31:16] != 16'(mon_run_evm))
-    osd_tb_log::error($sformatf("running EVM %04h, expected %04h", value[31:16], 16'(mon_run_evm)));
+    osd_tb_log::error($sformatf("running EVM %04h, expected %04h", value[31:16], 16'(mon_run_evm)),
+                      "monitor_registers");
   mon_read(MON_SNR_ADDR, value, waits);
   if (mon_run_loaded && value[31:16] != 16'(mon_run_snr))
-    osd_tb_log::error($sformatf("running SNR %04h, expected %04h", value[31:16], 16'(mon_run_snr)));
+    osd_tb_log::error($sformatf("running SNR %04h, expected %04h", value[31:16], 16'(mon_run_snr)),
+                      "monitor_registers");
   figure($sformatf("running evm=%0.4f snr_db=%0.2f", real'(mon_run_evm) / 65536.0,
                    real'($signed(16'(mon_run_snr))) / 256.0));
   summarize_llr();

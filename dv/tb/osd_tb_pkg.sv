@@ -72,19 +72,31 @@ package osd_tb_pkg;
   // ---------------------------------------------------------------------------
   // Error log shared by every checker
   // ---------------------------------------------------------------------------
+  // Every error names the check that failed. The TEST line lists the failed
+  // checks, and a known failure covers a test only through those names.
   class osd_tb_log;
     static int    errors;
     static string first;
+    static bit    failed  [string];
 
-    static function void error(string msg);
+    static function void error(string msg, string check = "general");
       if (errors == 0) first = msg;
       errors++;
-      if (errors <= 40) $display("ERROR t=%0t %s", $time, msg);
+      failed[check] = 1'b1;
+      if (errors <= 40) $display("ERROR t=%0t %s [%s]", $time, msg, check);
+    endfunction
+
+    // failed checks in sorted order, separated by commas
+    static function string checks();
+      string list = "";
+      foreach (failed[name]) list = (list == "") ? name : {list, ",", name};
+      return list;
     endfunction
 
     static function void clear();
       errors = 0;
       first  = "";
+      failed.delete();
     endfunction
   endclass
 
@@ -154,6 +166,7 @@ package osd_tb_pkg;
     bit check_clock_line;  // CLK_FALLBACK only where the model finds the line weak
     bit check_bounds;  // monitor estimates against their bounds, counted per test
     bit ber_from_model;  // bit errors limited by the model receiver's own count
+    bit lock_run;  // the BER cap of a burst that loses lock counts as hold_lock
     real llr_sum = -1.0;  // |L0| + L2 of a 16QAM dimension at a fixed scale, or off
     real clk_step;  // group-delay step expected on the clock phase, symbols
 
@@ -203,6 +216,16 @@ package osd_tb_pkg;
 
     function bit received();
       return llr_started;
+    endfunction
+
+    // OK and LOCKED to the end, with no slip run seen or reported
+    function bit held();
+      return reported && report.status == ST_OK && report.flags[FLAG_LOCKED] && slips == 0 &&
+          report.slips == 0 && llr_done;
+    endfunction
+
+    function string ber_check();
+      return (lock_run && !held()) ? "hold_lock" : "ber";
     endfunction
 
     // model or knob handle
@@ -364,14 +387,16 @@ package osd_tb_pkg;
       end
       if (found < 0) begin
         osd_tb_log::error($sformatf(
-                          "LLR burst with tag %0d onu %0d matches no pending grant", tag, onu));
+                          "LLR burst with tag %0d onu %0d matches no pending grant", tag, onu),
+                          "llr_order");
         return;
       end
       for (int i = 0; i < found; i++) pending[i].llr_skipped = 1'b1;
       current = pending[found];
       for (int i = 0; i <= found; i++) void'(pending.pop_front());
       if (s0 < 0) begin
-        osd_tb_log::error($sformatf("%s first beat has no valid symbol", current.name()));
+        osd_tb_log::error($sformatf("%s first beat has no valid symbol", current.name()),
+                          "llr_framing");
         s0 = 0;
       end
       current.llr_started = 1'b1;
@@ -409,7 +434,7 @@ package osd_tb_pkg;
                               llr[d],
                               level_llr,
                               current.llr_sum
-                              ));
+                              ), "llr_level_pair");
         end
       end
     endfunction
@@ -436,21 +461,22 @@ package osd_tb_pkg;
       beats_total++;
       if (current == null) begin
         if (!first) begin
-          osd_tb_log::error($sformatf("LLR beat at %0d outside a burst", cycle));
+          osd_tb_log::error($sformatf("LLR beat at %0d outside a burst", cycle), "llr_order");
           return;
         end
         start_burst(cycle, user);
         if (current == null) return;
       end else if (first) begin
         osd_tb_log::error($sformatf(
-                          "%s interrupted by a new first beat at %0d", current.name(), cycle));
+                          "%s interrupted by a new first beat at %0d", current.name(), cycle),
+                          "llr_framing");
       end
 
       // framing
       if (cycle != last_cycle + 1)
         osd_tb_log::error(
             $sformatf("%s beats not consecutive (%0d after %0d)", current.name(), cycle, last_cycle
-            ));
+            ), "llr_framing");
       last_cycle = cycle;
       if (int'(user[2*p+:8]) != int'(current.grant.tag) ||
           int'(user[2*p+8+:8]) != int'(current.grant.onu) || user[2*p+16] != current.grant.fmt)
@@ -461,7 +487,7 @@ package osd_tb_pkg;
                           user[2*p+:8],
                           user[2*p+8+:8],
                           user[2*p+16]
-                          ));
+                          ), "llr_framing");
       trunc_n = (current.trunc_symbol < 0) ? total + TRUNC_MARGIN :
           current.trunc_symbol - PRE_CYCLES * p;
 
@@ -479,12 +505,12 @@ package osd_tb_pkg;
                             user[s],
                             cycle,
                             n
-                            ));
+                            ), "llr_framing");
         if (user[p+s] != (exp_valid && (n % PILOT_PERIOD == 0)))
           osd_tb_log::error(
               $sformatf(
               "%s pilot[%0d]=%0d at %0d, payload symbol %0d", current.name(), s, user[p+s], cycle, n
-              ));
+              ), "llr_framing");
         for (int pol = 0; pol < 2; pol++) begin
           int pos = s + pol * p;
           int llr[LLR_BITS];
@@ -492,11 +518,13 @@ package osd_tb_pkg;
           for (int b = 0; b < LLR_BITS; b++) llr[b] = llr_at(data, LLR_BITS * pos + b);
           for (int b = 0; b < LLR_BITS; b++) begin
             if (llr[b] < -LLR_MAX || llr[b] > LLR_MAX)
-              osd_tb_log::error($sformatf("%s LLR %0d out of range", current.name(), llr[b]));
+              osd_tb_log::error($sformatf("%s LLR %0d out of range", current.name(), llr[b]),
+                                "llr_values");
             if (b >= nbits && llr[b] != 0)
               osd_tb_log::error(
                   $sformatf(
-                  "%s nonzero LLR in slot %0d at %0d", current.name(), LLR_BITS * pos + b, cycle));
+                  "%s nonzero LLR in slot %0d at %0d", current.name(), LLR_BITS * pos + b, cycle),
+                                "llr_values");
             if (b < nbits && llr[b] != 0) all_zero = 1'b0;
           end
           if (exp_valid && nbits == 4 && current.llr_sum >= 0.0) llr_relation(llr);
@@ -548,9 +576,11 @@ package osd_tb_pkg;
       end
 
       if (first != exp_first)
-        osd_tb_log::error($sformatf("%s first flag %0d at %0d", current.name(), first, cycle));
+        osd_tb_log::error($sformatf("%s first flag %0d at %0d", current.name(), first, cycle),
+                          "llr_framing");
       if (last != exp_last)
-        osd_tb_log::error($sformatf("%s tlast %0d at %0d", current.name(), last, cycle));
+        osd_tb_log::error($sformatf("%s tlast %0d at %0d", current.name(), last, cycle),
+                          "llr_framing");
       current.beats++;
 
       if (exp_last || last) begin
@@ -562,7 +592,8 @@ package osd_tb_pkg;
         if (seen != total)
           osd_tb_log::error(
               $sformatf(
-              "%s delivered %0d payload symbols, expected %0d", current.name(), seen, total));
+              "%s delivered %0d payload symbols, expected %0d", current.name(), seen, total),
+                            "llr_framing");
         current = null;
       end
     endfunction
@@ -604,7 +635,8 @@ package osd_tb_pkg;
       if (expected.size() == 0) begin
         osd_tb_log::error(
             $sformatf(
-            "report tag %0d onu %0d status %0d with no grant outstanding", r.tag, r.onu, r.status));
+            "report tag %0d onu %0d status %0d with no grant outstanding", r.tag, r.onu, r.status),
+                          "report_order");
         return;
       end
       b = expected.pop_front();
@@ -639,25 +671,30 @@ package osd_tb_pkg;
       if (r.tag != b.grant.tag || r.onu != b.grant.onu || r.fmt != b.grant.fmt) begin
         osd_tb_log::error(
             $sformatf(
-            "%s report out of order: tag %0d onu %0d fmt %0d", b.name(), r.tag, r.onu, r.fmt));
+            "%s report out of order: tag %0d onu %0d fmt %0d", b.name(), r.tag, r.onu, r.fmt),
+                          "report_order");
         return;
       end
       if (!b.allow[r.status[2:0]] || r.status > 4'd7)
         osd_tb_log::error(
             $sformatf(
-            "%s status %0d, allowed mask %08b (flags %08b)", b.name(), r.status, b.allow, r.flags));
+            "%s status %0d, allowed mask %08b (flags %08b)", b.name(), r.status, b.allow, r.flags),
+                          "status");
       if (r.status == ST_INVALID) begin
         if (int'(r.invalid) != b.exp_invalid)
           osd_tb_log::error(
-              $sformatf("%s invalid code %0d, expected %0d", b.name(), r.invalid, b.exp_invalid));
+              $sformatf("%s invalid code %0d, expected %0d", b.name(), r.invalid, b.exp_invalid),
+                            "status");
       end else if (r.invalid != 0) begin
         osd_tb_log::error($sformatf(
-                          "%s invalid code %0d with status %0d", b.name(), r.invalid, r.status));
+                          "%s invalid code %0d with status %0d", b.name(), r.invalid, r.status),
+                          "status");
       end
       if (r.reserved0 != 0)
-        osd_tb_log::error($sformatf("%s reserved report bits set", b.name()));
+        osd_tb_log::error($sformatf("%s reserved report bits set", b.name()), "report_fields");
       if (r.dgd > 16'd4096)
-        osd_tb_log::error($sformatf("%s dgd %0d above one symbol", b.name(), r.dgd));
+        osd_tb_log::error($sformatf("%s dgd %0d above one symbol", b.name(), r.dgd),
+                          "report_fields");
       if (has_data(r)) check_received(b, r);
       else check_empty(b, r);
     endfunction
@@ -673,7 +710,8 @@ package osd_tb_pkg;
       if (r.status == ST_COLLISION && r.flags == 8'(1 << FLAG_COLLISION)) z.flags = '0;
       if (z != '0)
         osd_tb_log::error($sformatf(
-                          "%s status %0d report carries nonzero fields %h", b.name(), r.status, z));
+                          "%s status %0d report carries nonzero fields %h", b.name(), r.status, z),
+                          "report_fields");
     endfunction
 
     function void check_received(osd_tb_burst b, osd_report_t r);
@@ -689,9 +727,10 @@ package osd_tb_pkg;
       else exp_status = ST_OK;
       if (r.status != exp_status)
         osd_tb_log::error($sformatf(
-                          "%s status %0d disagrees with flags %08b", b.name(), r.status, r.flags));
+                          "%s status %0d disagrees with flags %08b", b.name(), r.status, r.flags),
+                          "status");
       if (b.h < 0) begin
-        osd_tb_log::error($sformatf("%s received with no burst on the ADC", b.name()));
+        osd_tb_log::error($sformatf("%s received with no burst on the ADC", b.name()), "status");
         return;
       end
 
@@ -701,17 +740,18 @@ package osd_tb_pkg;
       hi = longint'($floor((s0 + 17.0) / real'(p)));
       if (longint'(r.t_detect) < lo || longint'(r.t_detect) > hi)
         osd_tb_log::error($sformatf("%s t_detect %0d outside %0d..%0d", b.name(), r.t_detect, lo, hi
-                          ));
+                          ), "t_detect");
       if (!b.check_fields) return;
 
       if (b.expect_lock && !r.flags[FLAG_LOCKED])
-        osd_tb_log::error($sformatf("%s not locked (flags %08b)", b.name(), r.flags));
+        osd_tb_log::error($sformatf("%s not locked (flags %08b)", b.name(), r.flags), "locked");
       begin
         real g_true = b.truth(1);
         real g_err = 20.0 * $log10((real'(r.gain) + 0.5) / (g_true + 0.5));
         if (g_err > GAIN_TOL_DB || g_err < -GAIN_TOL_DB)
           osd_tb_log::error(
-              $sformatf("%s gain %0d, model %0.1f (%0.2f dB)", b.name(), r.gain, g_true, g_err));
+              $sformatf("%s gain %0d, model %0.1f (%0.2f dB)", b.name(), r.gain, g_true, g_err),
+                            "gain");
       end
       // the half-symbol choice is free near half a symbol of DGD
       if (!r.flags[FLAG_CLK_FBK]) begin
@@ -728,10 +768,10 @@ package osd_tb_pkg;
                             real'(r.clk_phase) / 65536.0,
                             tau,
                             period
-                            ));
+                            ), "clock_phase");
       end else if (b.check_clock_line && !b.predict_clock_weak()) begin
         osd_tb_log::error($sformatf("%s CLK_FALLBACK where the model finds the clock line", b.name()
-                          ));
+                          ), "clock_line");
       end
       begin
         real f_true = b.truth(0);
@@ -739,31 +779,36 @@ package osd_tb_pkg;
         real tol = FREQ_TOL_HZ / (CYCLE_HZ * 64.0);
         if (f - f_true > tol || f_true - f > tol)
           osd_tb_log::error(
-              $sformatf("%s frequency %0.6f, model %0.6f turns per symbol", b.name(), f, f_true));
+              $sformatf("%s frequency %0.6f, model %0.6f turns per symbol", b.name(), f, f_true),
+                            "frequency");
       end
       if (b.check_monitor) begin
         real evm = real'(r.evm) / 65536.0;
         real snr = q8_8(r.snr);
         real gap = snr + 20.0 * $log10(evm + 1.0e-6);
         if (evm > EVM_MAX)
-          osd_tb_log::error($sformatf("%s EVM %0.3f at Es/N0 %0.1f dB", b.name(), evm, b.esn0_db));
+          osd_tb_log::error($sformatf("%s EVM %0.3f at Es/N0 %0.1f dB", b.name(), evm, b.esn0_db),
+                            "evm_limit");
         else if (gap > SNR_TOL_DB || gap < -SNR_TOL_DB)
           osd_tb_log::error($sformatf(
-                            "%s SNR %0.2f dB does not follow EVM %0.4f", b.name(), snr, evm));
+                            "%s SNR %0.2f dB does not follow EVM %0.4f", b.name(), snr, evm),
+                            "snr_from_evm");
       end
     endfunction
 
     // after the LLR stream and the report of a grant are both complete
     function void cross_check(osd_tb_burst b);
-      bool_check(b.reported, $sformatf("%s has no report", b.name()));
+      bool_check(b.reported, $sformatf("%s has no report", b.name()), "report_order");
       if (!b.reported) return;
       if (has_data(b.report)) begin
         bool_check(b.llr_done, $sformatf(
-                   "%s status %0d but no complete LLR burst", b.name(), b.report.status));
+                   "%s status %0d but no complete LLR burst", b.name(), b.report.status),
+                   "report_beats");
         if (int'(b.report.llr_beats) != b.beats)
           osd_tb_log::error(
               $sformatf(
-              "%s report says %0d beats, stream had %0d", b.name(), b.report.llr_beats, b.beats));
+              "%s report says %0d beats, stream had %0d", b.name(), b.report.llr_beats, b.beats),
+                            "report_beats");
         // a failed frame sync places the payload at the detected start
         if (b.check_latency && b.report.status != ST_SYNC_FAIL && b.h >= 0 && b.symbols > 0 &&
             !b.latency_ok(
@@ -778,27 +823,31 @@ package osd_tb_pkg;
                             b.grid_high,
                             b.latency,
                             b.latency_max
-                            ));
+                            ), "latency");
         if (b.report.status == ST_SYNC_FAIL && b.any_nonzero)
-          osd_tb_log::error($sformatf("%s SYNC_FAIL with nonzero LLRs", b.name()));
+          osd_tb_log::error($sformatf("%s SYNC_FAIL with nonzero LLRs", b.name()), "sync_fail_llr");
         if (b.report.status == ST_OK && b.check_ber) begin
           string why;
           if (b.ber_from_model) begin
-            if (!b.model_ber_ok(why)) osd_tb_log::error($sformatf("%s %s", b.name(), why));
+            if (!b.model_ber_ok(why))
+              osd_tb_log::error($sformatf("%s %s", b.name(), why), b.ber_check());
           end else if (b.ber() > b.max_ber) begin
-            osd_tb_log::error($sformatf("%s BER %0.2e above %0.1e", b.name(), b.ber(), b.max_ber));
+            osd_tb_log::error($sformatf("%s BER %0.2e above %0.1e", b.name(), b.ber(), b.max_ber),
+                              b.ber_check());
           end
         end
         if (b.llr_sum >= 0.0 && b.llr_sum_checked == 0)
-          osd_tb_log::error($sformatf("%s no unsaturated 16QAM LLR pair to check", b.name()));
+          osd_tb_log::error($sformatf("%s no unsaturated 16QAM LLR pair to check", b.name()),
+                            "llr_level_pair");
       end else begin
         bool_check(!b.llr_started, $sformatf(
-                   "%s status %0d but LLRs were delivered", b.name(), b.report.status));
+                   "%s status %0d but LLRs were delivered", b.name(), b.report.status),
+                   "report_beats");
       end
     endfunction
 
-    static function void bool_check(bit ok, string msg);
-      if (!ok) osd_tb_log::error(msg);
+    static function void bool_check(bit ok, string msg, string check = "general");
+      if (!ok) osd_tb_log::error(msg, check);
     endfunction
   endclass
 

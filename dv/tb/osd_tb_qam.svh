@@ -29,7 +29,7 @@ function automatic real qam_llr_sum(int scale_man);
 endfunction
 
 // estimate bounds of a burst reported OK with LOCKED set
-function automatic bit qam_in_bounds(osd_tb_burst b, output string why);
+function automatic bit qam_in_bounds(osd_tb_burst b, output string why, output mon_bad_t bad);
   osd_report_t r = b.report;
   real pdl_t = b.truth(6);
   real ratio = $pow(10.0, -pdl_t / 20.0);
@@ -38,7 +38,6 @@ function automatic bit qam_in_bounds(osd_tb_burst b, output string why);
   real high;
   real evm_snr;
   real err[4];
-  bit bad[6];
 
   low = b.esn0_db - MON_SNR_LOSS - mon_db((1.0 + ratio * ratio) ** 2 / (4.0 * ratio * ratio));
   high = b.esn0_db + MON_SNR_GAIN;
@@ -69,16 +68,19 @@ endfunction
 
 // At least 95% of the judged bursts, rounded down, within every bound
 task automatic qam_judge_bounds(string label);
-  int    judged = 0;
-  int    in_bounds = 0;
-  string why;
+  int       judged = 0;
+  int       in_bounds = 0;
+  int       bound_met[6] = '{0, 0, 0, 0, 0, 0};
+  string    why;
+  mon_bad_t bad;
   foreach (grants[i]) begin
     osd_tb_burst b = grants[i];
     if (!b.check_bounds || !b.reported) continue;
     if (mon_status(b.report) != ST_OK || !mon_locked(b.report)) continue;
     judged++;
-    if (qam_in_bounds(b, why)) in_bounds++;
+    if (qam_in_bounds(b, why, bad)) in_bounds++;
     else $display("OUTSIDE %s %s", b.name(), why);
+    bound_count(bad, bound_met);
   end
   figure($sformatf(
          "%s judged=%0d in_bounds=%0d required=%0d",
@@ -88,10 +90,9 @@ task automatic qam_judge_bounds(string label);
          (MON_WITHIN_PCT * judged) / 100
          ));
   if (judged == 0)
-    osd_tb_log::error($sformatf("%s: no 16QAM burst OK with LOCKED to judge", label));
-  else if (in_bounds < (MON_WITHIN_PCT * judged) / 100)
-    osd_tb_log::error($sformatf(
-                      "%s: %0d of %0d 16QAM bursts within every bound", label, in_bounds, judged));
+    osd_tb_log::error($sformatf("%s: no 16QAM burst OK with LOCKED to judge", label),
+                      "bounds_judged");
+  else bound_judge(label, judged, bound_met);
 endtask
 
 // RTL BER and zero LLRs next to the model receiver's errors and bits, per
@@ -233,7 +234,8 @@ task automatic test_qam_mixed();
 
   foreach (grants[i]) begin
     if (grants[i].reported && grants[i].report.flags[FLAG_COLLISION])
-      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()));
+      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()),
+                        "collision_flag");
   end
   qam_judge_bounds("bounds");
   qam_ber_figures();
@@ -276,15 +278,17 @@ task automatic test_qam_same_onu();
   // context use seen in the flags
   if (b[0].reported && b[0].report.flags[FLAG_FREQ_PRI])
     osd_tb_log::error($sformatf("%s FREQ_PRIOR from an entry not written since reset", b[0].name()
-                      ));
+                      ), "freq_prior");
   if (b[2].reported && !b[2].report.flags[FLAG_FREQ_PRI])
     osd_tb_log::error($sformatf(
-                      "%s without FREQ_PRIOR, the forwarded write-back was not used", b[2].name()));
+                      "%s without FREQ_PRIOR, the forwarded write-back was not used", b[2].name()),
+                      "freq_prior");
 
   // the last write-back is the third burst's
   for (int k = 0; k < 2; k++) reg_read(12'h800 + 8 * Onu + 4 * k, word[k]);
   if (!word[1][31]) begin
-    osd_tb_log::error($sformatf("ONU %0d context not valid after three locked bursts", Onu));
+    osd_tb_log::error($sformatf("ONU %0d context not valid after three locked bursts", Onu),
+                      "context");
   end else begin
     real g_true = b[2].truth(1);
     real g_err = 20.0 * $log10((real'(word[0][15:0]) + 0.5) / (g_true + 0.5));
@@ -295,7 +299,8 @@ task automatic test_qam_same_onu();
     if (g_err > GAIN_TOL_DB || g_err < -GAIN_TOL_DB)
       osd_tb_log::error(
           $sformatf(
-          "ONU %0d context gain %0d, last burst's model gain %0.1f", Onu, word[0][15:0], g_true));
+          "ONU %0d context gain %0d, last burst's model gain %0.1f", Onu, word[0][15:0], g_true),
+          "context");
     if (!b[2].report.flags[FLAG_CLK_FBK] && (d > PHASE_TOL || d < -PHASE_TOL))
       osd_tb_log::error($sformatf(
                         "ONU %0d context clock phase %0.3f, model %0.3f",
@@ -304,10 +309,11 @@ task automatic test_qam_same_onu();
                         b[2].truth(
                             2
                         )
-                        ));
+                        ), "context");
     if (f - b[2].truth(0) > f_tol || b[2].truth(0) - f > f_tol)
       osd_tb_log::error($sformatf(
-                        "ONU %0d context frequency %0.6f, model %0.6f", Onu, f, b[2].truth(0)));
+                        "ONU %0d context frequency %0.6f, model %0.6f", Onu, f, b[2].truth(0)),
+                        "context");
   end
   figure($sformatf(
          "freq_prior=%0d%0d%0d context=%08h_%08h",

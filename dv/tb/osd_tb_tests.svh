@@ -49,7 +49,7 @@ task automatic check_counter(int addr, longint expected, string name);
   logic [31:0] value;
   reg_read(addr, value);
   if (longint'(value) != expected)
-    osd_tb_log::error($sformatf("%s reads %0d, expected %0d", name, value, expected));
+    osd_tb_log::error($sformatf("%s reads %0d, expected %0d", name, value, expected), "counters");
 endtask
 
 // counters against what the ports carried
@@ -398,7 +398,8 @@ task automatic spaced_train(int count, int length, int onu_first, bit same_onu, 
   wait_done(start / NS - now() + 2000);
   foreach (grants[i]) begin
     if (grants[i].reported && grants[i].report.flags[FLAG_COLLISION])
-      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()));
+      osd_tb_log::error($sformatf("%s COLLISION at legal spacing", grants[i].name()),
+                        "collision_flag");
   end
   summarize_llr();
 endtask
@@ -769,7 +770,8 @@ task automatic acquisition_run(real esn0_db, bit fmt);
            ));
   summarize_llr();
   if (real'(locked) < 0.99 * real'(count))
-    osd_tb_log::error($sformatf("acquisition %0d of %0d bursts, target 99%%", locked, count));
+    osd_tb_log::error($sformatf("acquisition %0d of %0d bursts, target 99%%", locked, count),
+                      "acquisition_target");
 endtask
 
 task automatic test_acquisition();
@@ -841,16 +843,17 @@ task automatic tracking_run(real esn0_db, bit fmt);
     expect_status(b, ALLOW_OK);
     b.check_ber = 1'b1;
     b.max_ber   = TRACK_BER_MAX;
+    b.lock_run  = 1'b1;
     send(b);
     start += (length + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
   end
   wait_done(start / NS - now() + 3000);
 
-  // lock held to the end, no slip seen or reported
+  // A burst that loses lock fails hold_lock, and so does its BER above the
+  // cap. The cap (ber) judges only the bursts that held lock.
   foreach (grants[i]) begin
     osd_tb_burst g = grants[i];
-    bit ok = g.reported && g.report.status == ST_OK && g.report.flags[FLAG_LOCKED]
-               && g.slips == 0 && g.report.slips == 0 && g.llr_done;
+    bit ok = g.held();
     if (!ok)
       osd_tb_log::error($sformatf(
                         "%s lost under rotation: status %0d flags %08b slip runs %0d reported %0d",
@@ -859,7 +862,7 @@ task automatic tracking_run(real esn0_db, bit fmt);
                         g.report.flags,
                         g.slips,
                         g.report.slips
-                        ));
+                        ), "hold_lock");
     held += int'(ok);
     text = {text, $sformatf("%0.2e,", g.ber())};
   end
@@ -882,6 +885,10 @@ endtask
 // The second half of each burst is counted apart, so a loop that drifts off
 // late in the burst shows in late_ber. A strict run allows no re-seed, and
 // its second half must also stay within twice the model's BER.
+// A burst that loses lock fails hold_lock alone, because its re-seeds and
+// bit errors follow from the loss. The re-seed limit (reseeds) and the BER
+// bounds (ber, ber_late) judge the bursts that held lock, so a known loss of
+// one burst leaves them to fail on every other burst.
 localparam real PDL_LONG_DB = 3.0;
 localparam int PDL_LONG_RESEEDS = 1;
 
@@ -912,6 +919,7 @@ task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64, bit strict =
     expect_status(b, ALLOW_OK);
     b.check_ber = 1'b1;
     b.max_ber   = TRACK_BER_MAX;
+    b.lock_run  = 1'b1;
     b.late_from = (length - PRE_CYCLES) * P / 2;
     send(b);
     start += (length + GUARD_MIN) * NS + osd_tb_rand::range(0, NS - 1);
@@ -924,8 +932,7 @@ task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64, bit strict =
     real         model_errors = osd_model_estimate(g.h, 10);
     real         model_bits = osd_model_estimate(g.h, 11);
     real         model_ber = (model_bits > 0.0) ? model_errors / model_bits : -1.0;
-    bit          ok = g.reported && g.report.status == ST_OK && g.report.flags[FLAG_LOCKED]
-                      && g.slips == 0 && g.report.slips == 0 && g.llr_done;
+    bit          ok = g.held();
     if (!ok)
       osd_tb_log::error($sformatf(
                         "%s lost at %0.1f dB PDL: status %0d flags %08b slip runs %0d reported %0d",
@@ -935,21 +942,23 @@ task automatic pdl_long_run(real esn0_db, bit fmt, real rate_at_64, bit strict =
                         g.report.flags,
                         g.slips,
                         g.report.slips
-                        ));
+                        ), "hold_lock");
     if (g.reported && int'(g.report.reseeds) > (strict ? 0 : PDL_LONG_RESEEDS))
-      osd_tb_log::error($sformatf("%s %0d re-seeds", g.name(), g.report.reseeds));
+      osd_tb_log::error($sformatf("%s %0d re-seeds", g.name(), g.report.reseeds),
+                        ok ? "reseeds" : "hold_lock");
     if (model_bits <= 0.0)
-      osd_tb_log::error($sformatf("%s model gives no bit count", g.name()));
+      osd_tb_log::error($sformatf("%s model gives no bit count", g.name()), "model");
     else if (g.hard_ber() > 2.0 * model_ber)
       osd_tb_log::error($sformatf(
-                        "%s BER %0.2e, model receiver %0.2e", g.name(), g.hard_ber(), model_ber));
+                        "%s BER %0.2e, model receiver %0.2e", g.name(), g.hard_ber(), model_ber),
+                        ok ? "ber" : "hold_lock");
     else if (strict && g.late_ber() > 2.0 * model_ber)
       osd_tb_log::error($sformatf(
                         "%s BER %0.2e over the second half, model receiver %0.2e",
                         g.name(),
                         g.late_ber(),
                         model_ber
-                        ));
+                        ), ok ? "ber_late" : "hold_lock");
     else within_model++;
     held += int'(ok);
     if (g.reported) reseeds += int'(g.report.reseeds);
@@ -1213,6 +1222,6 @@ task automatic run_test(string name);
     "pmd_collide":         test_pmd_collide();
     "pmd_lowconf":         test_pmd_lowconf();
     "offset_seed":         test_offset_seed();
-    default:               osd_tb_log::error($sformatf("unknown test %s", name));
+    default:               osd_tb_log::error($sformatf("unknown test %s", name), "unknown_test");
   endcase
 endtask

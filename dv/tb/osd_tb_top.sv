@@ -137,9 +137,10 @@ module osd_tb_top #(
     adc_yi <= adc_word[2][ADC_BITS-1:0];
     adc_yq <= adc_word[3][ADC_BITS-1:0];
     if (rst_hist == 0 && time_base != time_prev + 1'b1)
-      osd_tb_log::error($sformatf("time base %0d after %0d", time_base, time_prev));
+      osd_tb_log::error($sformatf("time base %0d after %0d", time_base, time_prev), "time_base");
     if (rst_hist == 1 && time_base > 1)
-      osd_tb_log::error($sformatf("time base %0d in the first cycle after reset", time_base));
+      osd_tb_log::error($sformatf("time base %0d in the first cycle after reset", time_base),
+                        "time_base");
     rst_hist  = rst ? 2 : (rst_hist > 0 ? rst_hist - 1 : 0);
     time_prev = time_base;
     tb_offset = model_cycle - longint'(time_base);
@@ -167,17 +168,18 @@ module osd_tb_top #(
                           pready,
                           llr_tvalid,
                           rpt_tvalid
-                          ));
+                          ), "reset_ports");
       rpt_index   = 0;
       rpt_waiting = 1'b0;
     end else begin
       // report stream
       if (rpt_waiting && (!rpt_tvalid || rpt_tdata != rpt_held || rpt_tlast != rpt_held_last))
-        osd_tb_log::error("report beat changed before it was accepted");
+        osd_tb_log::error("report beat changed before it was accepted", "report_stream");
       if (rpt_tvalid && rpt_tready) begin
         rpt_beat[rpt_index] = rpt_tdata;
         if (rpt_tlast != (rpt_index == RPT_BEATS - 1))
-          osd_tb_log::error($sformatf("report tlast %0d on beat %0d", rpt_tlast, rpt_index));
+          osd_tb_log::error($sformatf("report tlast %0d on beat %0d", rpt_tlast, rpt_index),
+                            "report_stream");
         if (rpt_tlast || rpt_index == RPT_BEATS - 1) begin
           rc.report(osd_report_t'({rpt_beat[3], rpt_beat[2], rpt_beat[1], rpt_beat[0]}));
           reports_done++;
@@ -198,7 +200,8 @@ module osd_tb_top #(
         if (grant_tvalid && grant_tready)
           osd_tb_log::error(
               $sformatf(
-              "grant accepted with %0d report slots reserved", grants_accepted - reports_done));
+              "grant accepted with %0d report slots reserved", grants_accepted - reports_done),
+                            "report_slots");
       end
       if (grant_tvalid && grant_tready) begin
         grants_accepted++;
@@ -268,7 +271,7 @@ module osd_tb_top #(
       if (pready) break;
       waits++;
       if (waits > 2000) begin
-        osd_tb_log::error($sformatf("APB access to %03h never completes", addr));
+        osd_tb_log::error($sformatf("APB access to %03h never completes", addr), "apb");
         break;
       end
     end
@@ -284,14 +287,14 @@ module osd_tb_top #(
     bit          error;
     int          waits;
     apb_access(1'b1, addr, data, 4'hF, rdata, error, waits);
-    if (error) osd_tb_log::error($sformatf("PSLVERR writing %03h", addr));
+    if (error) osd_tb_log::error($sformatf("PSLVERR writing %03h", addr), "apb");
   endtask
 
   task automatic reg_read(input int addr, output logic [31:0] data);
     bit error;
     int waits;
     apb_access(1'b0, addr, 32'h0, 4'h0, data, error, waits);
-    if (error) osd_tb_log::error($sformatf("PSLVERR reading %03h", addr));
+    if (error) osd_tb_log::error($sformatf("PSLVERR reading %03h", addr), "apb");
   endtask
 
   task automatic quiet_access(input bit write, input int addr, input logic [31:0] wdata,
@@ -299,7 +302,7 @@ module osd_tb_top #(
     bit error;
     int waits;
     apb_access(write, addr, wdata, 4'hF, rdata, error, waits, 1'b0, 1'b1);
-    if (error) osd_tb_log::error($sformatf("PSLVERR at %03h", addr));
+    if (error) osd_tb_log::error($sformatf("PSLVERR at %03h", addr), "apb");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -358,7 +361,7 @@ module osd_tb_top #(
     b.half = b.dgd >= HALF_DGD_MIN;
     b.knob = knob;
     if (knob && b.qam())
-      osd_tb_log::error($sformatf("%s: the stimulus knobs draw QPSK only", b.name()));
+      osd_tb_log::error($sformatf("%s: the stimulus knobs draw QPSK only", b.name()), "stimulus");
     if (knob)
       b.h = osd_knobs_add_burst(
           model_start,
@@ -461,7 +464,7 @@ module osd_tb_top #(
         int missing = 0;
         foreach (grants[i]) if (!grants[i].reported) missing++;
         osd_tb_log::error($sformatf("hang: %0d reports missing after %0d cycles", missing, timeout
-                          ));
+                          ), "hang");
         break;
       end
       @(posedge clk);
@@ -509,7 +512,11 @@ module osd_tb_top #(
     if (osd_tb_log::errors == 0) line = $sformatf("TEST %s PASS", test_name);
     else
       line = $sformatf(
-          "TEST %s FAIL %s (%0d errors)", test_name, osd_tb_log::first, osd_tb_log::errors
+          "TEST %s FAIL %s (%0d errors) checks=%s",
+          test_name,
+          osd_tb_log::first,
+          osd_tb_log::errors,
+          osd_tb_log::checks()
       );
     $display("%s", line);
     $finish;
