@@ -63,9 +63,17 @@ run_one() {
   esac
   if [ -n "$limit" ] && grep -q "^TEST $name PASS" "$log"; then
     local judge=("$root/dv/model/osd_ber_theory.py" penalty "$logs/$name.csv" "$limit")
+    local verdict
     [ "$format" = qam16 ] && judge+=(qam16)
-    if ! "${PYTHON:-python3}" "${judge[@]}" >> "$log" 2>&1; then
-      echo "TEST $name FAIL penalty above $limit dB or judge failed" >> "$log"
+    verdict="$("${PYTHON:-python3}" "${judge[@]}" 2>&1)"
+    local status=$?
+    echo "$verdict" >> "$log"
+    if [ "$status" -ne 0 ]; then
+      if echo "$verdict" | grep -Eq "^FAIL: [a-z0-9]+ penalty [0-9.]+ dB"; then
+        echo "TEST $name FAIL penalty above $limit dB checks=penalty" >> "$log"
+      else
+        echo "TEST $name FAIL penalty not judged checks=penalty_judge" >> "$log"
+      fi
     fi
   fi
 }
@@ -74,24 +82,55 @@ export binary logs seed root PYTHON
 
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 
+# Checks listed for a test in the known failures, one per line. A line names
+# the test or build:test, then checks=a,b and the reason.
+known_checks() {
+  [ -f "$known_file" ] || return 0
+  awk -v name="$1" -v build="$label:$1" '
+    ($1 == name || $1 == build) && $2 ~ /^checks=/ {
+      n = split(substr($2, 8), list, ",")
+      for (i = 1; i <= n; i++) if (list[i] != "") print list[i]
+    }' "$known_file" | sort -u
+}
+
+# A failure is known only when its TEST line ends in checks=a,b and every one
+# of them is listed for the test. Anything else fails the run.
 passed=0
 failed=0
 unexpected=0
 for name in "${tests[@]}"; do
   line="$(grep "^TEST $name " "$logs/$name.log" | tail -n 1)"
   grep "^FIGURE $name " "$logs/$name.log" | sed "s/^FIGURE $name /  $label $name: /"
-  if [ "${line#TEST $name PASS}" != "$line" ]; then
+  if [ "$line" = "TEST $name PASS" ]; then
     echo "PASS  $label $name"
     passed=$((passed + 1))
-  else
-    reason="${line#TEST $name FAIL }"
-    failed=$((failed + 1))
+    continue
+  fi
+  reason="${line#TEST $name FAIL }"
+  failed=$((failed + 1))
+  checks=""
+  if echo "$line" | grep -Eq ' checks=[a-z0-9_]+(,[a-z0-9_]+)*$'; then
+    checks="${line##* checks=}"
+  fi
+  listed="$(known_checks "$name")"
+  unlisted=""
+  for check in ${checks//,/ }; do
+    echo "$listed" | grep -qx "$check" || unlisted="$unlisted${unlisted:+,}$check"
+  done
+  if [ -n "$checks" ] && [ -n "$listed" ] && [ -z "$unlisted" ]; then
+    echo "KNOWN $label $name: $reason"
+  elif [ -z "$listed" ]; then
     if [ -f "$known_file" ] && grep -Eq "^($name|$label:$name)([[:space:]]|$)" "$known_file"; then
-      echo "KNOWN $label $name: $reason"
-    else
-      echo "FAIL  $label $name: $reason"
-      unexpected=$((unexpected + 1))
+      reason="$reason (listed as known without checks=)"
     fi
+    echo "FAIL  $label $name: $reason"
+    unexpected=$((unexpected + 1))
+  elif [ -z "$checks" ]; then
+    echo "FAIL  $label $name: $reason (listed as known, but the failed checks are not named)"
+    unexpected=$((unexpected + 1))
+  else
+    echo "FAIL  $label $name: $reason (listed as known, but not for $unlisted)"
+    unexpected=$((unexpected + 1))
   fi
 done
 
