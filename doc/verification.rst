@@ -756,14 +756,87 @@ DP-16QAM versions, and ``make test-pdl-long`` runs the eight ``pdl_long``
 tests two at a time. The penalty runs write their points to a file in the
 log folder, and the model's BER script judges it with the limit of the
 format (0.6 dB or 1.0 dB). ``dv/tb/run_tests.sh`` runs a list on one build,
-prints each result and the figures, and ends with ``N passed, M failed``. A
-failure whose test is named in ``dv/tests/known_failures.txt`` is reported as
-known and does not make the script exit non-zero. The seed is set with
-``TB_SEED`` and applies to the model, the testbench and Verilator's random
-initial state. The logs are written to ``logs/`` in the build folder, and
+prints each result and the figures, and ends with ``N passed, M failed``.
+The seed is set with ``TB_SEED`` and applies to the model, the testbench
+and Verilator's random initial state. The logs are written to ``logs/`` in the build folder, and
 each holds a REPORT line per report, a MODEL line with the model's true
 values for each burst, and LLR lines at the first and last beat of each
 burst.
+
+Every error of the testbench belongs to one check, and a failing test ends
+its TEST line with the failed checks in sorted order
+(``checks=latency,status``). An error that has no check of its own counts as
+``general``. A line of ``dv/tests/known_failures.txt`` holds the test
+(``tb_p8:`` or ``tb_p64:`` before it for one build only), the checks known
+to fail (``checks=a,b``) and the reason. ``dv/tb/run_tests.sh`` reports a
+failure as KNOWN, and does not exit non-zero for it, only when the TEST line
+names its checks and every one of them is listed for that test. Any other
+failure of a listed test fails the run, and so does a failure without a
+result line or without named checks. The lines of cover points, proofs,
+mutants and unit testbenches (``cover:``, ``formal:``, ``mutant:`` and
+``unit:``) name no checks. The checks are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Errors
+   * - ``llr_order``
+     - an LLR beat outside a burst, a burst that matches no pending grant
+   * - ``llr_framing``
+     - count, continuity, sideband, masks and flags of section 2.1
+   * - ``llr_values``
+     - range and zero slots
+   * - ``llr_level_pair``
+     - level pairs, or no pair to check
+   * - ``latency``
+     - latency of section 2.4
+   * - ``ber``
+     - bit errors above the burst's limit or the model receiver's count
+   * - ``report_order``, ``status``, ``report_fields``, ``report_beats``
+     - report order and presence, status and invalid code, reserved and
+       empty fields, ``llr_beats`` against the stream
+   * - ``t_detect``, ``locked``, ``gain``, ``clock_phase``, ``clock_line``,
+       ``frequency``, ``evm_limit``, ``snr_from_evm``
+     - report fields of section 2.2
+   * - ``sync_fail_llr``, ``sync_fail_fields``
+     - nonzero LLRs or monitor fields with SYNC_FAIL
+   * - ``reset_ports``, ``report_stream``, ``report_slots``, ``time_base``
+     - port checks of section 2.3
+   * - ``apb``, ``hang``
+     - PSLVERR or an access that never completes, reports missing at the
+       end of a test
+   * - ``dgd_bound``, ``pdl_bound``, ``freq_bound``, ``snr_evm_bound``,
+       ``bounds_judged``
+     - monitor estimates against their bounds, or no burst to judge
+   * - ``monitor_registers``, ``monitor_counters``, ``counters``
+     - monitor registers and counters against the reports, status and
+       grant counters against the ports
+   * - ``context``, ``freq_prior``, ``collision_flag``
+     - context-table words, the FREQ_PRIOR flag, COLLISION at legal spacing
+   * - ``hold_lock``, ``reseeds``, ``ber_late``
+     - lock to the end of a burst, re-seed limit and second-half BER of the
+       tracking and long-burst runs
+   * - ``acquisition_target``
+     - share of acquired bursts
+   * - ``penalty``, ``penalty_judge``
+     - penalty above the limit, or a curve that the script could not judge
+   * - ``stimulus``, ``model``, ``unknown_test``
+     - a DP-16QAM burst asked of the stimulus knobs, no bit count from the
+       model, a test name that the testbench does not know
+   * - ``general``
+     - every other error
+
+Where the monitor estimates are judged, at least 95% of the judged bursts
+must meet the DGD, PDL and both frequency bounds together, and a shortfall
+fails each of those checks that a burst missed. A shortfall of the bursts
+within every bound fails ``snr_evm_bound`` when the SNR and EVM bounds alone
+miss the share or when the other bounds meet it. A test passes exactly when
+at least 95% of its bursts meet every bound. In the tracking and
+long-burst runs a burst that loses lock fails ``hold_lock``, and its BER
+cap, re-seeds and BER against the model count there as well. ``ber``,
+``reseeds`` and ``ber_late`` judge only the bursts that held lock, so a
+known loss of lock leaves them to fail on every other burst.
 
 Two switches help to find where a burst departs from the model. With
 ``+list_errors`` the scoreboard prints an ERRSYM line for every payload
@@ -1854,6 +1927,139 @@ sizes and all listed. ``half_reseed``, ``pmd_solver``, ``pmd_weak``,
 ``pmd_reset_early`` and ``offset_seed`` passed at both sizes. Coverage was
 94.9% of lines and 97.1% of branches at P = 8, with 82 of 88 cover points
 hit, and the six formal proofs of the default list passed.
+
+7.12 Known failures tied to their checks
+----------------------------------------
+
+The testbench names the check of every error, and the known failures list
+the checks of each test (section 5). The runs below were made at seed 1 on
+the tree of commit 73965af and, for the tree before the change, on commit
+a46a5e1 with its own ``run_tests.sh`` and ``known_failures.txt``. The
+testbenches were built with ``make tb-p8 TB_JOBS=2`` and ``make tb-p64
+TB_JOBS=2``, and every list ran through ``dv/tb/run_tests.sh -j 2``. The
+default lists are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - P = 8 default list, a46a5e1
+     - 61 passed, 4 failed, the four reported KNOWN, exit status 0
+   * - P = 8 default list, 73965af
+     - 61 passed, 4 failed, exit status 0. ``monitor_short``,
+       ``qam_clean``, ``qam_mixed`` and ``qam_same_onu`` are KNOWN with
+       ``checks=snr_evm_bound`` alone. Every REPORT, MODEL, LLR and FIGURE
+       line of the 65 logs equals that of a46a5e1.
+   * - P = 64 default list, 73965af
+     - 61 passed, 4 failed, the same four KNOWN with
+       ``checks=snr_evm_bound`` alone, exit status 0. ``monitor_short``
+       holds 20 of 20 bursts within the DGD, PDL and frequency bounds and
+       17 within the SNR and EVM bounds (19 required). The P = 64 list of
+       a46a5e1 was not run.
+
+A failure of any other check of the four tests was made in two ways. A
+shell script in the build folder stood in for the testbench binary and
+printed, for each of the four tests, the ERROR and TEST lines of a design
+whose LLRs leave 230 cycles after the ADC and whose last beat has no
+``llr_tlast``, on top of the SNR and EVM bound failure. Two copies of the
+testbench were also built in the build folder, one expecting a latency of
+230 cycles and one that flags every ``llr_tlast`` it sees. The results are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Failed checks
+     - ``run_tests.sh`` of a46a5e1
+     - ``run_tests.sh`` of 73965af
+   * - stand-in, latency 230 and no ``llr_tlast``
+     - ``latency``, ``llr_framing``, ``snr_evm_bound``
+     - KNOWN for all four, exit 0
+     - FAIL for all four, exit 1
+   * - stand-in, latency 230 only
+     - ``latency``, ``snr_evm_bound``
+     - KNOWN for all four, exit 0
+     - FAIL for all four, exit 1
+   * - stand-in, no ``llr_tlast`` only
+     - ``llr_framing``, ``snr_evm_bound``
+     - KNOWN for all four, exit 0
+     - FAIL for all four, exit 1
+   * - stand-in, SNR and EVM bound only
+     - ``snr_evm_bound``
+     - KNOWN for all four, exit 0
+     - KNOWN for all four, exit 0
+   * - stand-in, TEST line without ``checks=``
+     - not named
+     - KNOWN for all four, exit 0
+     - FAIL for all four, exit 1
+   * - stand-in, no TEST line
+     - not named
+     - KNOWN for all four, exit 0
+     - FAIL for all four, exit 1
+   * - copy expecting a latency of 230, P = 8
+     - ``latency``, ``snr_evm_bound`` (``monitor_short``
+       ``snr_evm_bound`` only)
+     - KNOWN for all four, exit 0
+     - FAIL for the three DP-16QAM tests, KNOWN for ``monitor_short``,
+       exit 1
+   * - copy flagging every ``llr_tlast``, P = 8
+     - ``llr_framing``, ``snr_evm_bound``
+     - KNOWN for all four, exit 0
+     - FAIL for all four, exit 1
+
+``monitor_short`` does not check the latency of its bursts, so the copy
+that expects 230 cycles leaves it KNOWN. The stand-in also gave
+``penalty16`` the BER points of its recorded run, which the judge puts at
+1.78 dB, and the runner of 73965af reported it KNOWN with
+``checks=penalty``. With one point only the judge could not place BER 1e-3,
+and the test failed with ``checks=penalty_judge``.
+
+The target runs named in the known failures were run at P = 64 on
+73965af, and ``pdl_long16_high_rot`` also at P = 8. Every one failed on
+the checks of its line alone, with the counts of its line. The results are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``acquisition``
+     - KNOWN, ``checks=latency``
+     - 498 of 500, grant 374 one sample off, one error
+   * - ``tracking16``
+     - KNOWN, ``checks=hold_lock``
+     - 45 of 50 held. The three bursts that lost lock exceed the BER cap
+       (0.15 to 0.22), which counts as ``hold_lock``.
+   * - ``penalty16``
+     - KNOWN, ``checks=penalty``
+     - 1.770 dB
+   * - ``pdl_long``, ``pdl_long_rot``
+     - KNOWN, ``checks=hold_lock``
+     - 9 of 10 held each
+   * - ``pdl_long_high``, ``pdl_long_cma``
+     - PASS
+     - 10 of 10 held each
+   * - ``pdl_long16``, ``pdl_long16_cma``, ``pdl_long16_high_rot``
+     - KNOWN, ``checks=hold_lock``
+     - 8, 7 and 9 of 10 held
+   * - ``pdl_long16_rot``
+     - KNOWN, ``checks=hold_lock``
+     - 6 of 10 held. The lost bursts take 16 re-seeds in all (13 on
+       one), and three exceed the BER cap. Both count as ``hold_lock``.
+   * - ``pdl_long16_high_rot``, P = 8
+     - KNOWN, ``checks=hold_lock``
+     - 9 of 10 held, the lost burst's BER above the model receiver's
+       counts as ``hold_lock``
+
+Note that ``pdl_long16_rot`` took 16 re-seeds on this tree where its line
+gives 5 for commit ec3c735. The acquisition run and ``tracking16`` took
+4.5 minutes side by side, and the other nine runs 3.6 minutes two at a
+time, on an otherwise idle host. The mutant stage, coverage and formal
+proofs were not run.
 
 8. Formal proofs
 ================

@@ -51,8 +51,12 @@ list and the P = 8 unit tests run once, on the coverage builds, and their
 results count for both targets. Under `make -j` the C++ compiles of all
 Verilator builds share the job slots of that make. The tools are Verilator
 5.052 with `verilator_coverage`, slang, Yosys with read_slang and a C
-compiler. Tests listed in `dv/tests/known_failures.txt` are reported as
-KNOWN and do not fail the run. Every such test is a known issue below.
+compiler. A failing test prints the checks that failed (`checks=a,b`), and
+a line of `dv/tests/known_failures.txt` names a test, the checks known to
+fail and the reason. A failure is reported as KNOWN, and does not fail the
+run, only when every check that failed is listed for its test. Any other
+failing check of a listed test fails the run. Every such line is a known
+issue below.
 
 | Target | What it does |
 |---|---|
