@@ -2,7 +2,8 @@
 // fakeram7_128x64.v : simulation model of the one-port RAM macro
 // =============================================================================
 
-// Read data changes only on a read and holds through idle and write cycles.
+// Read data is loaded on every cycle with ce_in high. A write cycle shows the
+// word held before the write, and read data is X while ce_in is low.
 module fakeram7_128x64 (
     input  wire        clk,
     input  wire        ce_in,
@@ -18,9 +19,10 @@ module fakeram7_128x64 (
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {64{1'bx}};
     end
   end
 

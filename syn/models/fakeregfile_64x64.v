@@ -2,8 +2,9 @@
 // fakeregfile_64x64.v : simulation model of the register-file macro
 // =============================================================================
 
-// A read of the word written in the same cycle returns the old word, and
-// read data holds while ren_in is low.
+// Read data is loaded on every rclk edge with ren_in high, and a read of the
+// word written at the same edge returns the old word. Read data is X while
+// ren_in is low.
 module fakeregfile_64x64 (
     input  wire        rclk,
     input  wire        wclk,
@@ -27,6 +28,8 @@ module fakeregfile_64x64 (
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= {64{1'bx}};
     end
   end
 
