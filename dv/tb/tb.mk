@@ -108,6 +108,37 @@ test-top-p64: tb-p64
 test-top-p8: tb-p8
 	$(TB_RUN) -j $(TB_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_p8 $(TB_DIR)/tests.txt
 
+# Layout configuration with the macro models of syn/models, built as the flow
+# builds it. The models drive their read data to X while a macro is idle, and
+# the X options of TB_VFLAGS turn that into a random value per seed, so a
+# design that uses an idle read port fails the checkers.
+TB_MACRO_MODELS := syn/models
+TB_MACRO_FLAGS  := +define+OSD_RAM_MACROS -y $(TB_MACRO_MODELS)
+TB_MACRO_LIST   := $(TB_DIR)/tests_macros.txt
+
+TEST_TARGETS += test-macros-p8
+
+.PHONY: tb-p8-macros tb-p64-macros test-macros-p8 test-macros-p64
+
+tb-p8-macros: $(TB_BUILD)/tb_macros_p8/Vosd_tb_top
+tb-p64-macros: $(TB_BUILD)/tb_macros_p64/Vosd_tb_top
+
+$(TB_BUILD)/tb_macros_p%/Vosd_tb_top: $(TB_DEPS) $(wildcard $(TB_MACRO_MODELS)/*.v) $(TB_MODEL_LIB) \
+                                      $(TB_KNOBS_OBJ)
+	mkdir -p $(TB_BUILD)/tb_macros_p$*
+	+$(TB_VERILATOR) $(TB_VFLAGS) $(TB_MACRO_FLAGS) $(TB_BUILD_JOBS) -GP=$* -Mdir $(TB_BUILD)/tb_macros_p$* \
+	  $(TB_SOURCES) $(abspath $(TB_MODEL_LIB)) $(abspath $(TB_KNOBS_OBJ)) -LDFLAGS "-lm -lpthread" \
+	  -o Vosd_tb_top
+
+test-macros-p8: tb-p8-macros
+	$(TB_RUN) -j $(TB_RUN_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_macros_p8 $(TB_MACRO_LIST) \
+	  > $(TB_BUILD)/tb_macros_p8/summary.txt 2>&1; \
+	status=$$?; cat $(TB_BUILD)/tb_macros_p8/summary.txt; exit $$status
+
+# product size, by hand only
+test-macros-p64: tb-p64-macros
+	$(TB_RUN) -j $(TB_JOBS) -s $(TB_SEED) $(TB_BUILD)/tb_macros_p64 $(TB_MACRO_LIST)
+
 # long target runs, kept out of the default list
 test-acq: tb-p64
 	$(TB_RUN) -s $(TB_SEED) $(TB_BUILD)/tb_p64 acquisition
