@@ -635,6 +635,15 @@ following table.
        loop runs from window cycle 32 to the end of the burst
      - as ``pdl_long16_high_rot``
      - as ``pdl_long``
+   * - ``dv/tb/tests_macros.txt``
+     - twelve tests of the default list (``smoke``, ``registers``,
+       ``truncated``, ``min_spacing``, ``same_onu``, ``gain``,
+       ``reset_mid``, ``ctx_prior``, ``qam_clean``, ``qam_mixed``,
+       ``qam_same_onu`` and ``qam_llr``) on the layout configuration with
+       the macro models of section 5.1 (``make test-macros-p8``, and
+       ``make test-macros-p64`` by hand)
+     - as in the default list
+     -
 
 Every test keeps the reset values of the detector thresholds (``DET_ON``
 and ``DET_OFF``). ``acquisition``, ``penalty``, ``tracking``, their
@@ -777,6 +786,106 @@ The generated C++ is compiled at ``-O1`` (``TB_OPT``) with its functions
 split at 3,000 statements (``TB_SPLIT``), and the code that runs once stays
 at ``-O0`` (``TB_OPT_SLOW``). The split keeps the build of the product size
 near that of ``-O0``, and the tests run 4 to 7 times faster than at ``-O0``.
+
+5.1 Layout configuration with RAM macros
+----------------------------------------
+
+The layout flow defines ``OSD_RAM_MACROS``, so the RAM wrappers build every
+array over 4,096 bits from fakeram and fakeregfile macros. ``make
+tb-p8-macros`` builds the top-level testbench in the same way at P = 8, with
+the define and the macro models of ``syn/models``, into
+``build/tb_macros_p8``. ``make test-macros-p8`` runs the list in
+``dv/tb/tests_macros.txt`` on it and is part of ``make test``. The list
+holds twelve tests of the default list that stream DP-QPSK and DP-16QAM
+bursts through the delay line and read and write the context table. At
+P = 8 the mapped arrays are the delay line (20 ``fakeram7_128x64``), the
+context table (2 ``fakeram7_256x32``) and the tap regression store (12
+``fakeregfile_64x64``).
+
+The models behave as the platform's own behavioural models of the macros.
+A one-port macro loads its read data with the addressed word in every
+cycle with ``ce_in`` high, so a write cycle shows the word held before the
+write, and its read data is X while ``ce_in`` is low. A register file loads
+its read data at every ``rclk`` edge with ``ren_in`` high and returns the
+old word when that word is written at the same edge, and its read data is
+X while ``ren_in`` is low. The register-file models have the pins of the
+macro's LEF and Liberty views, because the platform's Verilog of
+fakeregfile has the one-port pins of fakeram. A write stores the word as
+given. The platform's Verilog ORs the write data into the stored word
+instead, which the models do not copy.
+
+The build takes the X options of the other builds (``--x-assign unique``
+and ``--x-initial unique``, run with ``+verilator+rand+reset+2``). Verilator
+has two states, so an X on the read data becomes a value drawn once from
+the seed, and a design that uses a macro's read port in a cycle without a
+read gets a wrong word, which the LLR scoreboard and the report checker
+see. An unknown address or write enable does not corrupt the array, as it
+does in the platform model under a four-state simulator.
+
+``make tb-p64-macros`` and ``make test-macros-p64`` build and run the same
+list at P = 64. They are run by hand only and are not part of ``make test``
+or CI. Every other build of the testbench, the unit testbenches, the
+coverage build, the formal proofs and the mutant copies keep the
+behavioural arrays of the wrappers.
+
+The list was run at seed 1 (``make test-macros-p8 TB_JOBS=2``) on the RTL of
+commit a46a5e1, and on a scratch copy of that RTL with the delay-line and
+wrapper changes of commits cf7703e to cb23b24. The results are given in the
+following table, with the number of bursts that show each error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - RTL of a46a5e1
+     - With cf7703e to cb23b24
+   * - ``smoke``
+     - FAIL, 2 of 4 bursts SYNC_FAIL, 3 with a wrong frequency, 2 with bit
+       errors
+     - PASS
+   * - ``registers``
+     - PASS
+     - PASS
+   * - ``truncated``
+     - FAIL, 1 of 2 bursts with a wrong frequency and bit errors before the
+       loss
+     - PASS
+   * - ``min_spacing``
+     - FAIL, 5 of 16 SYNC_FAIL, 9 with a wrong frequency, 11 with bit errors
+     - PASS
+   * - ``same_onu``
+     - FAIL, 1 of 6 SYNC_FAIL, 4 with a wrong frequency, 5 with bit errors
+     - PASS
+   * - ``gain``
+     - FAIL, 2 of 6 SYNC_FAIL, 3 with a wrong frequency, 4 with bit errors
+     - PASS
+   * - ``reset_mid``
+     - FAIL, 2 of 3 SYNC_FAIL, 1 with a wrong frequency
+     - PASS
+   * - ``ctx_prior``
+     - FAIL, 1 of 2 SYNC_FAIL, both unlocked
+     - PASS
+   * - ``qam_clean``
+     - KNOWN, 2 of 6 SYNC_FAIL, 4 with bit errors, LLR pairs off the scale
+     - KNOWN, SNR and EVM bounds only
+   * - ``qam_mixed``
+     - KNOWN, 4 of 12 SYNC_FAIL, 8 with bit errors
+     - KNOWN, SNR and EVM bounds only
+   * - ``qam_same_onu``
+     - KNOWN, 3 of 3 with bit errors
+     - KNOWN, SNR and EVM bounds only
+   * - ``qam_llr``
+     - FAIL, 5 of 18 SYNC_FAIL, 9 with bit errors, LLR pairs off the scale
+     - PASS
+
+On a46a5e1 the wrong frequencies lie 0.015 to 0.017 turn per symbol from
+the model's (0.0013 on one burst each of ``min_spacing`` and
+``same_onu``), the bursts with bit errors have a BER of 0.16 to 0.52, and the
+latency stays 224. The three ``qam_`` tests read KNOWN there, because the
+known-failures file lists them by name for the SNR and EVM bound and
+``run_tests.sh`` takes any failure of a listed test as known. With the
+changes every result, report, figure and LLR line of the twelve tests equals
+that of the behavioural P = 8 build of the same RTL.
 
 6. Coverage
 ===========
