@@ -887,6 +887,15 @@ known-failures file lists them by name for the SNR and EVM bound and
 changes every result, report, figure and LLR line of the twelve tests equals
 that of the behavioural P = 8 build of the same RTL.
 
+The P = 64 list was run once by hand on each of the two trees
+(``make test-macros-p64 TB_JOBS=2``, seed 1). On a46a5e1 it passed
+``registers`` only. Of the 78 reports of the other eleven tests, 76 came
+with bit errors (BER 0.20 to 0.61) and 21 lacked LOCKED. With the changes
+it passed nine, and the three ``qam_`` tests failed on the SNR and
+EVM bound alone, as listed. Each P = 64 build took about 6 minutes at
+``TB_JOBS=2``, with most C++ objects served by the compiler cache, and
+Verilator allocated 1.8 GB.
+
 6. Coverage
 ===========
 
