@@ -27,8 +27,10 @@ parameter ``P``.
 The block has one clock domain. ``rst`` is synchronous and active high. While
 ``rst`` is high every port is idle: ``grant_tready``, ``pready``,
 ``llr_tvalid`` and ``rpt_tvalid`` are low, whatever state the flip-flops
-came up in. The first cycle after ``rst`` is sampled low is a normal cycle in which
-every port accepts transfers.
+came up in. The LLR data lines (``llr_tdata``, ``llr_tuser`` and
+``llr_tlast``) are undefined while ``rst`` is high and zero in every later
+cycle in which ``llr_tvalid`` is low. The first cycle after ``rst`` is
+sampled low is a normal cycle in which every port accepts transfers.
 
 Reset clears the grant queue, both acquisition contexts, the handover
 register, every pending report and every loop state, and it resets all

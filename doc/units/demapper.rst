@@ -97,7 +97,9 @@ in the following table.
    * - ``tlast``
      - ``in.beat_last``
 
-While ``tvalid`` is low, ``tdata``, ``tuser`` and ``tlast`` are zero.
+While ``tvalid`` is low, ``tdata``, ``tuser`` and ``tlast`` are zero. This
+holds from the first cycle after a reset of any length, because the output
+register takes no beat in a reset cycle.
 ``tready`` is ignored because the stream has no backpressure.
 
 7.9.4 Pipeline
@@ -140,5 +142,6 @@ input register, the scale path, the framing and the output register stay in
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checker ``osd_demapper_sva`` asserts the framing (``first`` opens a
-burst exactly once, ``tlast`` only with ``tvalid``, idle sideband zero), the
-latency, and that first and last input beats carry a payload symbol.
+burst exactly once, ``tlast`` only with ``tvalid``, idle data and sideband
+zero), the latency, and that first and last input beats carry a payload
+symbol.

@@ -79,6 +79,9 @@ module osd_demapper_sva
   a_idle_user :
   assert property (@(posedge clk) disable iff (rst) !llr_tvalid |-> llr_tuser == '0);
 
+  a_idle_data :
+  assert property (@(posedge clk) disable iff (rst) !llr_tvalid |-> llr_tdata == '0);
+
   // fixed latency
   a_beat_latency :
   assert property (@(posedge clk) disable iff (rst) settled[LAT_DEMAP] && llr_tvalid |-> $past(

@@ -160,6 +160,7 @@ module osd_demapper #(
   // ---------------------------------------------------------------------------
   // Slot 4s + b holds bit b of position s, X lanes first.
   logic [DATA_W-1:0] beat_data;
+  logic              beat_out;
 
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
@@ -179,9 +180,13 @@ module osd_demapper #(
     end
   end
 
+  // The data lines are not loaded in a reset cycle, because the same edge
+  // clears tvalid and the beat in flight would stay on them.
+  assign beat_out = frame_send[FRAME_STAGES-1] && !rst;
+
   always_ff @(posedge clk) begin
-    llr.tdata <= frame_send[FRAME_STAGES-1] ? beat_data : '0;
-    llr.tuser <= frame_send[FRAME_STAGES-1] ? frame_user[FRAME_STAGES-1] : '0;
+    llr.tdata <= beat_out ? beat_data : '0;
+    llr.tuser <= beat_out ? frame_user[FRAME_STAGES-1] : '0;
   end
 
   // ---------------------------------------------------------------------------
