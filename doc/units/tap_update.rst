@@ -1134,7 +1134,10 @@ RAM word is read that was not written since reset.
 ~~~~~~~~~~~~~~~~
 
 The checker ``osd_tap_update_sva`` holds the properties in the following
-table.
+table. A property that looks back counts only the cycles since the last
+reset, because a reset clears the epoch without a load and drops the sources
+in flight. A reset of one cycle therefore neither fires such a property nor
+satisfies it.
 
 .. list-table::
    :header-rows: 1
@@ -1156,7 +1159,7 @@ table.
      - ``hov.valid`` after a full seed request is followed ``HOV_SEED_LAT``
        = 13 cycles later by a load with the next epoch
    * - ``a_epoch_with_load``
-     - the epoch changes only with ``taps.load``
+     - the epoch changes only with ``taps.load``, or at a reset
    * - ``a_reseed_loads``
      - ``evt.tap_reseed`` comes with a load and a new epoch
    * - ``a_dd_on_write``

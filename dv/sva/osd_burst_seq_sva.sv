@@ -226,25 +226,43 @@ module osd_burst_seq_sva
   localparam int JOB_TO_SNAP = T_SNAP_INTERP - T_JOB_START;
   localparam int JOB_TO_SEED = T_TRIAL_SEED - T_JOB_START;
   localparam int JOB_TO_START = T_TRIAL_START - T_JOB_START;
+  localparam int RESET_AGE_W = 8;
 
-  logic snap_first;
+  logic                   snap_first;
+  logic [RESET_AGE_W-1:0] reset_age;
+
+  // Every step below is timed from its own start, which must come after the
+  // last reset.
+  osd_reset_age #(
+      .AGE_W(RESET_AGE_W)
+  ) u_reset_age (
+      .clk(clk),
+      .rst(rst),
+      .age(reset_age)
+  );
 
   assign snap_first = dly_trial && dly_cycle == '0;
 
   // Snapshot cycles sit at t0 + 137 and t0 + 138, with no window cycle on the
   // bus from t0 + 136 to t0 + 139
   a_snap_cycle :
-  assert property (@(posedge clk) disable iff (rst) snap_first |-> $past(acq_start, JOB_TO_SNAP));
+  assert property (@(posedge clk) disable iff (rst)
+    snap_first |-> reset_age >= RESET_AGE_W'(JOB_TO_SNAP) && $past(
+      acq_start, JOB_TO_SNAP
+  ));
   a_snap_not_active :
   assert property (@(posedge clk) disable iff (rst) dly_trial |-> !dly_active);
   a_snap_off_window :
-  assert property (@(posedge clk) disable iff (rst) snap_first |-> !$past(
+  assert property (@(posedge clk) disable iff (rst) snap_first && reset_age != '0 |-> !$past(
       dly_active
   ) ##1 dly_trial && dly_cycle == CYC_W'(1) ##1 !dly_active);
 
   // Trial start exactly at t0 + T_TRIAL_START, with the snapshot after it
   a_start_cycle :
-  assert property (@(posedge clk) disable iff (rst) trial_start |-> $past(acq_start, JOB_TO_START));
+  assert property (@(posedge clk) disable iff (rst)
+    trial_start |-> reset_age >= RESET_AGE_W'(JOB_TO_START) && $past(
+      acq_start, JOB_TO_START
+  ));
   a_start_enabled :
   assert property (@(posedge clk) disable iff (rst) trial_start |-> trial_enable);
   a_start_snap :
@@ -254,11 +272,16 @@ module osd_burst_seq_sva
   // The rotation pair of the burst is requested ahead of its trial
   a_prepare_before_start :
   assert property (@(posedge clk) disable iff (rst)
-    trial_start |-> $past(trial_prepare, T_TRIAL_START - T_TRIAL_PREPARE));
+    trial_start |-> reset_age >= RESET_AGE_W'(T_TRIAL_START - T_TRIAL_PREPARE) && $past(
+      trial_prepare, T_TRIAL_START - T_TRIAL_PREPARE
+  ));
 
   // Full seed request exactly at t0 + T_TRIAL_SEED
   a_seed_cycle :
-  assert property (@(posedge clk) disable iff (rst) seed_valid |-> $past(acq_start, JOB_TO_SEED));
+  assert property (@(posedge clk) disable iff (rst)
+    seed_valid |-> reset_age >= RESET_AGE_W'(JOB_TO_SEED) && $past(
+      acq_start, JOB_TO_SEED
+  ));
 
   // The decision can reach the equalizer by window cycle 0
   a_seed_in_time :
@@ -429,7 +452,7 @@ module osd_burst_seq_sva
   end
 
   a_armed_entry_current :
-  assert property (@(posedge clk) disable iff (rst) head_armed && !$past(
+  assert property (@(posedge clk) disable iff (rst) head_armed && reset_age != '0 && !$past(
       wb_valid
   ) |-> head_entry == table_entry[head_onu]);
 

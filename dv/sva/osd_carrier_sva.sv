@@ -85,15 +85,16 @@ module osd_carrier_sva
     ));
   end
 
+  // the cycle before a reset is not a neighbour
   a_cycle_step_x :
-  assert property (@(posedge clk) disable iff (rst) vv_phase_valid && $past(
+  assert property (@(posedge clk) disable iff (rst) settled != '0 && vv_phase_valid && $past(
       vv_phase_valid
   ) |-> small_step(
       vv_phase_x[0], $past(vv_phase_x[NB-1])
   ));
 
   a_cycle_step_y :
-  assert property (@(posedge clk) disable iff (rst) vv_phase_valid && $past(
+  assert property (@(posedge clk) disable iff (rst) settled != '0 && vv_phase_valid && $past(
       vv_phase_valid
   ) |-> small_step(
       vv_phase_y[0], $past(vv_phase_y[NB-1])

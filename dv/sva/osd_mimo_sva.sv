@@ -89,7 +89,8 @@ module osd_mimo_sva
   // ---------------------------------------------------------------------------
   // Shift stamp
   // ---------------------------------------------------------------------------
-  // Decision history, index d holds the decision of d cycles ago. Window
+  // Decision history, index d holds the decision of d cycles ago, and none
+  // from before a reset. Window
   // cycle 0 leaving now was in the window stage WIN_TO_OUT cycles ago and
   // takes the newest decision of the TRIAL_HOLD cycles up to then.
   logic        [HIST:0]      dec_hist;
@@ -101,7 +102,11 @@ module osd_mimo_sva
   logic        [HIST:0]      rst_hist;
 
   always_ff @(posedge clk) begin
-    dec_hist   <= {dec_hist[HIST-1:0], trial_decided};
+    if (rst) begin
+      dec_hist <= '0;
+    end else begin
+      dec_hist <= {dec_hist[HIST-1:0], trial_decided};
+    end
     shift_hist <= {shift_hist[HIST-1:0], trial_shift};
     rst_hist   <= {rst_hist[HIST-1:0], rst};
   end

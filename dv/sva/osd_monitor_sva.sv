@@ -22,6 +22,18 @@ module osd_monitor_sva
     input logic cap_read
 );
 
+  localparam int RESET_AGE_W = 2;
+
+  logic [RESET_AGE_W-1:0] reset_age;
+
+  osd_reset_age #(
+      .AGE_W(RESET_AGE_W)
+  ) u_reset_age (
+      .clk(clk),
+      .rst(rst),
+      .age(reset_age)
+  );
+
   // bursts between window end and report fill
   logic [1:0] open_windows;
   logic [1:0] pending;
@@ -45,9 +57,11 @@ module osd_monitor_sva
   assert property (@(posedge clk) disable iff (rst)
     dem_valid && dem_active && dem_first |-> open_windows != 2'd0 || hov_valid);
 
-  // write-back follows its fill
+  // write-back follows its fill, which a reset in between drops
   a_wb_after_fill :
-  assert property (@(posedge clk) disable iff (rst) wb_valid |-> $past(mon_valid && mon_ready));
+  assert property (@(posedge clk) disable iff (rst) wb_valid |-> reset_age != '0 && $past(
+      mon_valid && mon_ready
+  ));
 
   // DGD ready before the fill, and within one symbol
   a_fill_after_dgd :

@@ -43,26 +43,53 @@ module osd_tap_update_sva #(
   localparam int DECIDE_LAT = T_TRIAL_DECIDE - T_TRIAL_START;  // trial start to decision
   localparam int WINDOW_LAT = 40;  // trial start to its own window cycle 0, at most
   localparam int AGE_W = 6;
+  localparam int RESET_AGE_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Cycles since reset
+  // ---------------------------------------------------------------------------
+  // A reset clears the epoch without a load, and every check whose history
+  // reaches into a reset is held off by the reset age.
+  logic [RESET_AGE_W-1:0] reset_age;
+
+  osd_reset_age #(
+      .AGE_W(RESET_AGE_W)
+  ) u_reset_age (
+      .clk(clk),
+      .rst(rst),
+      .age(reset_age)
+  );
 
   // ---------------------------------------------------------------------------
   // Gradient sources seen at the ports, delayed to their tap write
   // ---------------------------------------------------------------------------
   logic                             step_write;
+  logic                             epoch_step;
+  logic                             dd_prev;
   logic [ EPOCH_W-1:0]              epoch_prev;
   logic [ ERR_LAT-1:0]              dd_source;
   logic [GRAD_LAT-1:0]              cma_source;
   logic [ ERR_LAT-1:0][EPOCH_W-1:0] dd_epoch;
   logic [GRAD_LAT-1:0][EPOCH_W-1:0] cma_epoch;
 
+  // sources seen before a reset never count
   always_ff @(posedge clk) begin
+    if (rst) begin
+      dd_source  <= '0;
+      cma_source <= '0;
+      dd_prev    <= 1'b0;
+    end else begin
+      dd_source  <= {dd_source[ERR_LAT-2:0], err.valid && cfg.cfg.dd_enable};
+      cma_source <= {cma_source[GRAD_LAT-2:0], eq.valid && eq.sb.active};
+      dd_prev    <= evt.tap_dd;
+    end
     epoch_prev <= taps.epoch;
-    dd_source  <= {dd_source[ERR_LAT-2:0], err.valid && cfg.cfg.dd_enable};
-    cma_source <= {cma_source[GRAD_LAT-2:0], eq.valid && eq.sb.active};
     dd_epoch   <= {dd_epoch[ERR_LAT-2:0], err.epoch};
     cma_epoch  <= {cma_epoch[GRAD_LAT-2:0], eq.sb.epoch};
   end
 
-  assign step_write = taps.load && taps.epoch == epoch_prev;
+  assign epoch_step = reset_age != '0 && taps.epoch != epoch_prev;
+  assign step_write = taps.load && !epoch_step;
 
   // ---------------------------------------------------------------------------
   // Epoch rules
@@ -80,16 +107,13 @@ module osd_tap_update_sva #(
   ) + EPOCH_W'(1));
 
   a_epoch_with_load :
-  assert property (@(posedge clk) disable iff (rst) taps.epoch != $past(taps.epoch) |-> taps.load);
+  assert property (@(posedge clk) disable iff (rst) epoch_step |-> taps.load);
 
   a_reseed_loads :
-  assert property (@(posedge clk) disable iff (rst)
-    evt.tap_reseed |-> taps.load && taps.epoch != $past(
-      taps.epoch
-  ));
+  assert property (@(posedge clk) disable iff (rst) evt.tap_reseed |-> taps.load && epoch_step);
 
   a_dd_on_write :
-  assert property (@(posedge clk) disable iff (rst) $rose(evt.tap_dd) |-> step_write);
+  assert property (@(posedge clk) disable iff (rst) evt.tap_dd && !dd_prev |-> step_write);
 
   // ---------------------------------------------------------------------------
   // Source schedule
@@ -191,7 +215,8 @@ module osd_tap_update_sva #(
 
   // the decision comes at its fixed cycle after the trial start
   a_trial_deadline :
-  assert property (@(posedge clk) disable iff (rst) trial.decided |-> $past(
+  assert property (@(posedge clk) disable iff (rst)
+    trial.decided |-> reset_age >= RESET_AGE_W'(DECIDE_LAT) && $past(
       trial.start, DECIDE_LAT
   ));
 
@@ -217,9 +242,9 @@ module osd_tap_update_sva #(
   a_decided_before_window :
   assert property (@(posedge clk) disable iff (rst)
     in_window_first |-> !(trial_open && trial_age <= AGE_W'(WINDOW_LAT)) && !trial.decided
-                        && !$past(
+                        && (reset_age == '0 || !$past(
       trial.decided
-  ));
+  )));
 
   // The handover load took the minus buffer exactly when the equalizer runs
   // the burst at shift h.
@@ -270,7 +295,8 @@ module osd_tap_update_sva #(
 
   // the load replaces exactly the taps whose verdict started it
   a_no_reseed_after_stale :
-  assert property (@(posedge clk) disable iff (rst) evt.tap_reseed |-> $past(
+  assert property (@(posedge clk) disable iff (rst)
+    evt.tap_reseed |-> reset_age >= RESET_AGE_W'(RESEED_LAT) && $past(
       trigger, RESEED_LAT
   ) && $past(
       chk_epoch, RESEED_LAT

@@ -63,17 +63,33 @@ module osd_timing_sva #(
   localparam int TAU_HALF = 1 << (PMD_TAU_FRAC - 1);
   localparam int UNIT = 1 << JONES_FRAC;
   localparam int PMD_AFTER_START = T_PMD_DONE - T_JOB_START;
+  localparam int RESET_AGE_W = 8;
+
+  logic [RESET_AGE_W-1:0] reset_age;
+
+  osd_reset_age #(
+      .AGE_W(RESET_AGE_W)
+  ) u_reset_age (
+      .clk(clk),
+      .rst(rst),
+      .age(reset_age)
+  );
 
   // Starts are at least 39 cycles apart (a_no_overlap), so every start has
   // its clock result, and a later start does not stop the estimate
   a_pmd_deadline :
   assert property (@(posedge clk) disable iff (rst) acq_start |-> ##PMD_AFTER_START pmd_valid);
 
+  // a result needs its start after the last reset
   a_pmd_after_start :
-  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> $past(acq_start, PMD_AFTER_START));
+  assert property (@(posedge clk) disable iff (rst)
+    pmd_valid |-> reset_age >= RESET_AGE_W'(PMD_AFTER_START) && $past(
+      acq_start, PMD_AFTER_START
+  ));
 
   a_pmd_ctx :
-  assert property (@(posedge clk) disable iff (rst) pmd_valid |-> pmd_ctx == $past(
+  assert property (@(posedge clk) disable iff (rst)
+    pmd_valid && reset_age >= RESET_AGE_W'(PMD_AFTER_START) |-> pmd_ctx == $past(
       acq_ctx, PMD_AFTER_START
   ));
 
