@@ -85,8 +85,9 @@ first changes the output in cycle t + 7. A load takes effect without a gap,
 and loads may come in consecutive cycles. The whole set (4 x 9 complex
 taps) is always replaced at once, so no output cycle mixes two sets. The
 output ``sb.epoch`` is ``taps.epoch`` of the set that produced the cycle,
-stamped beside the products. Until the first load after reset the taps are
-zero and the stamped epoch is 0.
+stamped beside the products. Reset clears the taps in its own cycle and
+takes no load there, so from the first cycle after it until the next load the
+taps are zero and the stamped epoch is 0.
 
 The trial runs on two sets: the set of shift 0 is loaded at t0 + 152 for
 the replay cycles at the input at t0 + 150 and t0 + 151, and the set of

@@ -51,7 +51,8 @@ module osd_mimo #(
 
   // The use bank holds c, c + d and d - c of every tap c + jd, the operands
   // of the three-multiplier product. Taps stay zero until the first load, so
-  // nothing undefined reaches the output.
+  // nothing undefined reaches the output. A reset clears the bank and takes
+  // no load, because the same edge clears the epoch of the set in use.
   function automatic logic signed [TAP_SUM_W-1:0] tap_sum(logic signed [TAP_W-1:0] re,
                                                           logic signed [TAP_W-1:0] im);
     return TAP_SUM_W'(re) + TAP_SUM_W'(im);
@@ -63,7 +64,7 @@ module osd_mimo #(
   endfunction
 
   always_ff @(posedge clk) begin
-    if (taps.load) begin
+    if (taps.load && !rst) begin
       tap_use_re <= taps.re;
       for (int f = 0; f < NFILT; f++) begin
         for (int k = 0; k < NTAPS; k++) begin
@@ -71,7 +72,7 @@ module osd_mimo #(
           tap_use_diff[f][k] <= tap_diff(taps.re[f][k], taps.im[f][k]);
         end
       end
-    end else if (!tap_loaded) begin
+    end else if (!tap_loaded || rst) begin
       tap_use_re <= '0;
       for (int f = 0; f < NFILT; f++) begin
         for (int k = 0; k < NTAPS; k++) begin
