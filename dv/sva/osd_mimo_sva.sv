@@ -90,9 +90,9 @@ module osd_mimo_sva
   // Shift stamp
   // ---------------------------------------------------------------------------
   // Decision history, index d holds the decision of d cycles ago, and none
-  // from before a reset. Window
-  // cycle 0 leaving now was in the window stage WIN_TO_OUT cycles ago and
-  // takes the newest decision of the TRIAL_HOLD cycles up to then.
+  // from before a reset. Window cycle 0 leaving now was in the window stage
+  // WIN_TO_OUT cycles ago and takes the newest decision of the TRIAL_HOLD
+  // cycles up to then.
   logic        [HIST:0]      dec_hist;
   logic signed [HIST:0][1:0] shift_hist;
   logic                      expect_pending;
