@@ -1213,6 +1213,9 @@ task automatic run_test(string name);
     "pmd_collide":         test_pmd_collide();
     "pmd_lowconf":         test_pmd_lowconf();
     "offset_seed":         test_offset_seed();
+    "reset_pulse_beats":   test_reset_pulse_beats();
+    "reset_pulse_after":   test_reset_pulse_after();
+    "reset_two_cycles":    test_reset_two_cycles();
     default:               osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
