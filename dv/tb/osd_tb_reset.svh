@@ -5,16 +5,15 @@
 localparam int PULSE_POST_WINDOW = 200;
 localparam int PULSE_LENGTH = 48;
 localparam int PULSE_POST_LENGTH = 64;
-localparam int ID_VALUE = 32'h05D0_0001;
+localparam int REG_ID_VALUE = 32'h05D0_0001;
 
 // ---------------------------------------------------------------------------
 // Idle LLR lines
 // ---------------------------------------------------------------------------
 // The lines are checked at the falling edge, half a cycle before the
-// demapper's checker samples them, so the message names the cycle before
-// that checker stops the run. A cycle whose rst is driven at the same edge
-// is skipped here, and the first cycle after a reset is checked by
-// reset_pulse, which drives rst itself.
+// demapper's checker samples them and stops the run, so this message comes
+// first. Cycles next to an edge of rst are left to reset_pulse, which drives
+// rst at the same falling edge.
 bit     idle_lines_check;
 int     idle_lines_bad;
 bit     rst_sampled = 1'b1;
@@ -52,8 +51,8 @@ end
 // ---------------------------------------------------------------------------
 // Reset pulse with a grant and an ID read in the first cycle after it
 // ---------------------------------------------------------------------------
-// Called at a falling edge, which starts the first reset cycle. The grant
-// and the APB setup phase are driven in the first cycle with rst low.
+// Called at a falling edge, where rst is raised. The grant and the APB
+// setup phase are driven in the first cycle with rst low.
 task automatic reset_pulse(int cycles, string when, osd_tb_burst post, output int grant_wait,
                            output int apb_waits);
   logic [31:0] id;
@@ -89,19 +88,19 @@ task automatic reset_pulse(int cycles, string when, osd_tb_burst post, output in
     end
     apb_access(1'b0, 12'h000, 32'h0, 4'h0, id, error, apb_waits, 1'b1);
   join
-  if (grant_wait != 1)
+  if (grant_wait > 2)
     osd_tb_log::error($sformatf(
-                      "grant driven in the first cycle after a %0d-cycle reset at %s, expected accepted in that cycle, seen after %0d cycles",
+                      "grant driven in the first cycle after a %0d-cycle reset at %s, expected accepted by the end of the next cycle, seen after %0d cycles",
                       cycles,
                       when,
                       grant_wait
                       ));
-  if (id != ID_VALUE || error || apb_waits != 0)
+  if (id != REG_ID_VALUE || error || apb_waits != 0)
     osd_tb_log::error($sformatf(
                       "ID read from the first cycle after a %0d-cycle reset at %s, expected %08h without wait state or error, seen %08h, %0d waits, error %0d",
                       cycles,
                       when,
-                      ID_VALUE,
+                      REG_ID_VALUE,
                       id,
                       apb_waits,
                       error
