@@ -318,6 +318,28 @@ following table.
      - grant accepted within two cycles, ID read without wait state, no
        report or LLR of an earlier grant, both later bursts OK
      - cycles to acceptance
+   * - ``reset_pulse_beats``
+     - rounds of one 48-cycle burst with ``rst`` high for exactly one cycle
+       at 1 to 10 cycles after its first LLR beat, one round per offset and
+       format, a grant and an ID read in the first cycle after the reset,
+       then a 64-cycle burst of the same format
+     - ``llr_tdata``, ``llr_tuser`` and ``llr_tlast`` zero in every cycle
+       with ``rst`` and ``llr_tvalid`` low, no checker firing, the grant
+       accepted within two cycles and the read without wait state, no LLR
+       or report of the cut burst, every later burst OK with LOCKED and at
+       most twice the model receiver's wrong signs
+     - beats before each reset, cycles to acceptance, BER of the later
+       bursts
+   * - ``reset_pulse_after``
+     - as ``reset_pulse_beats`` with the reset at 1 to 3 cycles after the
+       last LLR beat
+     - as ``reset_pulse_beats``
+     - as ``reset_pulse_beats``
+   * - ``reset_two_cycles``
+     - as ``reset_pulse_beats`` with ``rst`` high for two cycles from 5
+       cycles after the first LLR beat, as a control of the two tests above
+     - as ``reset_pulse_beats``
+     - as ``reset_pulse_beats``
    * - ``rpt_backpressure``
      - sink stalled, two valid and 18 invalid grants, then 30% ready
      - 16 slots filled, ``grant_tready`` low until a report leaves, every
@@ -692,6 +714,12 @@ Where the specification leaves room, the tests take the readings below.
    * - First cycle after reset
      - inputs are driven in the first cycle with ``rst`` low, and the grant
        must be accepted by the end of the next cycle
+   * - Idle LLR lines in reset
+     - section 2 of the interface specification makes ``llr_tvalid`` low
+       while ``rst`` is high and says nothing of the data lines, so the rule
+       that they are zero while ``llr_tvalid`` is low (Ostuni-DSP Receiver
+       Microarchitecture, section 7.9.3) is checked only in cycles with
+       ``rst`` low, as the demapper's checker does
    * - Truncation zeros
      - zeros start within one cycle before the loss point and
        ``loss_count`` sub-blocks plus two cycles after it, and bits are
