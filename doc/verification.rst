@@ -324,7 +324,7 @@ following table.
        format, a grant and an ID read in the first cycle after the reset,
        then a 64-cycle burst of the same format
      - ``llr_tdata``, ``llr_tuser`` and ``llr_tlast`` zero in every cycle
-       with ``rst`` and ``llr_tvalid`` low, no checker firing, the grant
+       after the reset with ``llr_tvalid`` low, no checker firing, the grant
        accepted within two cycles and the read without wait state, no LLR
        or report of the cut burst, every later burst OK with LOCKED and at
        most twice the model receiver's wrong signs
@@ -714,12 +714,6 @@ Where the specification leaves room, the tests take the readings below.
    * - First cycle after reset
      - inputs are driven in the first cycle with ``rst`` low, and the grant
        must be accepted by the end of the next cycle
-   * - Idle LLR lines in reset
-     - section 2 of the interface specification makes ``llr_tvalid`` low
-       while ``rst`` is high and says nothing of the data lines, so the rule
-       that they are zero while ``llr_tvalid`` is low (Ostuni-DSP Receiver
-       Microarchitecture, section 7.9.3) is checked only in cycles with
-       ``rst`` low, as the demapper's checker does
    * - Truncation zeros
      - zeros start within one cycle before the loss point and
        ``loss_count`` sub-blocks plus two cycles after it, and bits are
