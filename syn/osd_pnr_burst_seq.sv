@@ -85,6 +85,7 @@ module osd_pnr_burst_seq
     input  logic        [          ONU_W-1:0]            ctx_index,
     input  logic                                         ctx_word,
     input  logic        [               31:0]            ctx_wdata,
+    input  logic        [                3:0]            ctx_strb,
     output logic                                         ctx_ack,
     output logic        [               31:0]            ctx_rdata,
     // report queue
@@ -203,6 +204,7 @@ module osd_pnr_burst_seq
   assign ctx.index          = ctx_index;
   assign ctx.word           = ctx_word;
   assign ctx.wdata          = ctx_wdata;
+  assign ctx.strb           = ctx_strb;
   assign ctx_ack            = ctx.ack;
   assign ctx_rdata          = ctx.rdata;
 

@@ -34,6 +34,7 @@ module osd_pnr_regfile
     output logic        [     ONU_W-1:0] ctx_index,
     output logic                         ctx_word,
     output logic        [          31:0] ctx_wdata,
+    output logic        [           3:0] ctx_strb,
     input  logic                         ctx_ack,
     input  logic        [          31:0] ctx_rdata,
     // report queue
@@ -108,6 +109,7 @@ module osd_pnr_regfile
   assign ctx_index        = ctx.index;
   assign ctx_word         = ctx.word;
   assign ctx_wdata        = ctx.wdata;
+  assign ctx_strb         = ctx.strb;
   assign ctx.ack          = ctx_ack;
   assign ctx.rdata        = ctx_rdata;
 

@@ -64,6 +64,7 @@ module osd_regfile_netlist_tb;
   logic        [     ONU_W-1:0] ctx_index;
   logic                         ctx_word;
   logic        [          31:0] ctx_wdata;
+  logic        [           3:0] ctx_strb;
   logic                         ctx_ack = 1'b0;
   logic        [          31:0] ctx_rdata = '0;
   logic                         rpt_rsv_valid = 1'b0;
@@ -125,6 +126,7 @@ module osd_regfile_netlist_tb;
       .ctx_index       (ctx_index),
       .ctx_word        (ctx_word),
       .ctx_wdata       (ctx_wdata),
+      .ctx_strb        (ctx_strb),
       .ctx_ack         (ctx_ack),
       .ctx_rdata       (ctx_rdata),
       .rpt_rsv_valid   (rpt_rsv_valid),
@@ -353,6 +355,30 @@ module osd_regfile_netlist_tb;
     join
     if (rdata !== 32'h8001_2345 || slverr !== 1'b0 || waits == 0)
       fail($sformatf("context read 0x%08h pslverr %b waits %0d", rdata, slverr, waits));
+
+    // context write carries its strobes
+    fork
+      apb_transfer(1'b1, ADDR_CTX_BASE + 12'h010, 32'h1234_5678, 4'h6, rdata, slverr, waits);
+      begin
+        wait (ctx_req === 1'b1);
+        if (ctx_index !== ONU_W'(2) || ctx_word !== 1'b0 || ctx_we !== 1'b1
+            || ctx_wdata !== 32'h1234_5678 || ctx_strb !== 4'h6)
+          fail($sformatf(
+               "context write request: ONU %0d word %b we %b wdata 0x%08h strb %h",
+               ctx_index,
+               ctx_word,
+               ctx_we,
+               ctx_wdata,
+               ctx_strb
+               ));
+        @(negedge clk);
+        ctx_ack = 1'b1;
+        @(negedge clk);
+        ctx_ack = 1'b0;
+      end
+    join
+    if (slverr !== 1'b0 || waits == 0)
+      fail($sformatf("context write pslverr %b waits %0d", slverr, waits));
 
     repeat (4) @(posedge clk);
     #0.1;

@@ -344,6 +344,7 @@ module osd_burst_seq
       .reg_index    (ctx.index),
       .reg_word     (ctx.word),
       .reg_wdata    (ctx.wdata),
+      .reg_strb     (ctx.strb),
       .reg_ack      (ctx.ack),
       .reg_rdata    (ctx.rdata),
       .fwd_valid    (fwd_valid),

@@ -28,6 +28,7 @@ module osd_burst_seq_table
     input  logic [ONU_W-1:0] reg_index,
     input  logic             reg_word,
     input  logic [     31:0] reg_wdata,
+    input  logic [      3:0] reg_strb,
     output logic             reg_ack,
     output logic [     31:0] reg_rdata,
 
@@ -55,18 +56,51 @@ module osd_burst_seq_table
   osd_ctx_t                     old_entry;
   osd_ctx_t                     merged;
   logic                         read_written;
+  logic           [       31:0] reg_mask;
+
+  // ---------------------------------------------------------------------------
+  // Register words of an entry
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] word_of(osd_ctx_t entry, logic word);
+    return word ? {entry.valid, 11'd0, entry.freq} : {entry.clk_phase, entry.gain};
+  endfunction
+
+  function automatic osd_ctx_t with_word(osd_ctx_t entry, logic word, logic [31:0] value);
+    osd_ctx_t out;
+    out = entry;
+    if (word) begin
+      out.freq  = value[FREQ_W-1:0];
+      out.valid = value[31];
+    end else begin
+      out.gain      = value[GAIN_W-1:0];
+      out.clk_phase = value[31:16];
+    end
+    return out;
+  endfunction
+
+  // strobed bytes of the APB word replace those of the word they land on
+  function automatic osd_ctx_t strobed(osd_ctx_t entry, logic word, logic [31:0] wdata,
+                                       logic [31:0] mask);
+    return with_word(entry, word, (word_of(entry, word) & ~mask) | (wdata & mask));
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      reg_mask[8*b+:8] = {8{reg_strb[b]}};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Requests in priority order
   // ---------------------------------------------------------------------------
-  logic                         reg_write;
-  logic                         wb_buf_valid;
-  logic           [  ONU_W-1:0] wb_buf_onu;
-  osd_ctx_t                     wb_buf_entry;
-  logic                         take_buf;
-  logic                         take_wb;
-  logic                         take_arm;
-  logic                         take_reg;
+  logic                 reg_write;
+  logic                 wb_buf_valid;
+  logic     [ONU_W-1:0] wb_buf_onu;
+  osd_ctx_t             wb_buf_entry;
+  logic                 take_buf;
+  logic                 take_wb;
+  logic                 take_arm;
+  logic                 take_reg;
 
   assign reg_write = reg_state == TBL_MODIFY;
   assign take_buf = !reg_write && wb_buf_valid;
@@ -89,20 +123,17 @@ module osd_burst_seq_table
   end
 
   // A write-back held behind the write half of an APB write to its own entry
-  // takes the APB word, because the APB write counts as the later one.
+  // takes the strobed bytes of the APB word, because the APB write counts as
+  // the later one.
+  osd_ctx_t wb_full;
   osd_ctx_t wb_held;
 
   always_comb begin
-    wb_held       = wb_entry;
-    wb_held.valid = 1'b1;
+    wb_full       = wb_entry;
+    wb_full.valid = 1'b1;
+    wb_held       = wb_full;
     if (reg_write && reg_index == wb_onu) begin
-      if (reg_word) begin
-        wb_held.freq  = reg_wdata[FREQ_W-1:0];
-        wb_held.valid = reg_wdata[31];
-      end else begin
-        wb_held.gain      = reg_wdata[GAIN_W-1:0];
-        wb_held.clk_phase = reg_wdata[31:16];
-      end
+      wb_held = strobed(wb_full, reg_word, reg_wdata, reg_mask);
     end
   end
 
@@ -118,26 +149,19 @@ module osd_burst_seq_table
   // ---------------------------------------------------------------------------
   // Port of the table RAM
   // ---------------------------------------------------------------------------
-  assign old_entry   = read_written ? ram_rdata : '0;
+  assign old_entry = read_written ? ram_rdata : '0;
 
-  always_comb begin
-    merged = old_entry;
-    if (reg_word) begin
-      merged.freq  = reg_wdata[FREQ_W-1:0];
-      merged.valid = reg_wdata[31];
-    end else begin
-      merged.gain      = reg_wdata[GAIN_W-1:0];
-      merged.clk_phase = reg_wdata[31:16];
-    end
-  end
+  assign merged = strobed(old_entry, reg_word, reg_wdata, reg_mask);
 
+  // A write half without strobes leaves the RAM alone, so it neither marks
+  // the entry written nor forwards anything.
   always_comb begin
     ram_en    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = reg_index;
     ram_wdata = merged;
     if (reg_write) begin
-      ram_en = 1'b1;
+      ram_en = |reg_strb;
       ram_we = 1'b1;
     end else if (take_buf) begin
       ram_en    = 1'b1;
@@ -145,11 +169,10 @@ module osd_burst_seq_table
       ram_addr  = wb_buf_onu;
       ram_wdata = wb_buf_entry;
     end else if (take_wb) begin
-      ram_en          = 1'b1;
-      ram_we          = 1'b1;
-      ram_addr        = wb_onu;
-      ram_wdata       = wb_entry;
-      ram_wdata.valid = 1'b1;
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = wb_onu;
+      ram_wdata = wb_full;
     end else if (take_arm) begin
       ram_en   = written[arm_onu];
       ram_addr = arm_onu;
@@ -210,9 +233,8 @@ module osd_burst_seq_table
     end
   end
 
-  assign arm_rsp = old_entry;
-  assign reg_ack = reg_state != TBL_IDLE;
-  assign reg_rdata = reg_word ? {old_entry.valid, 11'd0, old_entry.freq}
-                              : {old_entry.clk_phase, old_entry.gain};
+  assign arm_rsp   = old_entry;
+  assign reg_ack   = reg_state != TBL_IDLE;
+  assign reg_rdata = word_of(old_entry, reg_word);
 
 endmodule

@@ -10,6 +10,7 @@ interface osd_ctx_if;
   logic [ONU_W-1:0] index;
   logic             word;  // 0 gain and clock phase, 1 frequency and valid
   logic [     31:0] wdata;
+  logic [      3:0] strb;  // byte strobes of a write
   logic             ack;  // one cycle
   logic [     31:0] rdata;  // with ack
 
@@ -19,8 +20,18 @@ interface osd_ctx_if;
       output index,
       output word,
       output wdata,
+      output strb,
       input ack,
       input rdata
   );
-  modport seq(input req, input we, input index, input word, input wdata, output ack, output rdata);
+  modport seq(
+      input req,
+      input we,
+      input index,
+      input word,
+      input wdata,
+      input strb,
+      output ack,
+      output rdata
+  );
 endinterface

@@ -324,6 +324,7 @@ module osd_regfile
   assign ctx.index = apb.paddr[CTX_ADDR-1:3];
   assign ctx.word  = apb.paddr[2];
   assign ctx.wdata = apb.pwdata;
+  assign ctx.strb  = apb.pstrb;
 
   // A context access completes in APB_DONE, one cycle after the ack, so that
   // the read data comes from a register and the request has dropped.
