@@ -115,6 +115,41 @@ module osd_burst_seq_ctx
     return out;
   endfunction
 
+  // table write taken by fields not yet consumed
+  function automatic osd_bs_acq_t forward(osd_bs_acq_t rec, logic [7:0] rec_age, osd_ctx_t entry);
+    osd_bs_acq_t out;
+    out = rec;
+    if (rec_age < 8'(T_AGC_DONE)) begin
+      out.gain_ctx = entry.gain;
+    end
+    if (!rec.clk_done && rec_age < 8'(T_CLK_DONE)) begin
+      out.clk_ctx       = entry.clk_phase;
+      out.clk_ctx_valid = entry.valid;
+    end
+    out.freq       = entry.freq;
+    out.freq_valid = entry.valid;
+    return out;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table write of this cycle
+  // ---------------------------------------------------------------------------
+  // Every record that changes hands in this cycle is taken with the write
+  // applied, because the holder it leaves drops the write with it.
+  osd_ctx_t    alloc_load;
+  osd_bs_acq_t cur        [NCTX];
+  osd_bs_acq_t hold_cur;
+
+  assign alloc_load = (fwd_valid && fwd_onu == alloc_onu) ? fwd_entry : alloc_entry;
+
+  always_comb begin
+    hold_cur = hold;
+    if (hold_valid && fwd_valid && hold.onu == fwd_onu) begin
+      hold_cur.freq       = fwd_entry.freq;
+      hold_cur.freq_valid = fwd_entry.valid;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Move to the handover register, oldest first
   // ---------------------------------------------------------------------------
@@ -173,6 +208,7 @@ module osd_burst_seq_ctx
     logic                      step_valid;
 
     assign fwd_hit = fwd_valid && busy[k] && ctx[k].onu == fwd_onu;
+    assign cur[k] = fwd_hit ? forward(ctx[k], age[k], fwd_entry) : ctx[k];
 
     // Group delay of the stored offset, formed every cycle. The offset taken
     // at the clock result is the one this step came from.
@@ -200,25 +236,21 @@ module osd_burst_seq_ctx
         ctx[k]               <= '0;
         ctx[k].seq           <= alloc_seq;
         ctx[k].onu           <= alloc_onu;
-        ctx[k].gain_ctx      <= alloc_entry.gain;
-        ctx[k].clk_ctx       <= alloc_entry.clk_phase;
-        ctx[k].clk_ctx_valid <= alloc_entry.valid;
-        ctx[k].freq          <= alloc_entry.freq;
-        ctx[k].freq_valid    <= alloc_entry.valid;
+        ctx[k].gain_ctx      <= alloc_load.gain;
+        ctx[k].clk_ctx       <= alloc_load.clk_phase;
+        ctx[k].clk_ctx_valid <= alloc_load.valid;
+        ctx[k].freq          <= alloc_load.freq;
+        ctx[k].freq_valid    <= alloc_load.valid;
         ctx[k].pmd_p1        <= JONES_ONE;
         ctx[k].pmd_weak      <= 1'b1;
       end else if (busy[k]) begin
         // forwarding of fields not yet consumed
         if (fwd_hit) begin
-          if (age[k] < 8'(T_AGC_DONE)) begin
-            ctx[k].gain_ctx <= fwd_entry.gain;
-          end
-          if (!ctx[k].clk_done && age[k] < 8'(T_CLK_DONE)) begin
-            ctx[k].clk_ctx       <= fwd_entry.clk_phase;
-            ctx[k].clk_ctx_valid <= fwd_entry.valid;
-          end
-          ctx[k].freq       <= fwd_entry.freq;
-          ctx[k].freq_valid <= fwd_entry.valid;
+          ctx[k].gain_ctx      <= cur[k].gain_ctx;
+          ctx[k].clk_ctx       <= cur[k].clk_ctx;
+          ctx[k].clk_ctx_valid <= cur[k].clk_ctx_valid;
+          ctx[k].freq          <= cur[k].freq;
+          ctx[k].freq_valid    <= cur[k].freq_valid;
         end
 
         if (agc_done && agc_ctx == 1'(k) && !ctx[k].gain_meas_valid) begin
@@ -282,10 +314,10 @@ module osd_burst_seq_ctx
 
   always_ff @(posedge clk) begin
     if (move) begin
-      hold <= settle(ctx[move_ctx]);
-    end else if (hold_valid && fwd_valid && hold.onu == fwd_onu) begin
-      hold.freq       <= fwd_entry.freq;
-      hold.freq_valid <= fwd_entry.valid;
+      hold <= settle(cur[move_ctx]);
+    end else begin
+      hold.freq       <= hold_cur.freq;
+      hold.freq_valid <= hold_cur.freq_valid;
     end
   end
 
@@ -298,9 +330,9 @@ module osd_burst_seq_ctx
 
   always_comb begin
     if (take_hold) begin
-      src = hold;
+      src = hold_cur;
     end else if (take_live) begin
-      src = settle(ctx[take_ctx]);
+      src = settle(cur[take_ctx]);
     end else begin
       src = '0;
     end
