@@ -13,14 +13,22 @@ module osd_formal_ctx
     parameter int TAKE_FIRST = osd_pkg::DELAY_CYCLES - 8,
     parameter int TAKE_LAST  = osd_pkg::DELAY_CYCLES + 8
 ) (
-    input logic       clk,
-    input logic       rst,
-    input logic       start_req,
-    input logic [1:0] start_age,
-    input logic       alloc_pick,
-    input logic       stk_valid,
-    input logic       stk_ctx,
-    input logic       take_now
+    input logic           clk,
+    input logic           rst,
+    input logic           start_req,
+    input logic     [1:0] start_age,
+    input logic           alloc_pick,
+    input logic           stk_valid,
+    input logic           stk_ctx,
+    input logic           take_now,
+    input logic           clk_valid,
+    input logic           clk_ctx,
+    input logic           clk_weak,
+    input logic           fwd_valid,
+    input logic           fwd_onu_bit,
+    input osd_ctx_t       fwd_entry,
+    input logic           alloc_onu_bit,
+    input osd_ctx_t       alloc_entry
 );
 
   // GAP_ONE is the closest spacing of two starts at the legal guard: a
@@ -42,9 +50,15 @@ module osd_formal_ctx
   logic          [SEQ_W-1:0]      take_seq;
   logic                           take_ctx;
   osd_bs_event_t                  alloc_event;
+  logic          [ONU_W-1:0]      alloc_onu;
+  logic          [ONU_W-1:0]      fwd_onu;
+  osd_acq_t                       take_acq;
+
+  assign alloc_onu = ONU_W'(alloc_onu_bit);
+  assign fwd_onu = ONU_W'(fwd_onu_bit);
 
   assign alloc_valid = start_req && !(&busy);
-  assign alloc_ctx   = (&(~busy)) ? alloc_pick : busy[0];
+  assign alloc_ctx = (&(~busy)) ? alloc_pick : busy[0];
 
   always_comb begin
     alloc_event     = '0;
@@ -57,13 +71,13 @@ module osd_formal_ctx
   ) u_ctx (
       .clk              (clk),
       .rst              (rst),
-      .freq_prior_enable(1'b0),
+      .freq_prior_enable(1'b1),
       .trial_enable     (1'b0),
       .alloc_valid      (alloc_valid),
       .alloc_ctx        (alloc_ctx),
       .alloc_seq        (alloc_seq),
-      .alloc_onu        ('0),
-      .alloc_entry      ('0),
+      .alloc_onu        (alloc_onu),
+      .alloc_entry      (alloc_entry),
       .alloc_age        (start_age),
       .alloc_event      (alloc_event),
       .live_word        ('0),
@@ -72,10 +86,10 @@ module osd_formal_ctx
       .upd_trunc_early  (1'b0),
       .agc_done         (1'b0),
       .agc_gain         ('0),
-      .clk_valid        (1'b0),
-      .clk_ctx          (1'b0),
+      .clk_valid        (clk_valid),
+      .clk_ctx          (clk_ctx),
       .clk_phase        ('0),
-      .clk_weak         (1'b0),
+      .clk_weak         (clk_weak),
       .pmd_valid        (1'b0),
       .pmd_ctx          (1'b0),
       .pmd_tau          ('0),
@@ -92,16 +106,16 @@ module osd_formal_ctx
       .stk_confident    (1'b0),
       .stk_conf_ratio   ('0),
       .stk_pdl          ('0),
-      .fwd_valid        (1'b0),
-      .fwd_onu          ('0),
-      .fwd_entry        ('0),
+      .fwd_valid        (fwd_valid),
+      .fwd_onu          (fwd_onu),
+      .fwd_entry        (fwd_entry),
       .take_valid       (take_valid),
       .take_seq         (take_seq),
       .take_ctx         (take_ctx),
       .take_trunc_early (1'b0),
       .take_collision   (1'b0),
       .take_t_detect    ('0),
-      .take_acq         (),
+      .take_acq         (take_acq),
       .snap_valid       (),
       .snap_index       (),
       .snap_word        (),
@@ -216,6 +230,25 @@ module osd_formal_ctx
   end
 
   // ---------------------------------------------------------------------------
+  // Table entries as broadcast, two ONUs
+  // ---------------------------------------------------------------------------
+  // The entries start free. The armed head grant holds the broadcast entry
+  // of its ONU, which the table proof shows, so the allocation takes it.
+  osd_ctx_t stored[2];
+
+  function automatic osd_ctx_t stored_now(logic onu_bit, osd_ctx_t entry_zero, osd_ctx_t entry_one,
+                                          logic write, logic write_bit, osd_ctx_t written);
+    if (write && write_bit == onu_bit) return written;
+    return onu_bit ? entry_one : entry_zero;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (fwd_valid) begin
+      stored[fwd_onu_bit] <= fwd_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
   initial init = 1'b1;
@@ -233,6 +266,8 @@ module osd_formal_ctx
     end
     if (take_now) assume (head_due);
     if (head_late) assume (take_now);
+    if (clk_valid) assume (busy[clk_ctx] && !u_ctx.ctx[clk_ctx].clk_done);
+    assume (alloc_entry == stored[alloc_onu_bit]);
   end
 
   // ---------------------------------------------------------------------------
@@ -241,6 +276,47 @@ module osd_formal_ctx
   always_comb begin
     if (!init && !rst) begin
       assert (!start_req || !(&busy));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Every use takes the table as it stood before the field was consumed
+  // ---------------------------------------------------------------------------
+  // A busy context holds the entry of its ONU in every field not yet
+  // consumed, the gain up to T_AGC_DONE and the clock phase up to
+  // T_CLK_DONE or its clock result. The handover register holds the
+  // frequency, and the handover takes the write of its own cycle.
+  logic     take_bit;
+  osd_ctx_t take_entry;
+
+  assign take_bit = u_ctx.take_hold ? u_ctx.hold.onu[0] : u_ctx.ctx[take_ctx].onu[0];
+  assign take_entry = stored_now(take_bit, stored[0], stored[1], fwd_valid, fwd_onu_bit, fwd_entry);
+
+  always_comb begin
+    if (!init && !rst) begin
+      for (int k = 0; k < NCTX; k++) begin
+        if (busy[k]) begin
+          assert (u_ctx.ctx[k].onu[ONU_W-1:1] == '0);
+          assert (u_ctx.ctx[k].freq == stored[u_ctx.ctx[k].onu[0]].freq);
+          assert (u_ctx.ctx[k].freq_valid == stored[u_ctx.ctx[k].onu[0]].valid);
+          if (age[k] <= 8'(T_AGC_DONE)) begin
+            assert (u_ctx.ctx[k].gain_ctx == stored[u_ctx.ctx[k].onu[0]].gain);
+          end
+          if (!u_ctx.ctx[k].clk_done && age[k] <= 8'(T_CLK_DONE)) begin
+            assert (u_ctx.ctx[k].clk_ctx == stored[u_ctx.ctx[k].onu[0]].clk_phase);
+            assert (u_ctx.ctx[k].clk_ctx_valid == stored[u_ctx.ctx[k].onu[0]].valid);
+          end
+        end
+      end
+      if (u_ctx.hold_valid) begin
+        assert (u_ctx.hold.onu[ONU_W-1:1] == '0);
+        assert (u_ctx.hold.freq == stored[u_ctx.hold.onu[0]].freq);
+        assert (u_ctx.hold.freq_valid == stored[u_ctx.hold.onu[0]].valid);
+      end
+      if (u_ctx.take_hold || u_ctx.take_live) begin
+        assert (take_acq.freq_prior == take_entry.freq);
+        assert (take_acq.freq_prior_valid == take_entry.valid);
+      end
     end
   end
 

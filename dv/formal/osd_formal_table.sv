@@ -28,7 +28,8 @@ module osd_formal_table
     input logic                        reg_we,
     input logic       [     ONU_W-1:0] reg_index,
     input logic                        reg_word,
-    input logic       [          31:0] reg_wdata
+    input logic       [          31:0] reg_wdata,
+    input logic       [           3:0] reg_strb
 );
 
   localparam int NSB = P / SUBBLOCK_SYMS;
@@ -113,6 +114,7 @@ module osd_formal_table
       .reg_index    (reg_index),
       .reg_word     (reg_word),
       .reg_wdata    (reg_wdata),
+      .reg_strb     (reg_strb),
       .reg_ack      (reg_ack),
       .reg_rdata    (reg_rdata),
       .fwd_valid    (fwd_valid),
@@ -130,13 +132,14 @@ module osd_formal_table
   // and with it for the entry being written.
   logic init;
   logic write_half;
-  logic wb_held;
+  logic wb_waiting;
   logic last_req;
   logic last_ack;
   logic last_we;
   logic last_word;
   logic [ONU_W-1:0] last_index;
   logic [31:0] last_wdata;
+  logic [3:0] last_strb;
 
   assign write_half = reg_ack && reg_we;
 
@@ -144,13 +147,14 @@ module osd_formal_table
 
   always_ff @(posedge clk) begin
     init       <= 1'b0;
-    wb_held    <= wb_valid && !rst;
+    wb_waiting <= wb_valid && (write_half || wb_waiting) && !rst;
     last_req   <= reg_req && !rst;
     last_ack   <= reg_ack;
     last_we    <= reg_we;
     last_word  <= reg_word;
     last_index <= reg_index;
     last_wdata <= reg_wdata;
+    last_strb  <= reg_strb;
   end
 
   always_comb begin
@@ -162,7 +166,7 @@ module osd_formal_table
     assume (!match_nocontext || pop_match);
     if (last_req && !last_ack) begin
       assume (reg_req && reg_we == last_we && reg_word == last_word);
-      assume (reg_index == last_index && reg_wdata == last_wdata);
+      assume (reg_index == last_index && reg_wdata == last_wdata && reg_strb == last_strb);
     end
     if (APB_MEET) begin
       assume (!(wb_valid && write_half) || wb_onu == reg_index);
@@ -175,22 +179,35 @@ module osd_formal_table
   // Table contents by the interface rules
   // ---------------------------------------------------------------------------
   // A write-back writes the whole entry with valid set, and an APB write
-  // changes its own word last, after a write-back of the same cycle.
-  osd_ctx_t shadow[ENTRIES];
-  osd_ctx_t after_wb;
+  // changes the strobed bytes of its own word last, after a write-back of
+  // the same cycle.
+  localparam int IDX_W = $clog2(ENTRIES);
+
+  osd_ctx_t    shadow  [ENTRIES];
+  osd_ctx_t    after_wb;
+  logic [31:0] word_now;
+  logic [31:0] mask;
+
+  function automatic logic [31:0] word_of(osd_ctx_t entry, logic word);
+    return word ? {entry.valid, 11'd0, entry.freq} : {entry.clk_phase, entry.gain};
+  endfunction
 
   always_comb begin
-    after_wb = shadow[reg_index[$clog2(ENTRIES)-1:0]];
+    for (int b = 0; b < 4; b++) begin
+      mask[8*b+:8] = {8{reg_strb[b]}};
+    end
+    after_wb = shadow[reg_index[IDX_W-1:0]];
     if (wb_valid && wb_onu == reg_index) begin
       after_wb       = wb_entry;
       after_wb.valid = 1'b1;
     end
+    word_now = (word_of(after_wb, reg_word) & ~mask) | (reg_wdata & mask);
     if (reg_word) begin
-      after_wb.freq  = reg_wdata[FREQ_W-1:0];
-      after_wb.valid = reg_wdata[31];
+      after_wb.freq  = word_now[FREQ_W-1:0];
+      after_wb.valid = word_now[31];
     end else begin
-      after_wb.gain      = reg_wdata[GAIN_W-1:0];
-      after_wb.clk_phase = reg_wdata[31:16];
+      after_wb.gain      = word_now[GAIN_W-1:0];
+      after_wb.clk_phase = word_now[31:16];
     end
   end
 
@@ -208,13 +225,39 @@ module osd_formal_table
   end
 
   // ---------------------------------------------------------------------------
+  // Entries as broadcast
+  // ---------------------------------------------------------------------------
+  // The broadcast is what the acquisition contexts take. Reset clears it,
+  // because an entry not written since reset reads as zero.
+  osd_ctx_t stored[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < ENTRIES; n++) begin
+      if (rst) begin
+        stored[n] <= '0;
+      end else if (fwd_valid && fwd_onu == ONU_W'(n)) begin
+        stored[n] <= fwd_entry;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Armed head grant holds the entry as it stands
   // ---------------------------------------------------------------------------
-  // A write-back that waits in the table reaches the head grant one cycle
-  // late, so the cycle after every write-back is not checked.
+  // A write-back that meets an APB write half, or a waiting write-back, is
+  // broadcast one cycle late, so the broadcast entries lag the interface
+  // rules in that cycle only. The head grant follows the broadcast exactly,
+  // the response cycle of its arming read included.
   always_comb begin
     if (!init && !rst) begin
-      assert (!head_armed || wb_held || head_entry == shadow[head.onu[$clog2(ENTRIES)-1:0]]);
+      assert (!head_armed || head_entry == stored[head.onu[IDX_W-1:0]]);
+      for (int n = 0; n < ENTRIES; n++) begin
+        assert (wb_waiting || stored[n] == shadow[n]);
+      end
+      assert (!fwd_valid || fwd_onu < ONU_W'(ENTRIES));
+      assert (!(reg_ack && !reg_we) || reg_rdata == word_of(
+          shadow[reg_index[IDX_W-1:0]], reg_word
+      ));
       assert (!wb_overflow);
     end
   end
