@@ -66,7 +66,31 @@ bind osd_top osd_burst_seq_sva #(
     .fill_push_a     (u_burst_seq.fill_head_valid),
     .fill_slot_a     (u_burst_seq.fill_head.slot),
     .fill_push_b     (u_burst_seq.fill_grant_valid),
-    .fill_slot_b     (u_burst_seq.fill_grant.slot)
+    .fill_slot_b     (u_burst_seq.fill_grant.slot),
+    .ctx_strb        (ctx.strb),
+    .ctx_rdata       (ctx.rdata),
+    .fwd_valid       (u_burst_seq.fwd_valid),
+    .fwd_onu         (u_burst_seq.fwd_onu),
+    .fwd_entry       (u_burst_seq.fwd_entry),
+    .alloc_valid     (u_burst_seq.alloc_valid),
+    .alloc_ctx       (u_burst_seq.alloc_ctx),
+    .ctx_age         (u_burst_seq.ctx_age),
+    .ctx_onu         ({u_burst_seq.u_ctx.ctx[1].onu, u_burst_seq.u_ctx.ctx[0].onu}),
+    .ctx_gain        ({u_burst_seq.u_ctx.ctx[1].gain_ctx, u_burst_seq.u_ctx.ctx[0].gain_ctx}),
+    .ctx_clk         ({u_burst_seq.u_ctx.ctx[1].clk_ctx, u_burst_seq.u_ctx.ctx[0].clk_ctx}),
+    .ctx_clk_valid   ({u_burst_seq.u_ctx.ctx[1].clk_ctx_valid, u_burst_seq.u_ctx.ctx[0].clk_ctx_valid}),
+    .ctx_clk_done    ({u_burst_seq.u_ctx.ctx[1].clk_done, u_burst_seq.u_ctx.ctx[0].clk_done}),
+    .clk_valid       (acq.clk_valid),
+    .clk_ctx         (acq.clk_ctx),
+    .move            (u_burst_seq.u_ctx.move),
+    .move_ctx        (u_burst_seq.u_ctx.move_ctx),
+    .take_now        (u_burst_seq.u_ctx.take_hold || u_burst_seq.u_ctx.take_live),
+    .take_from_hold  (u_burst_seq.u_ctx.take_hold),
+    .take_ctx        (u_burst_seq.take_ctx),
+    .take_onu        (u_burst_seq.u_ctx.src.onu),
+    .take_freq       (u_burst_seq.take_acq.freq_prior),
+    .take_freq_valid (u_burst_seq.take_acq.freq_prior_valid),
+    .freq_prior_enable(cfg.cfg.freq_prior_enable)
 );
 
 bind osd_top osd_regfile_sva u_regfile_sva (

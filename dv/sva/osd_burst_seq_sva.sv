@@ -66,7 +66,33 @@ module osd_burst_seq_sva
     input logic                      fill_push_a,
     input logic     [RPT_SLOT_W-1:0] fill_slot_a,
     input logic                      fill_push_b,
-    input logic     [RPT_SLOT_W-1:0] fill_slot_b
+    input logic     [RPT_SLOT_W-1:0] fill_slot_b,
+
+    // table broadcast and the records that take it
+    input logic     [       3:0]              ctx_strb,
+    input logic     [      31:0]              ctx_rdata,
+    input logic                               fwd_valid,
+    input logic     [ ONU_W-1:0]              fwd_onu,
+    input osd_ctx_t                           fwd_entry,
+    input logic                               alloc_valid,
+    input logic                               alloc_ctx,
+    input logic     [  NCTX-1:0][        7:0] ctx_age,
+    input logic     [  NCTX-1:0][  ONU_W-1:0] ctx_onu,
+    input logic     [  NCTX-1:0][ GAIN_W-1:0] ctx_gain,
+    input logic     [  NCTX-1:0][PHASE_W-1:0] ctx_clk,
+    input logic     [  NCTX-1:0]              ctx_clk_valid,
+    input logic     [  NCTX-1:0]              ctx_clk_done,
+    input logic                               clk_valid,
+    input logic                               clk_ctx,
+    input logic                               move,
+    input logic                               move_ctx,
+    input logic                               take_now,
+    input logic                               take_from_hold,
+    input logic                               take_ctx,
+    input logic     [ ONU_W-1:0]              take_onu,
+    input logic     [FREQ_W-1:0]              take_freq,
+    input logic                               take_freq_valid,
+    input logic                               freq_prior_enable
 );
 
   // closest starts at legal spacing: 48-cycle burst, 32-cycle guard, and
@@ -391,24 +417,34 @@ module osd_burst_seq_sva
   // written last in one cycle. The armed head grant holds its entry as it
   // stands, except in the cycle after a write-back, which may wait one cycle
   // in the table.
-  osd_ctx_t table_entry[NONU];
-  osd_ctx_t apb_entry;
-  logic     write_half;
+  osd_ctx_t        table_entry[NONU];
+  osd_ctx_t        apb_entry;
+  logic            write_half;
+  logic     [31:0] strb_mask;
+  logic     [31:0] apb_word;
+
+  function automatic logic [31:0] word_of(osd_ctx_t entry, logic word);
+    return word ? {entry.valid, 11'd0, entry.freq} : {entry.clk_phase, entry.gain};
+  endfunction
 
   assign write_half = ctx_ack && ctx_we;
 
   always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      strb_mask[8*b+:8] = {8{ctx_strb[b]}};
+    end
     apb_entry = table_entry[ctx_index];
     if (wb_valid && wb_onu == ctx_index) begin
       apb_entry       = wb_entry;
       apb_entry.valid = 1'b1;
     end
+    apb_word = (word_of(apb_entry, ctx_word) & ~strb_mask) | (ctx_wdata & strb_mask);
     if (ctx_word) begin
-      apb_entry.freq  = ctx_wdata[FREQ_W-1:0];
-      apb_entry.valid = ctx_wdata[31];
+      apb_entry.freq  = apb_word[FREQ_W-1:0];
+      apb_entry.valid = apb_word[31];
     end else begin
-      apb_entry.gain      = ctx_wdata[GAIN_W-1:0];
-      apb_entry.clk_phase = ctx_wdata[31:16];
+      apb_entry.gain      = apb_word[GAIN_W-1:0];
+      apb_entry.clk_phase = apb_word[31:16];
     end
   end
 
@@ -440,5 +476,97 @@ module osd_burst_seq_sva
   assert property (@(posedge clk) disable iff (rst) !wb_overflow);
   a_ack_with_req :
   assert property (@(posedge clk) disable iff (rst) ctx_ack |-> ctx_req);
+
+  // ---------------------------------------------------------------------------
+  // Table reads and the write broadcast
+  // ---------------------------------------------------------------------------
+  // The broadcast follows the interface rules, except that a write-back
+  // meeting an APB write half, or a write-back already waiting, is
+  // broadcast one cycle late.
+  osd_ctx_t             sent_entry  [NONU];
+  osd_ctx_t             wb_full;
+  logic                 wb_waiting;
+  logic     [ONU_W-1:0] waiting_onu;
+
+  always_comb begin
+    wb_full       = wb_entry;
+    wb_full.valid = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wb_waiting <= 1'b0;
+      for (int n = 0; n < NONU; n++) begin
+        sent_entry[n] <= '0;
+      end
+    end else begin
+      wb_waiting <= wb_valid && (write_half || wb_waiting);
+      if (fwd_valid) begin
+        sent_entry[fwd_onu] <= fwd_entry;
+      end
+    end
+    waiting_onu <= wb_onu;
+  end
+
+  a_ctx_read_current :
+  assert property (@(posedge clk) disable iff (rst)
+    ctx_ack && !ctx_we |-> ctx_rdata == word_of(table_entry[ctx_index], ctx_word));
+  a_ctx_write_sent :
+  assert property (@(posedge clk) disable iff (rst)
+    write_half && ctx_strb != '0 |-> fwd_valid && fwd_onu == ctx_index && fwd_entry == apb_entry);
+  a_ctx_write_no_strobe :
+  assert property (@(posedge clk) disable iff (rst) write_half && ctx_strb == '0 |-> !fwd_valid);
+  a_wb_sent :
+  assert property (@(posedge clk) disable iff (rst)
+    wb_valid && !write_half && !wb_waiting |-> fwd_valid && fwd_onu == wb_onu && fwd_entry == wb_full);
+  a_wb_sent_late :
+  assert property (@(posedge clk) disable iff (rst)
+    wb_waiting |-> fwd_valid && fwd_onu == waiting_onu && fwd_entry == table_entry[waiting_onu]);
+
+  // ---------------------------------------------------------------------------
+  // Consumed fields against the last broadcast before consumption
+  // ---------------------------------------------------------------------------
+  // A context allocated from an armed head grant holds the table entry of
+  // its ONU in every field not yet consumed: the gain up to T_AGC_DONE, the
+  // clock phase up to its clock result and the frequency up to the
+  // handover, which takes the broadcast of its own cycle.
+  logic     [NCTX-1:0] armed;
+  logic                hold_armed;
+  osd_ctx_t            take_entry;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      armed      <= '0;
+      hold_armed <= 1'b0;
+    end else begin
+      if (alloc_valid) begin
+        armed[alloc_ctx] <= head_armed;
+      end
+      if (move) begin
+        hold_armed <= armed[move_ctx];
+      end
+    end
+  end
+
+  assign take_entry = (fwd_valid && fwd_onu == take_onu) ? fwd_entry : sent_entry[take_onu];
+
+  for (genvar k = 0; k < NCTX; k++) begin : g_consume
+    a_gain_at_consumption :
+    assert property (@(posedge clk) disable iff (rst)
+      ctx_busy[k] && armed[k] && ctx_age[k] == 8'(T_AGC_DONE)
+        |-> ctx_gain[k] == sent_entry[ctx_onu[k]].gain);
+    a_clock_at_consumption :
+    assert property (@(posedge clk) disable iff (rst)
+      clk_valid && clk_ctx == 1'(k) && ctx_busy[k] && armed[k] && !ctx_clk_done[k]
+        && ctx_age[k] <= 8'(T_CLK_DONE)
+        |-> ctx_clk[k] == sent_entry[ctx_onu[k]].clk_phase
+            && ctx_clk_valid[k] == sent_entry[ctx_onu[k]].valid);
+  end
+
+  a_freq_at_handover :
+  assert property (@(posedge clk) disable iff (rst)
+    take_now && (take_from_hold ? hold_armed : armed[take_ctx])
+      |-> take_freq == take_entry.freq
+          && take_freq_valid == (freq_prior_enable && take_entry.valid));
 
 endmodule
