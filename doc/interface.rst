@@ -815,11 +815,13 @@ and PDL.
 -----------
 
 Registers are 32 bits wide at word-aligned byte addresses. Writes honour
-``pstrb``. Register accesses complete without wait states, except CAP_DATA
-reads (10.5), and ONU context accesses insert wait states until the table is
-reached. An access to an address outside the map completes with ``pslverr``
-high, a read returning zero and a write changing nothing. Read-only registers
-ignore writes without an error.
+``pstrb``, the ONU context words included: only the strobed bytes change,
+and a write with ``pstrb`` zero changes nothing. Register accesses complete
+without wait states, except CAP_DATA reads (10.5), and ONU context accesses
+insert wait states until the table is reached. An access to an address
+outside the map completes with ``pslverr`` high, a read returning zero and
+a write changing nothing. Read-only registers ignore writes without an
+error.
 
 10.2 Map
 --------
@@ -1255,25 +1257,61 @@ spoil the next burst of the same ONU. An entry that was not written since reset 
 as zero.
 
 The table is served one access per cycle in the fixed order write-back,
-arming read, APB. An APB write changes one word and is a read followed by a
-write of the entry, with no other access in between. Where two requests meet
-on one entry, the outcome is therefore as follows:
+arming read, APB. An APB write changes the strobed bytes of one word and is
+a read followed by a write of the entry, with no other access in between.
+The bytes map onto the fields by their bit positions in 10.2, so a write of
+byte 3 of word 1 alone changes the valid bit and leaves the frequency. Where
+two requests meet on one entry, the outcome is therefore as follows:
 
 * write-back and arming read: the arming read returns the written-back
   value;
-* write-back and APB write: the APB word is written last and wins for its
-  fields, and the other word keeps the written-back value;
+* write-back and APB write: the strobed bytes of the APB word are written
+  last and win, and the rest of the entry keeps the written-back value;
 * write-back and APB read: the read returns the written-back value;
 * arming read and APB write: the arming read returns the old value, and the
   APB write is forwarded as below.
 
 A write-back or APB write to ONU n is also forwarded to every armed grant
-and live acquisition context of ONU n that has not yet consumed the field.
-The gain is consumed when the burst gain is measured (t0 + 16), the clock
-phase when the clock line is judged (t0 + 40), and the frequency twice, for
-the seed when the clock line is judged and for the NCO at handover. A field
-that was consumed is left alone, so each use takes either the value the
-burst was armed with or a newer one, never a mix within one field.
+and live acquisition context of ONU n that has not yet consumed the field,
+including a record that changes hands in the cycle of the write (the match,
+the move to the handover register and the handover itself). The gain is
+consumed when the burst gain is measured (t0 + 16), the clock phase when
+the clock line is judged (t0 + 40, a cycle earlier at P = 8), and the frequency twice, for the seed
+when the clock line is judged and for the NCO at handover. A field that was
+consumed is left alone, so each use takes either the value the burst was
+armed with or a newer one, never a mix within one field.
+
+The last APB write that reaches each use is given in the following table,
+as the cycle in which its ``pready`` is high. The cycles are counted from
+``t_detect`` of the burst's report, and t0 is ``t_detect`` + 8. Every
+write completing earlier reaches the use, and a write completing later
+does not. A write-back counts as an APB write completing one cycle after
+it, or two cycles after it when it meets the write half of an APB write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Fields
+     - P = 64
+     - P = 8
+   * - Context gain (truncated burst)
+     - gain
+     - ``t_detect`` + 24
+     - ``t_detect`` + 24
+   * - Clock phase of a weak clock line
+     - clock phase, valid
+     - ``t_detect`` + 48
+     - ``t_detect`` + 47
+   * - Offset of the seed (``offset_seed_enable``)
+     - frequency, valid
+     - ``t_detect`` + 47
+     - ``t_detect`` + 46
+   * - Frequency prior of the NCO (``freq_prior_enable``)
+     - frequency, valid
+     - ``t_detect`` + 167, or + 168 when the start is placed after the
+       first 16 symbols of its cycle
+     - ``t_detect`` + 166
 
 The gain, clock phase and frequency of the context are used as follows. The
 gain replaces the measured gain when the burst is truncated before its gain

@@ -101,9 +101,8 @@ that phase plus the step of the previous cycle when the offset is valid and
 the correction enabled. The offset taken is the frequency from which that
 step was formed, so the step and the offset always agree. With tc the cycle
 of the clock result (t0 + 40, a cycle earlier at P = 8), the phase with the
-step is stored at the end of tc, and the last table write that reaches the
-offset and the step is one broadcast in cycle tc - 2. A write from tc - 1
-on changes only the frequency prior. The offset and its valid bit move
+step is stored at the end of tc (7.2.3 gives the last table write that
+reaches the offset and the step). The offset and its valid bit move
 with the context into the handover register. A fallback phase
 from the context is stored without the step, because it was written back
 from the interpolator of an earlier burst and holds its group delay. The
@@ -126,7 +125,8 @@ to the first of the requests below.
      - Access
    * - 1
      - write half of an APB write (the cycle after its read)
-     - merged entry write, ``ack``
+     - entry write with the strobed bytes merged into the word read (none
+       without strobes), ``ack``
    * - 2
      - write-back held from the previous cycle
      - full entry write, valid set
@@ -142,11 +142,30 @@ to the first of the requests below.
 
 Every write is broadcast to the head grant, both contexts and the handover
 register. A record of the same ONU takes the fields that it has not consumed.
-The gain is consumed at t0 + 16, the clock phase and the offset for the
-seed when the clock result arrives or at t0 + 40, and the frequency prior at
-handover. An arming read whose
-result returns in the cycle of a write to the same ONU takes the written
-entry.
+A record that changes hands in the cycle of a write takes the write on its
+way, so the context allocated from the head grant, the handover register
+loaded from a context and the handover taken from either hold the write of
+that cycle. Each takes it through a 2:1 multiplexer behind the broadcast, as
+the contexts do, and no cycle is added. An arming read whose result returns
+in the cycle of a write to the same ONU takes the written entry.
+
+The last broadcast that reaches each field is listed in the following table,
+with tc the cycle of the clock result (7.2.2) and th the cycle in which
+window cycle 0 leaves the delay line (window cycle 0 + 159).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Last broadcast taken
+   * - Context gain
+     - t0 + 15
+   * - Context clock phase and its valid bit
+     - tc - 1
+   * - Offset and group-delay step of the seed
+     - tc - 2
+   * - Frequency prior
+     - th
 
 7.2.4 Delay line
 ~~~~~~~~~~~~~~~~
@@ -332,9 +351,12 @@ resolves them as stated.
 * A window that would run into the next one ends one cycle before it, with
   ``last`` set. This can only happen below the legal guard.
 * A write-back that meets the write half of an APB write is written one cycle
-  later. When both name the same entry, the held write-back takes the APB
-  word's fields first, so the APB word wins for its fields and the other
-  word keeps the written-back value, as the interface specification states.
+  later. When both name the same entry, the held write-back takes the
+  strobed bytes of the APB word first, so those bytes win and the rest of
+  the entry keeps the written-back value, as the interface specification
+  states.
+* The write half of an APB write with ``pstrb`` zero is acknowledged without
+  writing the RAM, so it neither creates the entry nor forwards anything.
   The write-back mask is not used, because the table is always written with
   a full entry.
 * An APB word write to an entry that was never written creates the entry with
