@@ -202,13 +202,15 @@ module osd_burst_seq_ctx
 
   for (genvar k = 0; k < NCTX; k++) begin : g_ctx
     logic                      fwd_hit;
+    osd_bs_acq_t               taken;
     logic signed [       31:0] step_product;
     logic        [PHASE_W-1:0] step;
     logic signed [ FREQ_W-1:0] step_freq;
     logic                      step_valid;
 
     assign fwd_hit = fwd_valid && busy[k] && ctx[k].onu == fwd_onu;
-    assign cur[k] = fwd_hit ? forward(ctx[k], age[k], fwd_entry) : ctx[k];
+    assign taken = forward(ctx[k], age[k], fwd_entry);
+    assign cur[k] = fwd_hit ? taken : ctx[k];
 
     // Group delay of the stored offset, formed every cycle. The offset taken
     // at the clock result is the one this step came from.
@@ -246,11 +248,11 @@ module osd_burst_seq_ctx
       end else if (busy[k]) begin
         // forwarding of fields not yet consumed
         if (fwd_hit) begin
-          ctx[k].gain_ctx      <= cur[k].gain_ctx;
-          ctx[k].clk_ctx       <= cur[k].clk_ctx;
-          ctx[k].clk_ctx_valid <= cur[k].clk_ctx_valid;
-          ctx[k].freq          <= cur[k].freq;
-          ctx[k].freq_valid    <= cur[k].freq_valid;
+          ctx[k].gain_ctx      <= taken.gain_ctx;
+          ctx[k].clk_ctx       <= taken.clk_ctx;
+          ctx[k].clk_ctx_valid <= taken.clk_ctx_valid;
+          ctx[k].freq          <= taken.freq;
+          ctx[k].freq_valid    <= taken.freq_valid;
         end
 
         if (agc_done && agc_ctx == 1'(k) && !ctx[k].gain_meas_valid) begin
