@@ -354,11 +354,10 @@ resolves them as stated.
   later. When both name the same entry, the held write-back takes the
   strobed bytes of the APB word first, so those bytes win and the rest of
   the entry keeps the written-back value, as the interface specification
-  states.
+  states. The write-back mask is not used, because the table is always
+  written with a full entry.
 * The write half of an APB write with ``pstrb`` zero is acknowledged without
   writing the RAM, so it neither creates the entry nor forwards anything.
-  The write-back mask is not used, because the table is always written with
-  a full entry.
 * An APB word write to an entry that was never written creates the entry with
   the other word zero.
 * A grant entering an empty queue becomes the head one cycle later. A start

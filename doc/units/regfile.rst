@@ -8,9 +8,9 @@ in the ONU context window (0x800 and up) raises a request on ``osd_ctx_if``
 in its first access cycle and completes one cycle after the sequencer
 acknowledges it, so the read data comes from a register. The request carries
 ``pwdata`` and ``pstrb`` unchanged, and the sequencer merges the strobed
-bytes into the entry. A CAP_DATA read of
-a filled word sends ``cap_read`` to the monitor in its first access cycle and
-completes two cycles later with the registered word. ``pready`` is low while
+bytes into the entry. A CAP_DATA read of a filled word sends ``cap_read`` to
+the monitor in its first access cycle and completes two cycles later with
+the registered word. ``pready`` is low while
 ``rst`` is high.
 
 The report queue has 16 slots in a ring. A reservation takes the tail slot,
