@@ -1263,10 +1263,10 @@ capture that filled it, no word written before the reset is ever returned.
 The table holds 256 entries of gain, clock phase, frequency and a valid bit.
 It is read when a grant becomes the head grant (arming), written when a
 received burst that ended in decision-directed lock leaves the monitor
-(write-back of the report's gain, clk_phase and freq, valid set), and read or written from APB. A burst
-that did not lock leaves its entry unchanged, so one failed burst cannot
-spoil the next burst of the same ONU. An entry that was not written since reset reads
-as zero.
+(write-back of the report's gain, clk_phase and freq, valid set), and read
+or written from APB. A burst that did not lock leaves its entry unchanged,
+so one failed burst cannot spoil the next burst of the same ONU. An entry
+that was not written since reset reads as zero.
 
 The table is served one access per cycle in the fixed order write-back,
 arming read, APB. An APB write changes the strobed bytes of one word and is
@@ -1288,10 +1288,11 @@ and live acquisition context of ONU n that has not yet consumed the field,
 including a record that changes hands in the cycle of the write (the match,
 the move to the handover register and the handover itself). The gain is
 consumed when the burst gain is measured (t0 + 16), the clock phase when
-the clock line is judged (t0 + 40, a cycle earlier at P = 8), and the frequency twice, for the seed
-when the clock line is judged and for the NCO at handover. A field that was
-consumed is left alone, so each use takes either the value the burst was
-armed with or a newer one, never a mix within one field.
+the clock line is judged (t0 + 40, a cycle earlier at P = 8), and the
+frequency twice, for the seed when the clock line is judged and for the NCO
+at handover. A field that was consumed is left alone, so each use takes
+either the value the burst was armed with or a newer one, never a mix within
+one field.
 
 The last APB write that reaches each use is given in the following table,
 as the cycle in which its ``pready`` is high. The cycles are counted from
@@ -1326,14 +1327,15 @@ it, or two cycles after it when it meets the write half of an APB write.
      - ``t_detect`` + 166
 
 The gain, clock phase and frequency of the context are used as follows. The
-gain replaces the measured gain when the burst's loss is placed in a cycle up
-to t0 + 5, before its gain window (live cycles t0 + 2 to t0 + 5) ends. The clock phase replaces the measured one when the clock line is
-weak and the entry is valid, and the report then has CLK_FALLBACK set. When
-the line is weak and the entry is not valid (for example on the first burst
-of an ONU after reset), the measured phase is kept and CLK_FALLBACK stays
-clear, because the context has no phase to offer. A weak line drops the
-burst's PMD estimate in either case. The frequency is the NCO's starting
-point when ``freq_prior_enable`` is set and the entry is valid.
+gain replaces the measured gain when the burst's loss is placed in a cycle
+up to t0 + 5, before its gain window (live cycles t0 + 2 to t0 + 5) ends.
+The clock phase replaces the measured one when the clock line is weak and
+the entry is valid, and the report then has CLK_FALLBACK set. When the line
+is weak and the entry is not valid (for example on the first burst of an ONU
+after reset), the measured phase is kept and CLK_FALLBACK stays clear,
+because the context has no phase to offer. A weak line drops the burst's PMD
+estimate in either case. The frequency is the NCO's starting point when
+``freq_prior_enable`` is set and the entry is valid.
 
 The frequency also centres the seed on the burst's offset when
 ``offset_seed_enable`` is set and the entry is valid (the Receiver
@@ -1342,10 +1344,10 @@ reset, because the correction helps only when an ONU's offset changes
 little from one burst to the next. Software should set it only for such
 links: a stored offset that differs from the burst's own by more than the
 offset itself makes the seed worse than no correction (a stored +2 GHz on a
--2 GHz burst leaves the rotation of an uncorrected 4 GHz burst). The
-largest change at which the correction still gains was not measured. The seed is otherwise
-centred on the local oscillator, which leaves two errors at an offset f
-(turns per symbol). The PMD filter of the seed leaves the rotation
+-2 GHz burst leaves the rotation of an uncorrected 4 GHz burst). The largest
+change at which the correction still gains was not measured. The seed is
+otherwise centred on the local oscillator, which leaves two errors at an
+offset f (turns per symbol). The PMD filter of the seed leaves the rotation
 exp(j pi f tau p . sigma), and the dispersion of PRECOMP moves the symbol
 centres by the group delay ``gd_coef`` f, which a clock phase measured on the
 raw signal does not hold. With the stored offset, the group delay is added
