@@ -1213,6 +1213,10 @@ task automatic run_test(string name);
     "pmd_collide":         test_pmd_collide();
     "pmd_lowconf":         test_pmd_lowconf();
     "offset_seed":         test_offset_seed();
+    "ctx_fwd_match":       test_ctx_fwd_match();
+    "ctx_fwd_handover":    test_ctx_fwd_handover();
+    "ctx_fwd_writeback":   test_ctx_fwd_writeback();
+    "ctx_strobe":          test_ctx_strobe();
     default:               osd_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -523,6 +523,7 @@ module osd_tb_top #(
   `include "osd_tb_cover.svh"
   `include "osd_tb_pmd.svh"
   `include "osd_tb_offset.svh"
+  `include "osd_tb_ctxfwd.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
