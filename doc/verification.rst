@@ -541,6 +541,50 @@ following table.
        burst, FREQ_PRIOR on the third, context entry valid with the third
        burst's gain, clock phase and frequency
      - FREQ_PRIOR of each burst, context words
+   * - ``ctx_fwd_match``
+     - 48-cycle bursts, each of its own ONU with a valid entry and cut
+       after 3 cycles, ``clk_line_min`` at 0xFFFF. One APB write of new gain
+       and clock phase to CTX word 0 per burst, completing in one of the
+       cycles t_detect - 4 to t_detect + 52. An offset whose write was held
+       off by another table access is tried again on a new burst
+     - the written gain and phase in the report when the write completes
+       before t0 + 16 and t0 + 40, the armed ones when it starts after
+       them, TRUNC and CLK_FALLBACK on every burst, every offset reached
+     - offsets at which the armed gain and phase were reported
+   * - ``ctx_fwd_handover``
+     - 48-cycle bursts, each of its own ONU with an invalid entry,
+       ``freq_prior_enable`` set. One APB write of the burst's frequency
+       with the valid bit to CTX word 1 per burst, completing in one of the
+       cycles t_detect + 146 to t_detect + 171, retried as in
+       ``ctx_fwd_match``
+     - OK with LOCKED, FREQ_PRIOR when the write completes before the
+       earliest handover (t0 + 158) and no FREQ_PRIOR when it starts after
+       the latest (t0 + 160), every offset reached
+     - offsets without FREQ_PRIOR
+   * - ``ctx_fwd_writeback``
+     - 56 pairs of 48-cycle bursts, each pair of one ONU with an invalid
+       entry and one channel, the second starting G cycles after the first
+       ends (G = 210 to 265 at P = 8, 206 to 261 at P = 64),
+       ``freq_prior_enable`` set and ``clk_line_min`` at 0xFFFF. APB reads
+       of the entry bound the cycle of the first burst's write-back
+     - all OK with LOCKED, nothing taken from the entry by the first
+       burst. The second shows CLK_FALLBACK when the write-back lands
+       before its t0 + 40 and FREQ_PRIOR when it lands before its handover.
+       The write-backs must fall on both sides of the allocation
+     - write-back cycles against the second t0, values of G with a flag
+       missing
+   * - ``ctx_strobe``
+     - APB writes to both CTX words with ``pstrb`` 0, each single byte and
+       mixed strobes, each followed by reads of both words, on a written
+       entry and on an entry never written. Then 13 bursts of their own
+       ONUs, each with a valid entry and one partial write of one word
+       completing from 6 cycles before to 6 cycles after the write-back
+       cycle seen on a probe burst
+     - only strobed bytes change. After each burst the entry holds the
+       written-back gain, clock phase and frequency of the report, with the
+       strobed bytes of the APB write on top when the write came last, and
+       the writes fall on both sides of the write-back
+     - write-back cycle of the probe, outcome per burst
    * - ``qam_llr``
      - the bursts of ``qam_clean`` and ``qam_mixed`` with the DP-16QAM
        bursts at Es/N0 16 dB, where the model receiver makes errors in
@@ -722,6 +766,18 @@ Where the specification leaves room, the tests take the readings below.
        its ONU but before that of the one after. ``qam_same_onu`` therefore
        requires FREQ_PRIOR only on the third burst, whose grant was armed
        while the entry was still invalid, and leaves it free on the second
+   * - Cycle of a context write
+     - the ports do not show in which cycle of an APB write the table is
+       written, nor exactly when a write-back lands. A written value must
+       reach a use that follows the write's completion and must not reach a
+       use that precedes its setup cycle, and between the two either value
+       passes. t0 is t_detect plus the 8 cycles of the front end
+       (Ostuni-DSP Receiver Microarchitecture, section 5), and the handover
+       falls between t0 + 158 and t0 + 160 (section 4.1 there)
+   * - Half a symbol in a fallback phase
+     - the reported clock phase holds the half-symbol choice (8.3 of the
+       interface specification), so a phase taken from the context is
+       compared modulo half a symbol
    * - BER of DP-16QAM bursts
      - the implementation floor makes a few bit errors possible at 22 dB, so
        the model's receiver, which sees the same samples, sets the limit
