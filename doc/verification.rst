@@ -982,7 +982,8 @@ given in the following table.
    * - ``osd_cov_reports.c_ctx_wait``, ``c_ctx_write``, ``c_pslverr``,
        ``c_partial_strobe``
      - context-table wait states and writes, PSLVERR, partial strobes
-     - ``registers``
+     - ``registers``, ``ctx_strobe`` (wait states, writes and partial
+       strobes)
    * - ``osd_cov_reports.c_access_*``, ``c_write_burst_live``,
        ``c_status_read_live``
      - a register access completing while a burst is live, while both
@@ -991,7 +992,7 @@ given in the following table.
      - ``status_traffic``, register and capture tests under traffic
    * - ``osd_cov_reports.c_ctx_write_back``
      - a context-table access while a write-back is offered
-     - none yet
+     - ``ctx_fwd_writeback``, ``ctx_strobe``
    * - ``osd_cov_reports.c_cap_data_busy``, ``c_cap_data_read``
      - a capture data read while capturing and a capture read while a burst
        is live
@@ -999,10 +1000,13 @@ given in the following table.
    * - ``osd_cov_reports.c_clear_measured``
      - a counter clear in the cycle of a measured burst
      - ``mon_clear_race``
-   * - ``osd_cov_reports.c_fill_both``, ``c_reserve_pop``
-     - a sequencer and a monitor fill in one cycle, and a reservation in the
-       cycle a report leaves
+   * - ``osd_cov_reports.c_fill_both``
+     - a sequencer and a monitor fill in one cycle
      - none yet
+   * - ``osd_cov_reports.c_reserve_pop``
+     - a reservation in the cycle a report leaves
+     - ``ctx_fwd_writeback``, once at seed 1 through the sink's random
+       backpressure, with no stimulus aimed at it
 
 The test plan's other cover points have no counter. Each is reached by the
 stimulus of the test named in the following table, which checks its
@@ -1143,6 +1147,12 @@ after that test gave one ONU a valid context entry (``make cov-top
 TB_JOBS=2``, seed 1, the instrumented P = 8 default list). It has left the
 known failures. The full ``make coverage`` was not rerun for it, so the
 figures above are those of the earlier run.
+
+``osd_cov_reports.c_ctx_write_back`` was hit later by ``ctx_fwd_writeback``
+(19 times) and ``ctx_strobe`` (3 times), and ``c_reserve_pop`` once by
+``ctx_fwd_writeback``. These were runs of the four context tests alone in
+the instrumented P = 8 build at seed 1 on the RTL of commit a46a5e1, and
+the full ``make coverage`` was not rerun for them.
 
 The directed test ``status_traffic`` was added for the cover points of
 register accesses that meet traffic, and it reached four that no other test
