@@ -103,7 +103,9 @@ function automatic void ctx_flag_check(osd_tb_burst b, string flag, bit seen, ct
                       "%s %s: expected %s, seen %s %s",
                       b.name(),
                       event_text,
-                      ctx_take_name(take),
+                      ctx_take_name(
+                          take
+                      ),
                       flag,
                       seen ? "set" : "clear"
                       ));
@@ -111,8 +113,8 @@ endfunction
 
 // a field compared with the armed and the written value, under a mask
 function automatic bit ctx_field_check(osd_tb_burst b, string field, logic [15:0] seen,
-                                       logic [15:0] armed, logic [15:0] written,
-                                       logic [15:0] mask, ctx_take_e take, string event_text);
+                                       logic [15:0] armed, logic [15:0] written, logic [15:0] mask,
+                                       ctx_take_e take, string event_text);
   bit is_old = (seen & mask) == (armed & mask);
   bit is_new = (seen & mask) == (written & mask);
   if ((take == CTX_NEW && !is_new) || (take == CTX_OLD && !is_old) || (!is_old && !is_new))
@@ -121,9 +123,14 @@ function automatic bit ctx_field_check(osd_tb_burst b, string field, logic [15:0
                       b.name(),
                       event_text,
                       field,
-                      (take == CTX_EITHER) ? $sformatf("%04h or %04h", armed, written) :
-                          $sformatf("%04h", (take == CTX_OLD) ? armed : written),
-                      ctx_take_name(take),
+                      (take == CTX_EITHER) ? $sformatf(
+                          "%04h or %04h", armed, written
+                      ) : $sformatf(
+                          "%04h", (take == CTX_OLD) ? armed : written
+                      ),
+                      ctx_take_name(
+                          take
+                      ),
                       seen
                       ));
   return is_old && !is_new;
@@ -147,15 +154,15 @@ endfunction
 task automatic test_ctx_fwd_match();
   /* verilator no_inline_task */
   localparam int Onu = 100;
-  int                 sweep    [$];
-  int                 pending  [$];
-  int                 missed   [$];
-  int                 offsets  [$];
-  osd_tb_burst        b        [$];
-  longint             predicted[$];
-  longint             start    [$];
-  longint             done     [$];
-  bit                 hit      [int];
+  int                 sweep                       [$];
+  int                 pending                     [$];
+  int                 missed                      [$];
+  int                 offsets                     [$];
+  osd_tb_burst        b                           [$];
+  longint             predicted                   [$];
+  longint             start                       [$];
+  longint             done                        [$];
+  bit                 hit                         [int];
   logic        [31:0] rdata;
   longint             lead;
   longint             first;
@@ -212,12 +219,12 @@ task automatic test_ctx_fwd_match();
   wait_done(CTX_SPACING * sweep.size() + 2000);
 
   foreach (b[i]) begin
-    osd_report_t r = b[i].report;
-    logic [31:0] armed = ctx_match_word(i, 1'b0);
-    logic [31:0] written = ctx_match_word(i, 1'b1);
-    longint      t0;
-    int          offset;
-    string       event_text;
+    osd_report_t        r = b[i].report;
+    logic        [31:0] armed = ctx_match_word(i, 1'b0);
+    logic        [31:0] written = ctx_match_word(i, 1'b1);
+    longint             t0;
+    int                 offset;
+    string              event_text;
     if (!b[i].reported || !osd_tb_report_checker::has_data(r)) begin
       osd_tb_log::error($sformatf("%s has no received report", b[i].name()));
       continue;
@@ -229,18 +236,20 @@ task automatic test_ctx_fwd_match();
              b[i].name(), start[i], done[i], r.t_detect, predicted[i], r.flags);
     event_text = $sformatf("write completing in cycle %0d (t_detect + %0d)", done[i], offset);
     if (!r.flags[FLAG_TRUNC]) begin
-      osd_tb_log::error($sformatf("%s not cut in its gain window (flags %08b)", b[i].name(),
-                                  r.flags));
+      osd_tb_log::error($sformatf("%s not cut in its gain window (flags %08b)", b[i].name(), r.flags
+                        ));
     end else if (ctx_field_check(
-                     b[i],
-                     "gain",
-                     r.gain,
-                     armed[15:0],
-                     written[15:0],
-                     16'hFFFF,
-                     ctx_expected(start[i] - 1, done[i], t0 + CTX_GAIN_USE, t0 + CTX_GAIN_USE),
-                     event_text
-                 )) begin
+            b[i],
+            "gain",
+            r.gain,
+            armed[15:0],
+            written[15:0],
+            16'hFFFF,
+            ctx_expected(
+                start[i] - 1, done[i], t0 + CTX_GAIN_USE, t0 + CTX_GAIN_USE
+            ),
+            event_text
+        )) begin
       gain_old = {gain_old, $sformatf("%0d,", offset)};
     end
     // The half-symbol choice of 8.3 may add half a symbol to the phase.
@@ -251,23 +260,25 @@ task automatic test_ctx_fwd_match();
                         r.flags
                         ));
     end else if (ctx_field_check(
-                     b[i],
-                     "clock phase",
-                     r.clk_phase,
-                     armed[31:16],
-                     written[31:16],
-                     ~CTX_HALF_SYMBOL,
-                     ctx_expected(start[i] - 1, done[i], t0 + CTX_PHASE_USE, t0 + CTX_PHASE_USE),
-                     event_text
-                 )) begin
+            b[i],
+            "clock phase",
+            r.clk_phase,
+            armed[31:16],
+            written[31:16],
+            ~CTX_HALF_SYMBOL,
+            ctx_expected(
+                start[i] - 1, done[i], t0 + CTX_PHASE_USE, t0 + CTX_PHASE_USE
+            ),
+            event_text
+        )) begin
       phase_old = {phase_old, $sformatf("%0d,", offset)};
     end
   end
   foreach (sweep[i])
     if (!hit.exists(sweep[i]))
       osd_tb_log::error($sformatf("no write completed at t_detect + %0d", sweep[i]));
-  figure($sformatf("writes=%0d offsets=%0d..%0d lead=%0d", b.size(), sweep[0],
-                   sweep[sweep.size()-1], lead));
+  figure($sformatf(
+         "writes=%0d offsets=%0d..%0d lead=%0d", b.size(), sweep[0], sweep[sweep.size()-1], lead));
   figure(gain_old);
   figure(phase_old);
   summarize_llr();
@@ -284,17 +295,17 @@ endtask
 task automatic test_ctx_fwd_handover();
   /* verilator no_inline_task */
   localparam int Onu = 160;
-  int                 sweep    [$];
-  int                 pending  [$];
-  int                 missed   [$];
-  int                 offsets  [$];
-  osd_tb_burst        b        [$];
-  longint             predicted[$];
-  longint             start    [$];
-  longint             done     [$];
-  bit                 hit      [int];
+  int                 sweep                             [$];
+  int                 pending                           [$];
+  int                 missed                            [$];
+  int                 offsets                           [$];
+  osd_tb_burst        b                                 [$];
+  longint             predicted                         [$];
+  longint             start                             [$];
+  longint             done                              [$];
+  bit                 hit                               [int];
   logic        [31:0] rdata;
-  logic        [31:0] word     [$];
+  logic        [31:0] word                              [$];
   longint             lead;
   longint             first;
   longint             s;
@@ -354,18 +365,17 @@ task automatic test_ctx_fwd_handover();
     hit[offset] = 1'b1;
     $display("CTX    %s write in cycles %0d to %0d, t_detect %0d (model %0d), flags %08b",
              b[i].name(), start[i], done[i], r.t_detect, predicted[i], r.flags);
-    ctx_flag_check(b[i], "FREQ_PRIOR", r.flags[FLAG_FREQ_PRI],
-                   ctx_expected(start[i] - 1, done[i], t0 + CTX_HANDOVER_FIRST,
-                                t0 + CTX_HANDOVER_LAST),
-                   $sformatf("word 1 write completing in cycle %0d (t_detect + %0d)", done[i],
-                             offset));
+    ctx_flag_check(b[i], "FREQ_PRIOR", r.flags[FLAG_FREQ_PRI], ctx_expected(
+                   start[i] - 1, done[i], t0 + CTX_HANDOVER_FIRST, t0 + CTX_HANDOVER_LAST),
+                   $sformatf(
+                   "word 1 write completing in cycle %0d (t_detect + %0d)", done[i], offset));
     if (!r.flags[FLAG_FREQ_PRI]) clear_at = {clear_at, $sformatf("%0d,", offset)};
   end
   foreach (sweep[i])
     if (!hit.exists(sweep[i]))
       osd_tb_log::error($sformatf("no write completed at t_detect + %0d", sweep[i]));
-  figure($sformatf("writes=%0d offsets=%0d..%0d lead=%0d", b.size(), sweep[0],
-                   sweep[sweep.size()-1], lead));
+  figure($sformatf(
+         "writes=%0d offsets=%0d..%0d lead=%0d", b.size(), sweep[0], sweep[sweep.size()-1], lead));
   figure(clear_at);
   summarize_llr();
 endtask
@@ -385,12 +395,13 @@ endtask
 //
 // At P = 8 the write-back reaches the allocation cycle of the second burst at
 // G = 247. The main-path window is L + 2 cycles at P = 64 against L + 6 at
-// P = 8, so there the write-back comes about four cycles earlier and the
-// sweep is moved by four.
+// P = 8, so there the write-back comes up to four cycles earlier, and the
+// sweep starts four lower.
 localparam int CTX_PAIR_DGD_PCT = 10;  // DGD in hundredths of a symbol
 
 function automatic bit ctx_clash(longint taken[$], longint cycle);
-  foreach (taken[i]) if (cycle > taken[i] - CTX_SPACING && cycle < taken[i] + CTX_SPACING) return 1'b1;
+  foreach (taken[i])
+  if (cycle > taken[i] - CTX_SPACING && cycle < taken[i] + CTX_SPACING) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -400,14 +411,14 @@ task automatic test_ctx_fwd_writeback();
   int                 gap_first = (P >= 64) ? 206 : 210;
   int                 gap_last = (P >= 64) ? 261 : 265;
   int                 count = gap_last - gap_first + 1;
-  longint             first_cycle [$];
-  longint             second_cycle[$];
-  longint             taken       [$];
-  osd_tb_burst        first       [$];
-  osd_tb_burst        second      [$];
-  longint             predicted   [$];
-  longint             wb_after    [$];
-  longint             wb_by       [$];
+  longint             first_cycle                       [$];
+  longint             second_cycle                      [$];
+  longint             taken                             [$];
+  osd_tb_burst        first                             [$];
+  osd_tb_burst        second                            [$];
+  longint             predicted                         [$];
+  longint             wb_after                          [$];
+  longint             wb_by                             [$];
   longint             cycle;
   longint             s;
   longint             d;
@@ -482,11 +493,11 @@ task automatic test_ctx_fwd_writeback();
     longint      t0;
     string       event_text;
     if (first[j].reported && first[j].report.flags[FLAG_FREQ_PRI])
-      osd_tb_log::error($sformatf("%s FREQ_PRIOR from an entry not written since reset",
-                                  first[j].name()));
+      osd_tb_log::error($sformatf(
+                        "%s FREQ_PRIOR from an entry not written since reset", first[j].name()));
     if (first[j].reported && first[j].report.flags[FLAG_CLK_FBK])
-      osd_tb_log::error($sformatf("%s CLK_FALLBACK from an entry not written since reset",
-                                  first[j].name()));
+      osd_tb_log::error($sformatf(
+                        "%s CLK_FALLBACK from an entry not written since reset", first[j].name()));
     if (!first[j].reported || !first[j].report.flags[FLAG_LOCKED]) continue;
     if (!second[j].reported || !osd_tb_report_checker::has_data(r)) begin
       osd_tb_log::error($sformatf("%s has no received report", second[j].name()));
@@ -496,18 +507,31 @@ task automatic test_ctx_fwd_writeback();
     if (wb_after[j] >= 0 && int'(wb_after[j] - t0) > highest) highest = int'(wb_after[j] - t0);
     if (int'(wb_by[j] - t0) < lowest) lowest = int'(wb_by[j] - t0);
     if (wb_by[j] > t0 + 1000)
-      event_text = $sformatf("G = %0d, write-back after cycle %0d (%s), not seen by then",
-                             gap_first + j, wb_after[j], ctx_from_t0(wb_after[j] - t0));
+      event_text = $sformatf(
+          "G = %0d, write-back after cycle %0d (%s), not seen by then",
+          gap_first + j,
+          wb_after[j],
+          ctx_from_t0(
+              wb_after[j] - t0
+          )
+      );
     else
-      event_text = $sformatf("G = %0d, write-back in cycles %0d to %0d (%s to %s)",
-                             gap_first + j, wb_after[j] + 1, wb_by[j],
-                             ctx_from_t0(wb_after[j] + 1 - t0), ctx_from_t0(wb_by[j] - t0));
-    ctx_flag_check(second[j], "CLK_FALLBACK", r.flags[FLAG_CLK_FBK],
-                   ctx_expected(wb_after[j], wb_by[j], t0 + CTX_PHASE_USE, t0 + CTX_PHASE_USE),
-                   event_text);
-    ctx_flag_check(second[j], "FREQ_PRIOR", r.flags[FLAG_FREQ_PRI],
-                   ctx_expected(wb_after[j], wb_by[j], t0 + CTX_HANDOVER_FIRST,
-                                t0 + CTX_HANDOVER_LAST),
+      event_text = $sformatf(
+          "G = %0d, write-back in cycles %0d to %0d (%s to %s)",
+          gap_first + j,
+          wb_after[j] + 1,
+          wb_by[j],
+          ctx_from_t0(
+              wb_after[j] + 1 - t0
+          ),
+          ctx_from_t0(
+              wb_by[j] - t0
+          )
+      );
+    ctx_flag_check(second[j], "CLK_FALLBACK", r.flags[FLAG_CLK_FBK], ctx_expected(
+                   wb_after[j], wb_by[j], t0 + CTX_PHASE_USE, t0 + CTX_PHASE_USE), event_text);
+    ctx_flag_check(second[j], "FREQ_PRIOR", r.flags[FLAG_FREQ_PRI], ctx_expected(
+                   wb_after[j], wb_by[j], t0 + CTX_HANDOVER_FIRST, t0 + CTX_HANDOVER_LAST),
                    event_text);
     if (!r.flags[FLAG_CLK_FBK] || !r.flags[FLAG_FREQ_PRI])
       missing = {missing, $sformatf("%0d,", gap_first + j)};
@@ -517,11 +541,21 @@ task automatic test_ctx_fwd_writeback();
   if (lowest > -8 || highest < 12)
     osd_tb_log::error($sformatf(
                       "write-backs seen from %s to %s only, not around the allocation",
-                      ctx_from_t0(lowest),
-                      ctx_from_t0(highest)
+                      ctx_from_t0(
+                          lowest
+                      ),
+                      ctx_from_t0(
+                          highest
+                      )
                       ));
-  figure($sformatf("pairs=%0d gap=%0d..%0d write_back_from_t0=%0d..%0d", count, gap_first,
-                   gap_last, lowest, highest));
+  figure($sformatf(
+         "pairs=%0d gap=%0d..%0d write_back_from_t0=%0d..%0d",
+         count,
+         gap_first,
+         gap_last,
+         lowest,
+         highest
+         ));
   figure(missing);
   summarize_llr();
 endtask
@@ -535,14 +569,28 @@ endtask
 // after the APB write leaves the written-back entry whole.
 localparam int CTX_STROBE_COUNT = 15;
 localparam logic [3:0] CTX_STROBES[CTX_STROBE_COUNT] = '{
-    4'h0, 4'h1, 4'h2, 4'h4, 4'h8, 4'h3, 4'hC, 4'h5, 4'hA, 4'h6, 4'h9, 4'hE, 4'h7, 4'hB, 4'hD
+    4'h0,
+    4'h1,
+    4'h2,
+    4'h4,
+    4'h8,
+    4'h3,
+    4'hC,
+    4'h5,
+    4'hA,
+    4'h6,
+    4'h9,
+    4'hE,
+    4'h7,
+    4'hB,
+    4'hD
 };
 
 task automatic ctx_strobe_write(int onu, int word, logic [31:0] data, logic [3:0] strb,
                                 ref logic [31:0] entry[2]);
-  logic [31:0] rdata;
-  longint      s;
-  longint      d;
+  logic   [31:0] rdata;
+  longint        s;
+  longint        d;
   ctx_access_at(1'b1, CTX_WORD0_ADDR + 8 * onu + 4 * word, data, strb, now(), s, d, rdata);
   entry[word] = ctx_merge(entry[word], data, strb);
   for (int k = 0; k < 2; k++) begin
@@ -573,14 +621,14 @@ task automatic test_ctx_strobe();
   localparam int OnuProbe = 30;
   localparam int OnuSweep = 40;
   localparam int Sweep = 13;
-  logic        [31:0] entry      [2];
+  logic        [31:0] entry                [    2];
   logic        [31:0] data;
   logic        [31:0] rdata;
-  logic        [31:0] data_sweep [Sweep];
-  longint             start      [Sweep];
-  longint             done       [Sweep];
-  longint             predicted  [Sweep];
-  osd_tb_burst        b          [Sweep];
+  logic        [31:0] data_sweep           [Sweep];
+  longint             start                [Sweep];
+  longint             done                 [Sweep];
+  longint             predicted            [Sweep];
+  osd_tb_burst        b                    [Sweep];
   osd_tb_burst        probe;
   longint             s;
   longint             d;
@@ -595,7 +643,7 @@ task automatic test_ctx_strobe();
 
   setup_receiver();
 
-  // the case of the specification's example, then every strobe on both words
+  // full word then no strobe, then every strobe on both words
   entry = '{32'h0, 32'h0};
   ctx_strobe_write(OnuIdle, 0, 32'h0001_2345, 4'hF, entry);
   ctx_strobe_write(OnuIdle, 0, 32'hFFFF_FFFF, 4'h0, entry);
@@ -629,13 +677,14 @@ task automatic test_ctx_strobe();
     wb_after = s;
     if (d > probe_detect + 600) break;
   end
-  if (wb_by < 0) osd_tb_log::error($sformatf("%s no write-back seen by cycle %0d", probe.name(), d));
+  if (wb_by < 0)
+    osd_tb_log::error($sformatf("%s no write-back seen by cycle %0d", probe.name(), d));
   wb_offset = wb_by - probe_detect;
 
   // valid entries that the write-backs replace
   for (int i = 0; i < Sweep; i++) begin
-    ctx_access_at(1'b1, CTX_WORD0_ADDR + 8 * (OnuSweep + i), osd_tb_rand::next(), 4'hF, now(), s,
-                  d, rdata);
+    ctx_access_at(1'b1, CTX_WORD0_ADDR + 8 * (OnuSweep + i), osd_tb_rand::next(), 4'hF, now(), s, d,
+                  rdata);
     lead = d - s;
     ctx_access_at(1'b1, CTX_WORD1_ADDR + 8 * (OnuSweep + i), osd_tb_rand::next() | 32'h8000_0000,
                   4'hF, now(), s, d, rdata);
@@ -657,13 +706,13 @@ task automatic test_ctx_strobe();
   wait_done(CTX_SPACING * Sweep + 2000);
 
   for (int i = 0; i < Sweep; i++) begin
-    osd_report_t r = b[i].report;
-    int          word = i % 2;
-    logic [31:0] merged [2];
-    logic [31:0] whole  [2];
-    logic [31:0] seen   [2];
-    bit          is_merged = 1'b1;
-    bit          is_whole = 1'b1;
+    osd_report_t        r = b[i].report;
+    int                 word = i % 2;
+    logic        [31:0] merged           [2];
+    logic        [31:0] whole            [2];
+    logic        [31:0] seen             [2];
+    bit                 is_merged = 1'b1;
+    bit                 is_whole = 1'b1;
     if (!b[i].reported || !r.flags[FLAG_LOCKED]) begin
       osd_tb_log::error($sformatf("%s not locked, so no write-back to meet", b[i].name()));
       continue;
@@ -699,8 +748,8 @@ task automatic test_ctx_strobe();
   // the sweep must put writes on both sides of the write-back
   if (early == 0 || early == Sweep)
     osd_tb_log::error($sformatf("%0d of %0d partial writes before the write-back", early, Sweep));
-  figure($sformatf("write_back=t_detect+%0d..%0d", wb_after + 1 - probe_detect,
-                   wb_by - probe_detect));
+  figure($sformatf("write_back=t_detect+%0d..%0d", wb_after + 1 - probe_detect, wb_by - probe_detect
+         ));
   figure(outcome);
   summarize_llr();
 endtask
