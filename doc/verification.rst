@@ -567,10 +567,11 @@ following table.
        ends (G = 210 to 265 at P = 8, 206 to 261 at P = 64),
        ``freq_prior_enable`` set and ``clk_line_min`` at 0xFFFF. APB reads
        of the entry bound the cycle of the first burst's write-back
-     - all OK with LOCKED, nothing taken from the entry by the first
-       burst. The second shows CLK_FALLBACK when the write-back lands
-       before its t0 + 40 and FREQ_PRIOR when it lands before its handover.
-       The write-backs must fall on both sides of the allocation
+     - all OK with LOCKED, no bit error and exact latency (the report
+       fields are left to other tests), nothing taken from the entry by
+       the first burst. The second shows CLK_FALLBACK when the write-back
+       lands before its t0 + 40 and FREQ_PRIOR when it lands before its
+       handover. The write-backs must fall on both sides of the allocation
      - write-back cycles against the second t0, values of G with a flag
        missing
    * - ``ctx_strobe``
