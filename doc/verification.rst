@@ -563,6 +563,51 @@ following table.
        burst, FREQ_PRIOR on the third, context entry valid with the third
        burst's gain, clock phase and frequency
      - FREQ_PRIOR of each burst, context words
+   * - ``ctx_fwd_match``
+     - 48-cycle bursts, each of its own ONU with a valid entry and cut
+       after 3 cycles, ``clk_line_min`` at 0xFFFF. One APB write of new gain
+       and clock phase to CTX word 0 per burst, completing in one of the
+       cycles t_detect - 4 to t_detect + 52. An offset whose write was held
+       off by another table access is tried again on a new burst
+     - the written gain and phase in the report when the write completes
+       before t0 + 16 and t0 + 40, the armed ones when it starts after
+       them, TRUNC and CLK_FALLBACK on every burst, every offset reached
+     - offsets at which the armed gain and phase were reported
+   * - ``ctx_fwd_handover``
+     - 48-cycle bursts, each of its own ONU with an invalid entry,
+       ``freq_prior_enable`` set. One APB write of the burst's frequency
+       with the valid bit to CTX word 1 per burst, completing in one of the
+       cycles t_detect + 146 to t_detect + 171, retried as in
+       ``ctx_fwd_match``
+     - OK with LOCKED, FREQ_PRIOR when the write completes before the
+       earliest handover (t0 + 158) and no FREQ_PRIOR when it starts after
+       the latest (t0 + 160), every offset reached
+     - offsets without FREQ_PRIOR
+   * - ``ctx_fwd_writeback``
+     - 56 pairs of 48-cycle bursts, each pair of one ONU with an invalid
+       entry and one channel, the second starting G cycles after the first
+       ends (G = 210 to 265 at P = 8, 206 to 261 at P = 64),
+       ``freq_prior_enable`` set and ``clk_line_min`` at 0xFFFF. APB reads
+       of the entry bound the cycle of the first burst's write-back
+     - all OK with LOCKED, no bit error and exact latency (the report
+       fields are left to other tests), nothing taken from the entry by
+       the first burst. The second shows CLK_FALLBACK when the write-back
+       lands before its t0 + 40 and FREQ_PRIOR when it lands before its
+       handover. The write-backs must fall on both sides of the allocation
+     - write-back cycles against the second t0, values of G with a flag
+       missing
+   * - ``ctx_strobe``
+     - APB writes to both CTX words with ``pstrb`` 0, each single byte and
+       mixed strobes, each followed by reads of both words, on a written
+       entry and on an entry never written. Then 13 bursts of their own
+       ONUs, each with a valid entry and one partial write of one word
+       completing from 6 cycles before to 6 cycles after the write-back
+       cycle seen on a probe burst
+     - only strobed bytes change. After each burst the entry holds the
+       written-back gain, clock phase and frequency of the report, with the
+       strobed bytes of the APB write on top when the write came last, and
+       the writes fall on both sides of the write-back
+     - write-back cycle of the probe, outcome per burst
    * - ``qam_llr``
      - the bursts of ``qam_clean`` and ``qam_mixed`` with the DP-16QAM
        bursts at Es/N0 16 dB, where the model receiver makes errors in
@@ -753,6 +798,18 @@ Where the specification leaves room, the tests take the readings below.
        its ONU but before that of the one after. ``qam_same_onu`` therefore
        requires FREQ_PRIOR only on the third burst, whose grant was armed
        while the entry was still invalid, and leaves it free on the second
+   * - Cycle of a context write
+     - the ports do not show in which cycle of an APB write the table is
+       written, nor exactly when a write-back lands. A written value must
+       reach a use that follows the write's completion and must not reach a
+       use that precedes its setup cycle, and between the two either value
+       passes. t0 is t_detect plus the 8 cycles of the front end
+       (Ostuni-DSP Receiver Microarchitecture, section 5), and the handover
+       falls between t0 + 158 and t0 + 160 (section 4.1 there)
+   * - Half a symbol in a fallback phase
+     - the reported clock phase holds the half-symbol choice (8.3 of the
+       interface specification), so a phase taken from the context is
+       compared modulo half a symbol
    * - BER of DP-16QAM bursts
      - the implementation floor makes a few bit errors possible at 22 dB, so
        the model's receiver, which sees the same samples, sets the limit
@@ -1139,7 +1196,8 @@ given in the following table.
    * - ``osd_cov_reports.c_ctx_wait``, ``c_ctx_write``, ``c_pslverr``,
        ``c_partial_strobe``
      - context-table wait states and writes, PSLVERR, partial strobes
-     - ``registers``
+     - ``registers``, ``ctx_strobe`` (wait states, writes and partial
+       strobes)
    * - ``osd_cov_reports.c_access_*``, ``c_write_burst_live``,
        ``c_status_read_live``
      - a register access completing while a burst is live, while both
@@ -1148,7 +1206,7 @@ given in the following table.
      - ``status_traffic``, register and capture tests under traffic
    * - ``osd_cov_reports.c_ctx_write_back``
      - a context-table access while a write-back is offered
-     - none yet
+     - ``ctx_fwd_writeback``, ``ctx_strobe``
    * - ``osd_cov_reports.c_cap_data_busy``, ``c_cap_data_read``
      - a capture data read while capturing and a capture read while a burst
        is live
@@ -1156,10 +1214,13 @@ given in the following table.
    * - ``osd_cov_reports.c_clear_measured``
      - a counter clear in the cycle of a measured burst
      - ``mon_clear_race``
-   * - ``osd_cov_reports.c_fill_both``, ``c_reserve_pop``
-     - a sequencer and a monitor fill in one cycle, and a reservation in the
-       cycle a report leaves
+   * - ``osd_cov_reports.c_fill_both``
+     - a sequencer and a monitor fill in one cycle
      - none yet
+   * - ``osd_cov_reports.c_reserve_pop``
+     - a reservation in the cycle a report leaves
+     - ``ctx_fwd_writeback``, once at seed 1 through the sink's random
+       backpressure, with no stimulus aimed at it
 
 The test plan's other cover points have no counter. Each is reached by the
 stimulus of the test named in the following table, which checks its
@@ -1300,6 +1361,12 @@ after that test gave one ONU a valid context entry (``make cov-top
 TB_JOBS=2``, seed 1, the instrumented P = 8 default list). It has left the
 known failures. The full ``make coverage`` was not rerun for it, so the
 figures above are those of the earlier run.
+
+``osd_cov_reports.c_ctx_write_back`` was hit later by ``ctx_fwd_writeback``
+(19 times) and ``ctx_strobe`` (3 times), and ``c_reserve_pop`` once by
+``ctx_fwd_writeback``. These were runs of the four context tests alone in
+the instrumented P = 8 build at seed 1 on the RTL of commit a46a5e1, and
+the full ``make coverage`` was not rerun for them.
 
 The directed test ``status_traffic`` was added for the cover points of
 register accesses that meet traffic, and it reached four that no other test

@@ -1225,6 +1225,10 @@ task automatic run_test(string name);
     "reset_pulse_beats":   test_reset_pulse_beats();
     "reset_pulse_after":   test_reset_pulse_after();
     "reset_two_cycles":    test_reset_two_cycles();
+    "ctx_fwd_match":       test_ctx_fwd_match();
+    "ctx_fwd_handover":    test_ctx_fwd_handover();
+    "ctx_fwd_writeback":   test_ctx_fwd_writeback();
+    "ctx_strobe":          test_ctx_strobe();
     default:               osd_tb_log::error($sformatf("unknown test %s", name), "unknown_test");
   endcase
 endtask

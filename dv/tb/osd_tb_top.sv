@@ -531,6 +531,7 @@ module osd_tb_top #(
   `include "osd_tb_pmd.svh"
   `include "osd_tb_offset.svh"
   `include "osd_tb_reset.svh"
+  `include "osd_tb_ctxfwd.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
