@@ -2273,11 +2273,11 @@ proofs were not run.
 
 ``make formal`` runs the SymbiYosys proofs of the burst sequencer, whose
 wrappers are described in ``dv/formal/README.rst``. A proof that fails, is
-undecided or times out fails the target. One run of ``make formal`` on the
-shared host at a load of 25 to 35 took 713 s for the six proofs of the
-default list, above the 5 minutes aimed at, and the two table proofs took
-599 s of it. The proofs are listed in the following table with the times of
-that run.
+undecided or times out fails the target. One run of ``make formal`` on
+the integration tree with the context forwarding and the CTX strobes took
+137 s for the six proofs of the default list, one after the other, on a
+host at a load of about 4. The proofs are listed in the following table
+with the times of that run.
 
 .. list-table::
    :header-rows: 1
@@ -2293,7 +2293,7 @@ that run.
        ready a fill is offered within ``DEPTH`` cycles of its push
      - abc pdr
      - unbounded
-     - 51 s
+     - 5 s
    * - ``fill_slots``
      - As ``fill_reduced``, at the product size of 16 slots, so a fill is
        offered within 16 cycles of its push
@@ -2308,7 +2308,7 @@ that run.
        equals the grants accepted and not yet left.
      - abc pdr
      - unbounded
-     - 8 s
+     - 2 s
    * - ``grant_progress``
      - A head grant whose window has closed (arrival offset against the
        window end at least ``CLOSE_AT``) leaves in that cycle, a waiting
@@ -2316,30 +2316,38 @@ that run.
        the port refuses a grant only while the queue is full
      - smtbmc yices
      - 10 cycles
-     - 46 s
+     - 11 s
    * - ``table_forward``
-     - An armed head grant holds its ONU's entry as the interface rules give
-       it, for arming after or in the cycle of a write-back, a write in the
-       cycle the read answers, and an APB write or read around either. A
-       write-back in the write half of an APB write to another entry waits
-       in the table, so the cycle after each write-back is not checked.
+     - The table's entries agree with a model of the interface rules
+       (strobed bytes of an APB word written after a write-back of the same
+       cycle) except in the cycle after a write-back that waited in the
+       table, an APB read returns its word of that model, and an armed head
+       grant holds the broadcast entry of its ONU in every cycle, the
+       response cycle of its arming read included. Requests, strobes and
+       write-backs are free, and a write-back in an APB write half goes to
+       another entry.
      - abc pdr
      - unbounded
-     - 401 s
+     - 37 s
    * - ``table_apb_meet``
-     - As ``table_forward``, with a write-back in the write half of an APB
-       write to the same entry
+     - As ``table_forward``, with every write-back of an APB write half on
+       the entry being written
      - smtbmc yices
      - 8 cycles
-     - 198 s
+     - 79 s
    * - ``ctx``
      - A start matched at least 76 cycles after the t0 of the previous
        start and 152 cycles after the one before finds a free context, when
        every Stokes result comes by t0 + 150 and window cycle 0 leaves the
-       delay line from t0 + 152 to t0 + 168 (``osd_burst_seq_ctx``, P = 8)
+       delay line from t0 + 152 to t0 + 168 (``osd_burst_seq_ctx``, P = 8).
+       With free broadcasts of two ONUs and free clock results, a busy
+       context holds its ONU's entry in every field not yet consumed, the
+       handover register holds the frequency, and the handover takes the
+       broadcast of its own cycle, so a write in the allocation, move and
+       handover cycles is covered.
      - smtbmc yices, k-induction
      - unbounded, induction depth 4
-     - 6 s
+     - 3 s
 
 Each passing proof was run once by hand on a copy of the RTL with one planted
 fault, and each failed there: the fill queue writing its second fill over
@@ -2353,8 +2361,12 @@ target. With the timing lowered by the wrapper's parameters (gaps of 12 and
 24 cycles, window cycle 0 at 24 to 28), a bounded run of 40 cycles on that
 copy finds two busy contexts at the third start, and so does one on the
 design with the Stokes limit at 23 instead of 22. The environment therefore
-reaches the case that the proof rules out. These runs are not part of
-``make formal``.
+reaches the case that the proof rules out. The extended ``ctx`` proof
+fails at step 2 on the context RTL without forwarding at the transfers (a
+write in the allocation cycle), and in induction on copies that load the
+handover register, or take the handover from it, without the write of that
+cycle. Both table proofs fail on a copy of the table that ignores the
+strobes. These runs are not part of ``make formal``.
 
 The ``table_apb_meet`` proof first failed with a counterexample of 6
 cycles: the table held such a write-back for one cycle and then wrote it
@@ -2394,10 +2406,14 @@ bound in every simulation, as listed in the following table.
    * - ``grant_progress``
      - ``a_head_closes``, ``a_head_loads``, ``a_grant_port_free``
    * - ``table_forward``, ``table_apb_meet``
-     - ``a_armed_entry_current``, ``a_wb_not_lost``
+     - ``a_armed_entry_current``, ``a_wb_not_lost``, ``a_ctx_read_current``,
+       ``a_ctx_write_sent``, ``a_ctx_write_no_strobe``, ``a_wb_sent``,
+       ``a_wb_sent_late``
    * - ``ctx``
      - ``a_context_free_spaced``, with ``a_stokes_in_time`` for the Stokes
-       limit that the proof assumes
+       limit that the proof assumes, and ``a_gain_at_consumption``,
+       ``a_clock_at_consumption`` and ``a_freq_at_handover`` for the
+       forwarding
 
 The context logic has no timing constant on the way to ``busy``, so the
 spacing, the Stokes limit and the window cycle 0 of each burst are rules of
@@ -2408,11 +2424,13 @@ register, and a busy context is at most one cycle past the Stokes limit. The
 older check ``a_context_free_at_legal_spacing`` asks for the two-gap
 spacing alone and stays in the checker.
 
-The following were not proved. Forwarding of table writes into the
-contexts and the handover register was not proved, and neither was an APB
-read meeting a write-back in its acknowledge cycle. A grant that never closes because the time base does not
-reach its window end is outside the progress proof, which bounds the close
-and not the window.
+The following were not proved. The handover taken straight from a
+context, without the handover register, is not reached under the ``ctx``
+wrapper's rules, because every Stokes result comes before window cycle 0,
+so a copy that drops the write on that path still passes. An APB read
+meeting a write-back in its acknowledge cycle was not proved. A grant that
+never closes because the time base does not reach its window end is
+outside the progress proof, which bounds the close and not the window.
 
 9. Mutants
 ==========
