@@ -62,7 +62,8 @@ issue below.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the product build (P = 64) and the layout build (P = 8), waivers with reasons in `rtl/lint/osd_waivers.vlt` |
 | `make elab` | Yosys on the layout build: no latch, no initial value, no loop, no undriven or multiply driven net |
-| `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update with its seed, handover-half, PMD and re-seed benches, carrier recovery, timing PMD estimate, monitor), top-level default list at P = 64 and P = 8 |
+| `make test` | model self-test, unit testbenches (Stokes estimator, frequency search, tap update with its seed, handover-half, PMD and re-seed benches, carrier recovery, timing PMD estimate, monitor), top-level default list at P = 64 and P = 8, and the twelve tests of `dv/tb/tests_macros.txt` at P = 8 on the layout configuration with the RAM macro models |
+| `make tb-p8-macros`, `test-macros-p8`, `tb-p64-macros`, `test-macros-p64` | the top-level testbench built with `OSD_RAM_MACROS` and the macro models of `syn/models`, which load read data on every enabled cycle and are X while idle, and the list `dv/tb/tests_macros.txt` on it; P = 8 runs in `make test`, P = 64 by hand (not in CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of the test plan, from the P = 8 top-level default list and the P = 8 unit testbenches built with Verilator coverage; fails below 90% of the lines or of the branches, on a cover point never hit or on a stale exclusion (`dv/coverage/exclusions.txt`), unless listed as known; table and hit counts in `build/cov/summary.txt` |
 | `make formal` | SymbiYosys proofs of the burst sequencer's grant order, fill order, head progress and context-table forwarding at reduced sizes (`dv/formal`), each also a concurrent assertion in simulation |
 | `make mutants` | the 50 one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree against its catching tests, and the equivalence proofs of the surviving rows at every size; ends with the table's counts (`MUTANT TABLE ...`) |
