@@ -442,9 +442,11 @@ module osd_burst_seq_sva
   // in the table.
   osd_ctx_t        table_entry[NONU];
   osd_ctx_t        apb_entry;
+  osd_ctx_t        apb_sent;
   logic            write_half;
   logic     [31:0] strb_mask;
   logic     [31:0] apb_word;
+  logic     [31:0] sent_word;
 
   function automatic logic [31:0] word_of(osd_ctx_t entry, logic word);
     return word ? {entry.valid, 11'd0, entry.freq} : {entry.clk_phase, entry.gain};
@@ -457,6 +459,15 @@ module osd_burst_seq_sva
       strb_mask[8*b+:8] = {8{ctx_strb[b]}};
     end
     apb_entry = table_entry[ctx_index];
+    apb_sent  = table_entry[ctx_index];
+    sent_word = (word_of(apb_sent, ctx_word) & ~strb_mask) | (ctx_wdata & strb_mask);
+    if (ctx_word) begin
+      apb_sent.freq  = sent_word[FREQ_W-1:0];
+      apb_sent.valid = sent_word[31];
+    end else begin
+      apb_sent.gain      = sent_word[GAIN_W-1:0];
+      apb_sent.clk_phase = sent_word[31:16];
+    end
     if (wb_valid && wb_onu == ctx_index) begin
       apb_entry       = wb_entry;
       apb_entry.valid = 1'b1;
@@ -534,9 +545,12 @@ module osd_burst_seq_sva
   a_ctx_read_current :
   assert property (@(posedge clk) disable iff (rst)
     ctx_ack && !ctx_we |-> ctx_rdata == word_of(table_entry[ctx_index], ctx_word));
+  // An APB write half is broadcast over the entry as read. A write-back of
+  // the same cycle waits and is broadcast in the next cycle with the APB
+  // bytes on top (a_wb_sent_late).
   a_ctx_write_sent :
   assert property (@(posedge clk) disable iff (rst)
-    write_half && ctx_strb != '0 |-> fwd_valid && fwd_onu == ctx_index && fwd_entry == apb_entry);
+    write_half && ctx_strb != '0 |-> fwd_valid && fwd_onu == ctx_index && fwd_entry == apb_sent);
   a_ctx_write_no_strobe :
   assert property (@(posedge clk) disable iff (rst) write_half && ctx_strb == '0 |-> !fwd_valid);
   a_wb_sent :
