@@ -443,43 +443,43 @@ module osd_burst_seq_sva
   osd_ctx_t        table_entry[NONU];
   osd_ctx_t        apb_entry;
   osd_ctx_t        apb_sent;
+  osd_ctx_t        wb_first;
   logic            write_half;
-  logic     [31:0] strb_mask;
-  logic     [31:0] apb_word;
-  logic     [31:0] sent_word;
 
   function automatic logic [31:0] word_of(osd_ctx_t entry, logic word);
     return word ? {entry.valid, 11'd0, entry.freq} : {entry.clk_phase, entry.gain};
   endfunction
 
+  // strobed bytes of the APB word over one word of an entry
+  function automatic osd_ctx_t merge_apb(osd_ctx_t entry);
+    logic [31:0] mask;
+    logic [31:0] word;
+    osd_ctx_t    merged;
+    for (int b = 0; b < 4; b++) begin
+      mask[8*b+:8] = {8{ctx_strb[b]}};
+    end
+    word   = (word_of(entry, ctx_word) & ~mask) | (ctx_wdata & mask);
+    merged = entry;
+    if (ctx_word) begin
+      merged.freq  = word[FREQ_W-1:0];
+      merged.valid = word[31];
+    end else begin
+      merged.gain      = word[GAIN_W-1:0];
+      merged.clk_phase = word[31:16];
+    end
+    return merged;
+  endfunction
+
   assign write_half = ctx_ack && ctx_we;
 
   always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      strb_mask[8*b+:8] = {8{ctx_strb[b]}};
-    end
-    apb_entry = table_entry[ctx_index];
-    apb_sent  = table_entry[ctx_index];
-    sent_word = (word_of(apb_sent, ctx_word) & ~strb_mask) | (ctx_wdata & strb_mask);
-    if (ctx_word) begin
-      apb_sent.freq  = sent_word[FREQ_W-1:0];
-      apb_sent.valid = sent_word[31];
-    end else begin
-      apb_sent.gain      = sent_word[GAIN_W-1:0];
-      apb_sent.clk_phase = sent_word[31:16];
-    end
+    wb_first = table_entry[ctx_index];
     if (wb_valid && wb_onu == ctx_index) begin
-      apb_entry       = wb_entry;
-      apb_entry.valid = 1'b1;
+      wb_first       = wb_entry;
+      wb_first.valid = 1'b1;
     end
-    apb_word = (word_of(apb_entry, ctx_word) & ~strb_mask) | (ctx_wdata & strb_mask);
-    if (ctx_word) begin
-      apb_entry.freq  = apb_word[FREQ_W-1:0];
-      apb_entry.valid = apb_word[31];
-    end else begin
-      apb_entry.gain      = apb_word[GAIN_W-1:0];
-      apb_entry.clk_phase = apb_word[31:16];
-    end
+    apb_entry = merge_apb(wb_first);
+    apb_sent  = merge_apb(table_entry[ctx_index]);
   end
 
   always_ff @(posedge clk) begin
