@@ -1255,12 +1255,13 @@ outcome.
 6.4 Results
 -----------
 
-``make coverage`` was run at seed 1 on this tree, and the per-unit figures
-after the exclusions are given in the following table. The line and branch
-targets are met on the whole RTL. The Stokes estimator's lines are low
-because the generated PDL table has one case item per entry and the
-stimulus reaches only the entries of the PDL range of the tests (up to
-3 dB). The table is counted, because its entries are reachable.
+``make coverage`` was run at seed 1 by ``.ci/run`` of commit c88d0f0, and
+the per-unit figures after the exclusions are given in the following
+table. The line and branch targets are met on the whole RTL. The Stokes
+estimator's lines are low because the generated PDL table has one case item
+per entry and the stimulus reaches only the entries of the PDL range of the
+tests (up to 3 dB). The table is counted, because its entries are
+reachable.
 
 .. list-table::
    :header-rows: 1
@@ -1270,67 +1271,66 @@ stimulus reaches only the entries of the PDL range of the tests (up to
      - Branches
      - Excluded lines, branches
    * - burst_seq
-     - 612 of 629 (97.3%)
-     - 248 of 264 (93.9%)
-     - 3, 2
+     - 723 of 730 (99.0%)
+     - 276 of 286 (96.5%)
+     - 3, 4
    * - carrier
-     - 1,022 of 1,026 (99.6%)
-     - 170 of 172 (98.8%)
-     - 22, 22
+     - 989 of 994 (99.5%)
+     - 179 of 181 (98.9%)
+     - 19, 15
    * - common
      - 11 of 11 (100%)
      - 8 of 8 (100%)
      - 30, 4
    * - demapper
-     - 100 of 100 (100%)
+     - 99 of 99 (100%)
      - 25 of 25 (100%)
      - 5, 5
    * - freq
-     - 656 of 656 (100%)
-     - 57 of 57 (100%)
-     - 112, 11
+     - 661 of 661 (100%)
+     - 66 of 66 (100%)
+     - 15, 4
    * - frontend
-     - 207 of 218 (95.0%)
-     - 46 of 50 (92.0%)
-     - 21, 14
+     - 190 of 200 (95.0%)
+     - 44 of 47 (93.6%)
+     - 18, 5
    * - mimo
-     - 180 of 186 (96.8%)
-     - 28 of 29 (96.6%)
+     - 178 of 178 (100%)
+     - 29 of 29 (100%)
      - 3, 1
    * - monitor
      - 674 of 680 (99.1%)
      - 182 of 188 (96.8%)
      - 3, 2
    * - regfile
-     - 300 of 300 (100%)
+     - 303 of 303 (100%)
      - 72 of 72 (100%)
      - 1, 0
    * - stokes
-     - 1,168 of 1,465 (79.7%)
+     - 1,171 of 1,456 (80.4%)
      - 185 of 187 (98.9%)
      - 19, 5
    * - tap_update
-     - 809 of 817 (99.0%)
-     - 154 of 160 (96.2%)
-     - 8, 10
+     - 1,320 of 1,335 (98.9%)
+     - 260 of 265 (98.1%)
+     - 32, 21
    * - timing
-     - 317 of 323 (98.1%)
-     - 95 of 99 (96.0%)
-     - 3, 11
+     - 444 of 450 (98.7%)
+     - 127 of 133 (95.5%)
+     - 3, 13
    * - total
-     - 6,056 of 6,411 (94.5%)
-     - 1,270 of 1,311 (96.9%)
-     - 230, 87
+     - 6,763 of 7,097 (95.3%)
+     - 1,453 of 1,487 (97.7%)
+     - 151, 79
 
 ``osd_top`` holds no statement with a coverage point. Outside the PDL table
 the uncovered lines are mostly saturation arms of datapath clamps that the
-stimulus does not drive into, the sequencer's forwarding of a write-back
-into a live acquisition or around a register access to the context table,
-the equalizer's hold of a trial decision that arrives outside the first
-window cycle, and a payload Stokes estimate that arrives before the
-handover of its burst.
+stimulus does not drive into. In the sequencer they are the handover taken
+straight from a live context without the handover register, a seed taken
+from a Stokes result in the cycle of its arrival, detector counts above the
+sub-block limit and a saturated carry of the run counter.
 
-Of the 88 cover points, 80 were hit. The 8 that were never hit are listed
+Of the 88 cover points, 84 were hit. The 4 that were never hit are listed
 in ``dv/tests/known_failures.txt`` and reported as KNOWN, and they are given
 in the following table.
 
@@ -1339,34 +1339,19 @@ in the following table.
 
    * - Cover point
      - Missing stimulus
-   * - ``cg_report.cp_clk_fallback.set``
-     - a clock line weak enough for the context's clock phase
    * - ``cg_reseed.cp_stored.none``
      - a re-seed before the first healthy check of a burst
    * - ``osd_cov_reports.c_cap_data_read``
      - a capture read while a burst is live
-   * - ``osd_cov_reports.c_ctx_write_back``
-     - a context-table access that meets a write-back
    * - ``osd_cov_reports.c_fill_both``
      - a sequencer and a monitor fill in one cycle
-   * - ``osd_cov_reports.c_reserve_pop``
-     - a reservation in the cycle a report leaves the queue
-   * - ``osd_cov_tap.c_reseed_aborted``
-     - a re-seed match cut short by a trial seed or a handover
    * - ``osd_cov_tap.c_reseed_load_preamble``
      - a re-seed load before payload window cycle 32
 
-``cg_report.cp_clk_fallback.set`` was hit later, once, by ``pmd_weak``
-after that test gave one ONU a valid context entry (``make cov-top
-TB_JOBS=2``, seed 1, the instrumented P = 8 default list). It has left the
-known failures. The full ``make coverage`` was not rerun for it, so the
-figures above are those of the earlier run.
-
-``osd_cov_reports.c_ctx_write_back`` was hit later by ``ctx_fwd_writeback``
-(19 times) and ``ctx_strobe`` (3 times), and ``c_reserve_pop`` once by
-``ctx_fwd_writeback``. These were runs of the four context tests alone in
-the instrumented P = 8 build at seed 1 on the RTL of commit a46a5e1, and
-the full ``make coverage`` was not rerun for them.
+``osd_cov_reports.c_ctx_write_back`` is hit by ``ctx_fwd_writeback`` and
+``ctx_strobe``. ``osd_cov_reports.c_reserve_pop`` is hit once, by
+``ctx_fwd_writeback`` through the sink's random backpressure at seed 1, and
+no test aims at it, so another seed may leave it unhit.
 
 The directed test ``status_traffic`` was added for the cover points of
 register accesses that meet traffic, and it reached four that no other test
@@ -2267,6 +2252,89 @@ gives 5 for commit ec3c735. The acquisition run and ``tracking16`` took
 4.5 minutes side by side, and the other nine runs 3.6 minutes two at a
 time, on an otherwise idle host. The mutant stage, coverage and formal
 proofs were not run.
+
+7.13 Delay line, context forwarding, CTX strobes and one-cycle reset
+--------------------------------------------------------------------
+
+The mends of the delay line's read data, the forwarding of table writes at
+the transfers of a context record, the CTX write strobes and the one-cycle
+reset were each run against the RTL of commit a46a5e1 and against the
+mended RTL. The results are given in the following table, at seed 1 unless
+a seed is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - RTL of a46a5e1
+     - Mended RTL
+   * - A counter streamed through ``osd_burst_seq_delay`` at P = 8 with
+       ``OSD_RAM_MACROS`` for 1,200 cycles, with a macro model that reads
+       on every enabled cycle (scratch bench, not committed)
+     - 465 of 930 valid outputs not 160 cycles late (464 at 162 cycles)
+     - 0 of 930
+   * - ``make test-macros-p8`` (section 5.1)
+     - 1 of 12 passed, 8 failed (SYNC_FAIL, bit errors), 3 KNOWN
+     - 9 of 12 passed, the 3 others failing on the SNR and EVM bound only
+   * - ``make test-macros-p64``
+     - 1 of 12 passed, 11 failed
+     - 9 of 12 passed, the same 3 on the bound only
+   * - ``ctx_fwd_match``, P = 8 and 64
+     - FAIL, a write completing at ``t_detect`` + 10 (P = 8) or + 9
+       (P = 64) does not reach the gain or clock phase
+     - PASS
+   * - ``ctx_fwd_handover``, P = 8 and 64
+     - FAIL, a write completing at ``t_detect`` + 152 (P = 8) or + 154
+       (P = 64) leaves FREQ_PRIOR clear
+     - PASS
+   * - ``ctx_fwd_writeback``, P = 8 and 64
+     - FAIL at G = 247 (P = 8) and G = 245 (P = 64), neither CLK_FALLBACK
+       nor FREQ_PRIOR set
+     - PASS
+   * - ``ctx_strobe``, P = 8 and 64
+     - FAIL, 42 (P = 8) and 44 (P = 64) errors, a write with ``pstrb`` 0
+       changes the word
+     - PASS, and seeds 2 to 8 at P = 8
+   * - ``reset_pulse_beats``, P = 8 and 64
+     - FAIL, the old beat on ``llr_tdata`` (256 LLRs at P = 64, 32 at
+       P = 8) in the first cycle after the reset, ``a_idle_user`` fires
+     - PASS
+   * - ``reset_pulse_after``, P = 8 and 64
+     - FAIL, ``a_epoch_with_load`` fires at the edge after the reset
+     - PASS
+   * - ``reset_two_cycles``, P = 8 and 64
+     - PASS
+     - PASS
+
+The ``ctx`` proof fails on the context RTL of a46a5e1 and both table proofs
+fail on a table that ignores the strobes (section 8). On the first merge of
+the mends, ``ctx_strobe`` at P = 8 stopped on ``a_ctx_write_sent``, a
+checker that expected a write-back of the same entry inside the broadcast
+of an APB write half. The table broadcasts the APB bytes over the entry as
+read and the waiting write-back with the APB bytes on top one cycle later,
+as the interface specification orders it, so the checker was corrected.
+
+A scratch sweep of one-cycle resets at P = 8, at every cycle from 2 to 820
+of a two-burst run with three grants queued, a context in flight and CTX
+reads and partial writes across the reset, compared 1,638 runs of one-cycle
+and two-cycle resets and 814 further one-cycle runs at seeds 2 and 3. No
+checker fired, and no valid or strobe line of the ports or of the
+sequencer's interfaces differed between the two reset lengths. The front
+end's samples differed by a few LSB for up to about 450 cycles, as listed
+among the README's known issues.
+
+The mutant rows of the changed lines were re-pointed with the same faults
+and run against their tests: M02 (tap bank load, killed by ``smoke``),
+M03, M11, M31 and M44 (context forwarding and allocation, register-file
+reset, trial start), all killed. ``.ci/run`` of commit c88d0f0 from a clean
+clone with an empty HOME took 1,213 s on a host shared with one helper's
+P = 8 builds and passed with 17,470 checks passed and 15 failed, all 15
+among the known lines. Both default lists passed 68 of 72 tests, with
+``monitor_short``, ``qam_clean``, ``qam_mixed`` and ``qam_same_onu``
+failing on ``snr_evm_bound`` only. The macro list passed 9 of 12, coverage
+was 95.3% of lines and 97.7% of branches with 84 of 88 cover points, the
+six formal proofs passed (6, 3, 14, 55, 115 and 5 s), and the mutant table
+had 43 rows killed and 7 proved.
 
 8. Formal proofs
 ================
