@@ -2,9 +2,9 @@
 Ostuni-DSP Burst Coherent Receiver
 =========================================
 
------------------------------------
+------------------------------------
 Interface and Register Specification
------------------------------------
+------------------------------------
 
 1. Overview
 ===========

@@ -1368,7 +1368,7 @@ against 47 s over all tests, both on a loaded host).
 ==========
 
 7.1 Integrated tree with the PMD estimator and seed
---------------------------------------------------
+---------------------------------------------------
 
 The integrated tree holds the PMD estimator, the PMD seed engine with the
 revised half-symbol trial, the decision-directed loop of delay 38 with the
