@@ -120,6 +120,7 @@ coverage is given in the following table.
 | `.ci/run` of commit 75f8fd0 (an earlier tree) from a clean clone with an empty HOME, shared host with one other build at its start | 1,762 s (29.4 min), make exit status 0; 17,419 checks passed and 14 failed, all 14 among the known lines; both default lists 59 of 63; coverage 94.9% of lines and 97.1% of branches; six formal proofs passed; 38 of 48 mutant rows killed, the other 10 proved, waived or listed (M53) |
 | `.ci/run` of commit fe2386b (this tree but for README and notes lines) from a clean clone with an empty HOME, host otherwise idle | 2,045 s (34.1 min), make exit status 0; 17,445 checks passed and 14 failed, all 14 among the known lines; both default lists 61 of 65; coverage 94.8% of lines and 97.2% of branches; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved in the stage, none waived or listed. The run is 4 minutes over the 30-minute aim, and the stages were not timed apart |
 | `.ci/run` of commit c88d0f0 (the delay-line, context-forwarding, strobe and reset mends with their tests, known failures per check, the macro build) from a clean clone with an empty HOME, host shared with one helper's P = 8 builds | 1,213 s (20.2 min), make exit status 0; 17,470 checks passed and 15 failed, all 15 among the known lines; both default lists 68 of 72 and the macro list 9 of 12, the failures on the SNR and EVM bound only; coverage 95.3% of lines and 97.7% of branches, 84 of 88 cover points; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved |
+| `.ci/run` of commit 9ca92de (this tree but for this README line: c88d0f0 with the checker's merge function and documents) from a clean clone with an empty HOME, host otherwise idle | 1,067 s (17.8 min), make exit status 0; the same counts as the run of c88d0f0 (17,470 passed, 15 failed, all listed; 68 of 72 at both sizes, macro list 9 of 12, 95.3% and 97.7%, 84 of 88 cover points, six proofs, 43 killed and 7 proved) |
 
 ## Features
 
