@@ -135,6 +135,10 @@ options given after a burst has been drawn are ignored with a warning.
    * - ``osd_model_set_skew(lane, samples)``
      - delay of lane XI, XQ, YI or YQ (0 to 3) for later bursts, which a
        DESKEW value of the same number of samples removes, an addition
+   * - ``osd_model_set_dc(lane, lsb)``
+     - DC offset of lane XI, XQ, YI or YQ (0 to 3) in ADC LSB from the next
+       cycle drawn, added ahead of clipping and rounding, cleared by
+       ``osd_model_init``. Predictions leave it out, an addition
    * - ``osd_model_set_psp(h, s1, s2, s3)``
      - Stokes vector, in the transmitter frame, of the principal state that
        is delayed by DGD / 2, an addition (s1 = 0 gives an even split)

@@ -20,7 +20,9 @@ The components are listed in the following table.
      - Function
    * - ADC driver
      - calls the model once per cycle and drives the four lanes at the
-       falling edge, in the cycle whose ``time_base`` the model time maps to
+       falling edge, in the cycle whose ``time_base`` the model time maps to.
+       A DC offset per lane (``osd_model_set_dc``) is added to the analog
+       value ahead of clipping and rounding, from the next cycle drawn
    * - Stimulus knobs
      - bursts that the model cannot draw (scrambled preamble, degenerate
        payload symbols, noise ahead of the preamble, a dimmed start,
@@ -47,6 +49,10 @@ The components are listed in the following table.
 The model's time never restarts. A reset of the block only moves the offset
 between the model cycle and ``time_base``, and bursts are placed in the time
 base of the block.
+
+The model's lock, estimates and bits are predicted without the DC offsets,
+which is the receiver that the specification promises once the DC loop has
+settled. The offsets are cleared by ``osd_model_init``.
 
 The knobs build their bursts with the model's own generator, so bits, truth
 and predictions come from the same code. Their samples are rounded once more
@@ -312,6 +318,29 @@ following table.
      - ``t_detect`` equal to the cycle of the start placed by the model's
        detector on the same samples (7.1 of the interface specification)
      - ``t_detect`` and the model's cycle per burst
+   * - ``dc_offset``
+     - ADC offsets of +24.5, -31.25, +12.75 and -38 LSB on XI, XQ, YI and
+       YQ, on the lanes through a second reset, CTRL and FE_CFG at their
+       reset values (``dc_shift`` 12). The first window opens 8 time
+       constants (8 x 2^dc_shift = 32,768 cycles) after the reset, then
+       four bursts of 48 to 128 cycles at -6 to +1 dB
+     - as ``smoke`` with EVM and SNR. The gain is within 0.1 dB and the
+       SNR at most 1 dB below the model receiver's on the same channel
+       without offsets. CNT_UNMATCHED is 1 (the start that the offsets
+       place after reset) and CNT_DETECT one above the grants
+     - gain error against the model receiver and the truth, SNR of the
+       RTL and of the model receiver, per burst
+   * - ``dc_step``
+     - ``dc_shift`` 4, five sets of offsets of up to 41 LSB, each followed
+       by a burst at 0 dB and one at -6 dB. The second set reverses every
+       lane and the fourth is zero. A change waits 48 cycles after the
+       previous grant's span, and the next window opens 8 x 2^dc_shift =
+       128 cycles after it. Then ``dc_enable`` is low for 64 cycles, and a
+       burst at -6 dB follows 128 cycles after it is set again
+     - as ``dc_offset`` without the SNR comparison, and one unmatched start
+       for each change and for the cleared ``dc_enable``, whose residual
+       power exceeds 4 DET_ON
+     - as ``dc_offset``
    * - ``reset_mid``
      - reset during the second of three bursts, a grant and an ID read in the
        first cycle after reset, then two bursts
@@ -718,6 +747,35 @@ DP-16QAM versions and the eight ``pdl_long`` tests run outside the default
 list. Every ``pdl_long`` test stops at a cycle watchdog of 20,000 cycles
 beyond its bursts and guards. The rotation rate of ``tracking`` and of the ``pdl_long`` tests is
 scaled by P / 64 at P = 8, like the offsets.
+
+In ``dc_offset`` and ``dc_step`` a window opens no earlier than 8 time
+constants of the DC loop (8 x 2^dc_shift cycles) after the offsets change,
+the reset ends or ``dc_enable`` is set. By the loop of the front-end
+specification (DC removal) this leaves at most 0.03 LSB of the largest step
+of the tests (72 LSB), which is below the FE LSB to which the estimate is
+rounded. The SNR is compared with the model receiver's only at
+``dc_shift`` 12. At ``dc_shift`` 4 the loop also removes the signal's own
+content near zero frequency, and at P = 8 that lowers the reported SNR of
+20 dB bursts by 0.6 to 1.9 dB without any offset. The 1 dB margin covers
+the difference of up to 0.55 dB between the RTL's SNR and the model
+receiver's that P = 64 shows on identical samples.
+
+The two tests do not catch the following faults:
+
+* a loop that settles more slowly than specified but leaves less than
+  about 0.5 LSB per lane at the window. A loop at half the specified rate
+  leaves 0.2 to 0.7 LSB in ``dc_offset``, and its residual passed a
+  scratch run (7.14). ``dc_step`` does not compare the SNR and lets a
+  larger residual pass
+* an estimate that settles up to about 0.5 LSB from the lane mean, for
+  example one rounded to the ADC LSB instead of the FE LSB
+* the raising of shifts below 4 and the 5-cycle delay of the loop, which
+  do not show after 8 time constants
+* an offset that changes within a burst, and offsets near the ends of the
+  8-bit range (the tests stay within 41 LSB)
+* an estimate that is kept, though not subtracted, while ``dc_enable`` is
+  low and used again when it is set, because the unremoved offsets place
+  the same start either way
 
 4. Readings of the specification
 ================================
@@ -2335,6 +2393,142 @@ failing on ``snr_evm_bound`` only. The macro list passed 9 of 12, coverage
 was 95.3% of lines and 97.7% of branches with 84 of 88 cover points, the
 six formal proofs passed (6, 3, 14, 55, 115 and 5 s), and the mutant table
 had 43 rows killed and 7 proved.
+
+7.14 DC removal
+---------------
+
+``dc_offset`` and ``dc_step`` were run on the tree of commit b79fac7 with
+the ADC offsets of the model and the two tests added. The testbenches were
+built with ``make -j4 tb-p8`` and ``make -j4 tb-p64``, and the tests ran
+through ``dv/tb/run_tests.sh -s <seed> build/tb_p<P> dc_offset dc_step``.
+Seed 1 is the sign-off seed. Seeds 2 to 30 served to set the tolerances and
+as robustness runs. The results are given in the following table, with the
+cycles counted from time zero and the wall time of one simulation on a
+host at a load near 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - P
+     - Seed
+     - Result
+     - Cycles
+     - Wall time
+   * - ``make model-selftest``
+     -
+     -
+     - 61 passed, among them five checks of the ADC offsets
+     -
+     - 4 s
+   * - ``dc_offset``
+     - 8
+     - 1
+     - PASS
+     - 33,621
+     - 2.8 s
+   * - ``dc_step``
+     - 8
+     - 1
+     - PASS
+     - 2,588
+     - 0.4 s
+   * - ``dc_offset``
+     - 64
+     - 1
+     - PASS
+     - 33,619
+     - 18.8 s
+   * - ``dc_step``
+     - 64
+     - 1
+     - PASS
+     - 2,584
+     - 2.0 s
+   * - ``dc_offset`` and ``dc_step``
+     - 8
+     - 2 to 6
+     - PASS
+     - 33,618 to 33,624 and 2,584 to 2,594
+     - 2.7 to 3.0 s and 0.4 s
+   * - ``dv/tb/run_tests.sh -j 3 -s 1 build/tb_p8 dv/tb/tests.txt``
+     - 8
+     - 1
+     - 70 passed, 4 KNOWN (``monitor_short``, ``qam_clean``,
+       ``qam_mixed`` and ``qam_same_onu`` on ``snr_evm_bound`` only)
+     -
+     - 12.7 s for the list
+
+The P = 64 default list was not run. The gain tolerance of 0.1 dB was set
+from seeds 2 to 30 of ``dc_step`` (319 bursts, 0.022 dB rms, largest
+0.063 dB) and seeds 2 to 12 of ``dc_offset`` (44 bursts, 0.016 dB rms,
+largest 0.041 dB) at P = 8. The SNR margin of 1 dB was set from scratch
+runs of ``dc_offset`` with zero offsets at P = 64, seeds 1 to 7, where the
+RTL's SNR lay between 0.55 dB below and 0.51 dB above the model
+receiver's on the same samples. At P = 8 with the offsets (seeds 1 to 6)
+it lay within 0.18 dB.
+
+Each test was also run from a scratch copy of its file, which is not
+committed, to show that it fails when the offsets reach the receiver and
+passes without offsets. The results at seed 1 are given in the following
+table. They are the same at P = 8 and P = 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scratch change
+     - ``dc_offset``
+     - ``dc_step``
+   * - ``dc_enable`` cleared after set-up, and kept clear in ``dc_step``
+     - FAIL on ``status`` and ``counters``. The offsets hold the
+       sub-block power above DET_OFF, so after one unmatched start every
+       grant is MISSED, and CNT_DETECT reads 1 against 5
+     - FAIL on ``status`` and ``counters``. 9 of 11 grants MISSED, the
+       two bursts after the zero set received, CNT_DETECT 4 against 17 and
+       CNT_UNMATCHED 2 against 6
+   * - offsets zero
+     - PASS, no unmatched start, the gain within 0.001 dB of the model
+       receiver's
+     - PASS, no unmatched start
+
+A third scratch copy of ``dc_offset`` added a further offset to every lane
+200 cycles before the first window. The loop at ``dc_shift`` 12 removes
+5 to 14% of it by the gain windows of the four bursts, so it stands for
+the residual of a faulty loop. The runs at P = 8 and seed 1 are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Further offset per lane
+     - Result
+   * - 0.25 LSB
+     - PASS
+   * - 0.5 LSB
+     - PASS, the SNR 0.26 to 0.63 dB below the model receiver's
+   * - 0.75 LSB
+     - FAIL on ``dc_gain`` and ``dc_snr``
+   * - 1.8% of the lane's offset (0.23 to 0.70 LSB), the residual of a
+       loop at half the specified rate after 8 of its specified time
+       constants
+     - PASS, the SNR 0.59 to 0.88 dB below the model receiver's
+   * - 4.1% of the lane's offset (0.52 to 1.55 LSB)
+     - FAIL on ``dc_snr``
+   * - 7.0% of the lane's offset (0.89 to 2.64 LSB)
+     - FAIL on ``status``, ``counters`` and ``dc_snr``. The residual holds
+       the idle power above DET_OFF, so the detector does not re-arm after
+       the first burst
+
+Two behaviours seen in these runs follow from the specification and are
+not faults. At ``dc_shift`` 4 the loop also follows the signal, and with
+zero offsets at P = 8 the RTL's SNR lay 0.6 to 1.9 dB below the model
+receiver's, which has no DC loop. At P = 64 it lay between 0.36 dB below
+and 0.34 dB above, within the spread seen at ``dc_shift`` 12. A step of the
+offsets on an idle line places one unmatched start, because the residual
+is power to the detector until the loop has followed it. A grant accepted
+before that power has fallen below DET_OFF would have the start
+remembered against it and be reported EARLY, so the tests accept each
+grant no earlier than 80 cycles after a change.
 
 8. Formal proofs
 ================

@@ -268,5 +268,8 @@ A scratch testbench at P = 8 checked the 8-cycle latency with every
 correction off, the sub-block power against a direct sum and the burst gain
 against the formula above (exact to the LSB for one case). In the top-level
 test ``gain_high`` (seed 1) the gain codes of the three clipped bursts were
-within 0.005 dB of the model receiver's at P = 8 and at P = 64. The DC and IQ
-loops and the skew interpolator have not yet been run in simulation.
+within 0.005 dB of the model receiver's at P = 8 and at P = 64. The
+top-level tests ``dc_offset`` and ``dc_step`` drive ADC offsets of up to
+41 LSB at ``dc_shift`` 12 and 4 and check the bursts, the gain and the SNR
+against the model receiver. The IQ loop and the skew interpolator run in
+every top-level test, but no test drives an IQ imbalance or a lane skew.

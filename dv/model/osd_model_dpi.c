@@ -26,6 +26,7 @@ static struct {
   uint32_t  seed;
   double    floor_rms;
   double    skew[4];
+  double    dc[4];
   uint32_t  qam_cfg;
   int       dd_enable;
   entry_t **entries;
@@ -33,7 +34,7 @@ static struct {
   int       capacity;
   int64_t   last_t;
   int       warned;
-} model = {64, 1, OSD_DEFAULT_FLOOR, {0, 0, 0, 0}, OSD_QAM_CFG_RESET, 1, NULL, 0, 0, -1, 0};
+} model = {64, 1, OSD_DEFAULT_FLOOR, {0, 0, 0, 0}, {0, 0, 0, 0}, OSD_QAM_CFG_RESET, 1, NULL, 0, 0, -1, 0};
 
 static entry_t *lookup(int h) {
   if (h < 0 || h >= model.count) {
@@ -78,7 +79,10 @@ void osd_model_init(int p, unsigned int seed) {
   model.p = p;
   model.seed = seed;
   model.floor_rms = OSD_DEFAULT_FLOOR;
-  for (int i = 0; i < 4; i++) model.skew[i] = 0.0;
+  for (int i = 0; i < 4; i++) {
+    model.skew[i] = 0.0;
+    model.dc[i] = 0.0;
+  }
   model.qam_cfg = OSD_QAM_CFG_RESET;
   model.dd_enable = 1;
   model.last_t = -1;
@@ -95,6 +99,12 @@ void osd_model_set_dd_enable(int enable) { model.dd_enable = enable != 0; }
 
 void osd_model_set_skew(int lane, double samples) {
   if (lane >= 0 && lane < 4) model.skew[lane] = samples;
+}
+
+// ADC offset of one lane from the next rendered cycle. The receiver
+// predictions stay those of a receiver that has removed it.
+void osd_model_set_dc(int lane, double lsb) {
+  if (lane >= 0 && lane < 4) model.dc[lane] = lsb;
 }
 
 int osd_model_add_burst(long long start_sample, double frac, int length, int fmt, double esn0_db, double power_db,
@@ -200,14 +210,18 @@ void osd_model_adc(long long t, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *y
     if (count < 64) active[count++] = b;
   }
 
-  int8_t buf[4][128];
-  int8_t *lanes[4] = {buf[0], buf[1], buf[2], buf[3]};
-  osd_render_adc(active, count, model.seed, model.floor_rms, first, ns, lanes);
+  // offset ahead of clipping and rounding
+  double analog[4][128];
+  double *lanes[4] = {analog[0], analog[1], analog[2], analog[3]};
+  osd_render_analog(active, count, model.seed, model.floor_rms, first, ns, lanes);
 
   svBitVecVal *out[4] = {xi, xq, yi, yq};
   for (int lane = 0; lane < 4; lane++) {
     for (int w = 0; w < 32; w++) out[lane][w] = 0;
-    for (int k = 0; k < ns; k++) out[lane][k / 4] |= (svBitVecVal)(uint8_t)buf[lane][k] << (8 * (k % 4));
+    for (int k = 0; k < ns; k++) {
+      int8_t code = (int8_t)osd_adc_quantize(analog[lane][k] + model.dc[lane]);
+      out[lane][k / 4] |= (svBitVecVal)(uint8_t)code << (8 * (k % 4));
+    }
   }
 }
 

@@ -88,6 +88,10 @@ import "DPI-C" function void osd_model_set_skew(
   input int  lane,
   input real samples
 );
+import "DPI-C" function void osd_model_set_dc(
+  input int  lane,
+  input real lsb
+);
 import "DPI-C" function void osd_model_set_psp(
   input int  h,
   input real s1,

@@ -17,6 +17,7 @@ int    osd_model_add_burst(long long start_sample, double frac, int length, int 
                            unsigned int burst_seed);
 void   osd_model_set_jones(int h, double a_re, double a_im, double b_re, double b_im);
 void   osd_model_adc(long long t, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *yi, svBitVecVal *yq);
+void   osd_model_set_dc(int lane, double lsb);
 int    osd_model_bit(int h, int pol, int n, int b);
 double osd_model_true(int h, int what);
 int    osd_model_precomp(double cd_ps_nm, int k, int part);
@@ -386,6 +387,63 @@ static void test_dpi(void) {
 }
 
 // -----------------------------------------------------------------------------
+// ADC offsets through the DPI path
+// -----------------------------------------------------------------------------
+static int adc_code(const svBitVecVal *lane, int k) { return (int8_t)((lane[k / 4] >> (8 * (k % 4))) & 0xFF); }
+
+static void test_dc(void) {
+  const double offset[4] = {24.5, -31.25, 12.75, -200.0};
+  const int ns = 16;
+  svBitVecVal lanes[4][32];
+  double mean[4] = {0, 0, 0, 0};
+  int clipped = 1, plain = 1;
+
+  // zero offsets leave the codes of the plain render
+  osd_model_init(8, 9);
+  int8_t buf[4][128];
+  int8_t *ref[4] = {buf[0], buf[1], buf[2], buf[3]};
+  for (long long t = 0; t < 20; t++) {
+    osd_model_adc(t, lanes[0], lanes[1], lanes[2], lanes[3]);
+    osd_render_adc(NULL, 0, 9, OSD_DEFAULT_FLOOR, t * ns, ns, ref);
+    for (int l = 0; l < 4; l++)
+      for (int k = 0; k < ns; k++) plain &= adc_code(lanes[l], k) == buf[l][k];
+  }
+  check(plain, "zero offsets give the plain ADC codes", "%.0f", plain);
+
+  // static offsets, the last one past full scale
+  for (int l = 0; l < 4; l++) osd_model_set_dc(l, offset[l]);
+  for (long long t = 20; t < 220; t++) {
+    osd_model_adc(t, lanes[0], lanes[1], lanes[2], lanes[3]);
+    for (int l = 0; l < 4; l++)
+      for (int k = 0; k < ns; k++) mean[l] += adc_code(lanes[l], k) / (200.0 * ns);
+    for (int k = 0; k < ns; k++) clipped &= adc_code(lanes[3], k) == -127;
+  }
+  double worst = 0.0;
+  for (int l = 0; l < 3; l++) worst = fmax(worst, fabs(mean[l] - offset[l]));
+  check(worst < 0.05, "lane means follow the offsets", "%.3f LSB", worst);
+  check(clipped, "offset past full scale clips at -127", "%.0f", clipped);
+
+  // a step acts from the next cycle
+  osd_model_set_dc(0, -10.0);
+  osd_model_adc(220, lanes[0], lanes[1], lanes[2], lanes[3]);
+  double step = 0.0;
+  for (int k = 0; k < ns; k++) step += adc_code(lanes[0], k) / (double)ns;
+  check(fabs(step + 10.0) < 1.0, "step in the next cycle", "%.2f LSB", step);
+
+  // init clears every offset
+  osd_model_init(8, 9);
+  double after[4] = {0, 0, 0, 0};
+  for (long long t = 0; t < 200; t++) {
+    osd_model_adc(t, lanes[0], lanes[1], lanes[2], lanes[3]);
+    for (int l = 0; l < 4; l++)
+      for (int k = 0; k < ns; k++) after[l] += adc_code(lanes[l], k) / (200.0 * ns);
+  }
+  worst = 0.0;
+  for (int l = 0; l < 4; l++) worst = fmax(worst, fabs(after[l]));
+  check(worst < 0.1, "init clears the offsets", "%.3f LSB", worst);
+}
+
+// -----------------------------------------------------------------------------
 // Frequency search on noiseless lag sums
 // -----------------------------------------------------------------------------
 static void test_freq_search(void) {
@@ -648,6 +706,7 @@ int main(void) {
   test_power();
   test_precomp();
   test_dpi();
+  test_dc();
   test_freq_search();
   test_receiver();
   test_pmd();

@@ -1229,6 +1229,8 @@ task automatic run_test(string name);
     "ctx_fwd_handover":    test_ctx_fwd_handover();
     "ctx_fwd_writeback":   test_ctx_fwd_writeback();
     "ctx_strobe":          test_ctx_strobe();
+    "dc_offset":           test_dc_offset();
+    "dc_step":             test_dc_step();
     default:               osd_tb_log::error($sformatf("unknown test %s", name), "unknown_test");
   endcase
 endtask

@@ -532,6 +532,7 @@ module osd_tb_top #(
   `include "osd_tb_offset.svh"
   `include "osd_tb_reset.svh"
   `include "osd_tb_ctxfwd.svh"
+  `include "osd_tb_dc.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
