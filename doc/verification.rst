@@ -2530,6 +2530,27 @@ before that power has fallen below DET_OFF would have the start
 remembered against it and be reported EARLY, so the tests accept each
 grant no earlier than 80 cycles after a change.
 
+The sign fault of the DC loop's update (mutant M59, ``+`` to ``-`` on the
+estimate's update in ``osd_fe_dc``) was applied to a copy of the tree and
+both tests were run on it at seed 1. The runs are given in the following
+table. ``smoke`` passes on the same copy at both sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - P
+     - Result
+   * - ``dc_offset``, testbench binary of the copy
+     - 8 and 64
+     - FAIL on ``status`` and ``counters``, every grant MISSED
+   * - ``dc_step``, testbench binary of the copy
+     - 8 and 64
+     - FAIL on ``status`` and ``counters``, every grant MISSED
+   * - ``python3 scripts/osd_mutants.py run --ids M59``
+     - 8
+     - killed by ``dc_step`` in 26 s
+
 8. Formal proofs
 ================
 
@@ -2746,6 +2767,12 @@ now have catching tests. Each was run alone by ``scripts/osd_mutants.py run
      - ``test-unit-monitor-p8``
      - killed by the check of the quotient q
      - 19 s
+   * - M59
+     - the DC loop's update subtracts the error, so the estimate runs away
+       from the lane mean
+     - ``dc_step`` ahead of ``dc_offset``
+     - killed, every grant of ``dc_step`` MISSED
+     - 26 s
 
 M45 changes the seed buffers only after ``ready``, where the tap update no
 longer reads a re-seed buffer, and M47 only where the handover comes later

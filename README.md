@@ -488,3 +488,29 @@ found by a probe or by reasoning, with its reason.
   burst was OK and LOCKED without bit errors. No port or checker shows a
   fault, and it was left as it is, because clearing these registers costs
   a reset on every sample of the front end.
+- DC removal is checked at the top level by `dc_offset` (static ADC
+  offsets of up to 38 LSB at the reset values) and `dc_step` (steps of up
+  to 72 LSB at `dc_shift` 4, and a cleared `dc_enable`). They catch a
+  residual offset of about 0.75 LSB per lane or more, but not a loop that
+  settles more slowly than specified and leaves less than that after 8
+  time constants, nor the raising of shifts below 4, the loop's 5-cycle
+  delay or an offset that changes within a burst (verification plan 3 and
+  7.14).
+- At `dc_shift` 4 the DC loop, as specified, also follows the signal's own
+  low-frequency content. With no ADC offset, the reported SNR of DP-QPSK
+  bursts at Es/N0 20 dB lay 0.6 to 1.9 dB below the model receiver's at
+  P = 8, and at P = 64 within the spread seen at the reset value (a scratch
+  run of `dc_step` with zero offsets, seed 1, 11 bursts at each size). The
+  reset value of 12 shows no such loss. The front-end specification does
+  not state this cost.
+- An ADC offset step on an idle line places one unmatched burst start,
+  because the residual is power to the detector until the DC loop has
+  followed it. A grant accepted while that power is still above DET_OFF
+  has the start held against it and is reported EARLY. No document states
+  this, and `dc_step` accepts each grant at least 80 cycles after a step.
+- No top-level test drives an IQ imbalance or a lane skew, so the IQ loop's
+  convergence to a real imbalance and the skew interpolator's weights are
+  not checked against the model. A sign fault in the IQ loop's gamma update
+  was tried on a copy at P = 8 (seed 1): `smoke` and `gain` pass with it,
+  and `qam_clean` (bit errors), `dc_offset`, `dc_step` and `acquisition`
+  fail.
