@@ -1313,7 +1313,7 @@ outcome.
 6.4 Results
 -----------
 
-``make coverage`` was run at seed 1 by ``.ci/run`` of commit c88d0f0, and
+``make coverage`` was run at seed 1 by ``.ci/run`` of commit 3b29770, and
 the per-unit figures after the exclusions are given in the following
 table. The line and branch targets are met on the whole RTL. The Stokes
 estimator's lines are low because the generated PDL table has one case item
@@ -1349,7 +1349,7 @@ reachable.
      - 66 of 66 (100%)
      - 15, 4
    * - frontend
-     - 190 of 200 (95.0%)
+     - 192 of 200 (96.0%)
      - 44 of 47 (93.6%)
      - 18, 5
    * - mimo
@@ -1377,7 +1377,7 @@ reachable.
      - 127 of 133 (95.5%)
      - 3, 13
    * - total
-     - 6,763 of 7,097 (95.3%)
+     - 6,765 of 7,097 (95.3%)
      - 1,453 of 1,487 (97.7%)
      - 151, 79
 
@@ -2720,8 +2720,8 @@ outside the progress proof, which bounds the close and not the window.
 
 The mutant table, its runner and its proofs are described in
 ``dv/mutants/README.rst``. The CI stage runs every row and the proofs of
-the surviving rows, and in the ``.ci/run`` of commit fe2386b its 50 rows
-ended with 43 killed and 7 proved, none waived or listed. The rows of the
+the surviving rows, and in the ``.ci/run`` of commit 3b29770 its 51 rows
+ended with 44 killed and 7 proved, none waived or listed. The rows of the
 following table survived an earlier tree without a proof or a waiver and
 now have catching tests. Each was run alone by ``scripts/osd_mutants.py run
 --ids`` at P = 8 and seed 1 on the shared host.

@@ -120,7 +120,8 @@ coverage is given in the following table.
 | `.ci/run` of commit 75f8fd0 (an earlier tree) from a clean clone with an empty HOME, shared host with one other build at its start | 1,762 s (29.4 min), make exit status 0; 17,419 checks passed and 14 failed, all 14 among the known lines; both default lists 59 of 63; coverage 94.9% of lines and 97.1% of branches; six formal proofs passed; 38 of 48 mutant rows killed, the other 10 proved, waived or listed (M53) |
 | `.ci/run` of commit fe2386b (this tree but for README and notes lines) from a clean clone with an empty HOME, host otherwise idle | 2,045 s (34.1 min), make exit status 0; 17,445 checks passed and 14 failed, all 14 among the known lines; both default lists 61 of 65; coverage 94.8% of lines and 97.2% of branches; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved in the stage, none waived or listed. The run is 4 minutes over the 30-minute aim, and the stages were not timed apart |
 | `.ci/run` of commit c88d0f0 (the delay-line, context-forwarding, strobe and reset mends with their tests, known failures per check, the macro build) from a clean clone with an empty HOME, host shared with one helper's P = 8 builds | 1,213 s (20.2 min), make exit status 0; 17,470 checks passed and 15 failed, all 15 among the known lines; both default lists 68 of 72 and the macro list 9 of 12, the failures on the SNR and EVM bound only; coverage 95.3% of lines and 97.7% of branches, 84 of 88 cover points; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved |
-| `.ci/run` of commit 9ca92de (this tree but for this README line: c88d0f0 with the checker's merge function and documents) from a clean clone with an empty HOME, host otherwise idle | 1,067 s (17.8 min), make exit status 0; the same counts as the run of c88d0f0 (17,470 passed, 15 failed, all listed; 68 of 72 at both sizes, macro list 9 of 12, 95.3% and 97.7%, 84 of 88 cover points, six proofs, 43 killed and 7 proved) |
+| `.ci/run` of commit 9ca92de (b79fac7 but for one README line: c88d0f0 with the checker's merge function and documents) from a clean clone with an empty HOME, host otherwise idle | 1,067 s (17.8 min), make exit status 0; the same counts as the run of c88d0f0 (17,470 passed, 15 failed, all listed; 68 of 72 at both sizes, macro list 9 of 12, 95.3% and 97.7%, 84 of 88 cover points, six proofs, 43 killed and 7 proved) |
+| `.ci/run` of commit 3b29770 (this tree but for this README line and the figures that cite the run: the DC offset of the model, `dc_offset` and `dc_step`, mutant row M59) from a clean clone with an empty HOME, host otherwise idle | 892 s (14.9 min), make exit status 0; 17,480 checks passed and 15 failed, all 15 among the known lines; both default lists 70 of 74 and the macro list 9 of 12, the failures on the SNR and EVM bound only; coverage 95.3% of lines and 97.7% of branches, 84 of 88 cover points; six formal proofs passed; mutant table 51 rows, 44 killed and 7 proved |
 
 ## Features
 
@@ -217,9 +218,9 @@ model figures are those of this tree's model.
 | Monitor estimates | every estimate within the specification's bounds on at least 95% of 200 bursts | P = 64: 113 of 200 within every bound (DGD 197, PDL 200, both frequencies 200, SNR and EVM 114); P = 8: 108 of 194 (DGD 193, PDL 194, frequencies 184 and 185, SNR 114); DGD error 0.041 symbol rms | `make test-monitor` |
 | Latency | fixed, at most 224 cycles | 224 cycles for every symbol of every delivered burst of both formats, measured at the receiver's symbol position; a burst delivered on the grid one sample off its true centre reads 224 to 225 against the true centre (one burst of `make test-acq`, clipped bursts of `gain_high`, see the known issues) | `make test` (every top-level test) |
 | Seed | normal within 0.5 degrees of eigh, unitary within 8 LSB | 0.24 degrees worst (seed normal) over the committed solver cases, every case within the 8 LSB bound | `make test` (Stokes unit testbench) |
-| Default top-level list | every test passes | 68 of 72 at P = 8 and 68 of 72 at P = 64 (seed 1, `.ci/run` of commit c88d0f0): `monitor_short` fails on the SNR and EVM bounds (and at P = 8 one burst on its frequency) and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed with the check `snr_evm_bound` and passing every other check; the context-forwarding, strobe and one-cycle reset tests joined the list and pass at both sizes; the macro list (`make test-macros-p8`) passes 9 of 12, the same three DP-16QAM tests failing on the SNR bound only | `make test` |
-| Mutants | every mutant killed | 50 rows: 43 killed (M02, M03, M11, M31 and M44 re-pointed to their moved lines with the same faults) and 7 proved equivalent in the stage (M14, M23, M27, M36 and M40 at P = 8 and 64, M18 and M38 at P = 8), none waived or listed; M04 killed only through the monitor unit testbench's check of the internal quotient, M53 by the re-seed unit testbench, M24 by `smoke` although its proof ends equivalent; M19, M20 and M33 back as M55 to M57 (killed); M25, M39, M41 and M43 have no row, because slang rejects their faults at every supported P | `make mutants` (`.ci/run` of commit c88d0f0) |
-| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 95.3% (6,763 of 7,097) and branches 97.7% (1,453 of 1,487) of `rtl/` at P = 8, after 151 line and 79 branch exclusions with their reasons; 84 of 88 cover points hit, the 4 others listed as known (`.ci/run` of commit c88d0f0); the monitor and re-seed unit testbenches are not in the coverage build | `make coverage` |
+| Default top-level list | every test passes | 70 of 74 at P = 8 and 70 of 74 at P = 64 (seed 1, `.ci/run` of commit 3b29770): `monitor_short` fails on the SNR and EVM bounds (and at P = 8 one burst on its frequency) and `qam_clean`, `qam_mixed` and `qam_same_onu` on the SNR bound, all listed with the check `snr_evm_bound` and passing every other check; the DC removal tests `dc_offset` and `dc_step` joined the list and pass at both sizes; the macro list (`make test-macros-p8`) passes 9 of 12, the same three DP-16QAM tests failing on the SNR bound only | `make test` |
+| Mutants | every mutant killed | 51 rows: 44 killed (M02, M03, M11, M31 and M44 re-pointed to their moved lines with the same faults; M59, the reported sign fault of the DC loop, by `dc_step`) and 7 proved equivalent in the stage (M14, M23, M27, M36 and M40 at P = 8 and 64, M18 and M38 at P = 8), none waived or listed; M04 killed only through the monitor unit testbench's check of the internal quotient, M53 by the re-seed unit testbench, M24 by `smoke` although its proof ends equivalent; M19, M20 and M33 back as M55 to M57 (killed); M25, M39, M41 and M43 have no row, because slang rejects their faults at every supported P | `make mutants` (`.ci/run` of commit 3b29770) |
+| Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 95.3% (6,765 of 7,097) and branches 97.7% (1,453 of 1,487) of `rtl/` at P = 8, after 151 line and 79 branch exclusions with their reasons; 84 of 88 cover points hit, the 4 others listed as known (`.ci/run` of commit 3b29770); the monitor and re-seed unit testbenches are not in the coverage build | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the split of `osd_top` with shared instance modules takes 1.47 GB at P = 64 (it crashed above 8.37 GB before); from it the regfile gave 30,612 cells and +680 ps, the monitor 89,166 cells and -18 ps, the sequencer (before its macro-control change) -7,707 ps, the equalizer (9.6 million cells) and frequency estimator (8.1 million) were mapped but OpenSTA ran out of memory, the Stokes estimator stopped in Yosys under the 7 GB cap, and four units were not run (`make synth SYNTH_UNITS=...`, `syn/README.rst` 6.6); per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 83,113 cells, 122,816 um2 with 322 RAM macros, setup +250 ps flattened below the unit and -189 ps mapped module by module (an input path through the detector), hold +38 ps, after the delay-line and snapshot macro controls were registered per group (-7,673 ps before, unbuffered nets to the macro enables); demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth`, `make synth SYNTH_WRAP=1` |
 | Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; the sequencer's first run (commit ac814e7) placed 58,099 instances at 40% utilization (+90 ps setup, -11 ps hold with ideal clocks) and stopped in the clock tree step, where 7,581 endpoints failed hold by up to 447 ps at the fast corner, every worst one a write-data pin of a delay-line macro driven straight from a delay-line register, and the hold repair reached the flow's buffer limit after 11,848 buffers with -386 ps left; demapper and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile`, `make pnr PNR_UNITS=osd_burst_seq` |
