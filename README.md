@@ -491,12 +491,13 @@ found by a probe or by reasoning, with its reason.
   a reset on every sample of the front end.
 - DC removal is checked at the top level by `dc_offset` (static ADC
   offsets of up to 38 LSB at the reset values) and `dc_step` (steps of up
-  to 72 LSB at `dc_shift` 4, and a cleared `dc_enable`). They catch a
-  residual offset of about 0.75 LSB per lane or more, but not a loop that
-  settles more slowly than specified and leaves less than that after 8
-  time constants, nor the raising of shifts below 4, the loop's 5-cycle
-  delay or an offset that changes within a burst (verification plan 3 and
-  7.14).
+  to 72 LSB at `dc_shift` 4, and a cleared `dc_enable`). `dc_offset`
+  catches a residual offset of about 0.75 LSB per lane or more (scratch
+  runs at P = 8, seed 1), and `dc_step`, which has no SNR check, only a
+  larger one. Neither catches a loop that settles more slowly than
+  specified and leaves less than that after 8 time constants, the raising
+  of shifts below 4, the loop's 5-cycle delay or an offset that changes
+  within a burst (verification plan 3 and 7.14).
 - At `dc_shift` 4 the DC loop, as specified, also follows the signal's own
   low-frequency content. With no ADC offset, the reported SNR of DP-QPSK
   bursts at Es/N0 20 dB lay 0.6 to 1.9 dB below the model receiver's at
