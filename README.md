@@ -122,6 +122,7 @@ coverage is given in the following table.
 | `.ci/run` of commit c88d0f0 (the delay-line, context-forwarding, strobe and reset mends with their tests, known failures per check, the macro build) from a clean clone with an empty HOME, host shared with one helper's P = 8 builds | 1,213 s (20.2 min), make exit status 0; 17,470 checks passed and 15 failed, all 15 among the known lines; both default lists 68 of 72 and the macro list 9 of 12, the failures on the SNR and EVM bound only; coverage 95.3% of lines and 97.7% of branches, 84 of 88 cover points; six formal proofs passed; mutant table 50 rows, 43 killed and 7 proved |
 | `.ci/run` of commit 9ca92de (b79fac7 but for one README line: c88d0f0 with the checker's merge function and documents) from a clean clone with an empty HOME, host otherwise idle | 1,067 s (17.8 min), make exit status 0; the same counts as the run of c88d0f0 (17,470 passed, 15 failed, all listed; 68 of 72 at both sizes, macro list 9 of 12, 95.3% and 97.7%, 84 of 88 cover points, six proofs, 43 killed and 7 proved) |
 | `.ci/run` of commit 3b29770 (this tree but for this README line and the figures that cite the run: the DC offset of the model, `dc_offset` and `dc_step`, mutant row M59) from a clean clone with an empty HOME, host otherwise idle | 892 s (14.9 min), make exit status 0; 17,480 checks passed and 15 failed, all 15 among the known lines; both default lists 70 of 74 and the macro list 9 of 12, the failures on the SNR and EVM bound only; coverage 95.3% of lines and 97.7% of branches, 84 of 88 cover points; six formal proofs passed; mutant table 51 rows, 44 killed and 7 proved |
+| `.ci/run` of commit 4cb8f2d (this tree but for README lines: 3b29770 with the documents that cite its run) from a clean clone with an empty HOME, host otherwise idle | 985 s (16.4 min), make exit status 0; the same counts as the run of 3b29770 (17,480 passed, 15 failed, all listed; 70 of 74 at both sizes, macro list 9 of 12, 95.3% and 97.7%, 84 of 88 cover points, six proofs, 44 killed and 7 proved) |
 
 ## Features
 
