@@ -4,7 +4,10 @@
 # =============================================================================
 """Print the sign-off figures of each block laid out by make pnr.
 
-Usage: osd_pnr_report.py PNR_DIR UNIT [UNIT ...]
+Usage: osd_pnr_report.py PNR_DIR [--lanes "BLOCK ..."] BLOCK [BLOCK ...]
+
+A block named in --lanes is a lane block that its unit places as a macro,
+and its abstract LEF and timing models must also be present.
 
 The exit status is 1 when a report, a section or a figure is missing or
 cannot be parsed, 2 when every figure was read and a block misses sign-off,
@@ -87,13 +90,15 @@ def worst_path(path):
     return start.group(1), end.group(1)
 
 
-def block_figures(pnr_dir, unit):
+def block_figures(pnr_dir, unit, lane):
     design = design_name(unit)
     logs = pnr_dir / "logs" / "asap7" / design / "base"
     reports = pnr_dir / "reports" / "asap7" / design / "base"
+    results = pnr_dir / "results" / "asap7" / design / "base"
 
     figures = {"unit": unit, "design": design}
     figures["cells"] = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
+    figures["macros"] = metric(logs / "6_report.json", "finish__design__instance__count__macros")
     figures["area"] = metric(logs / "6_report.json", "finish__design__instance__area")
     figures["drc"] = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     slack, counts = read_signoff(reports / "6_osd_signoff.rpt")
@@ -104,6 +109,10 @@ def block_figures(pnr_dir, unit):
         for check in CHECKS
         for corner in CORNERS
     }
+    if lane:
+        for name in [f"{design}.lef"] + [f"{design}_{corner}.lib" for corner in CORNERS]:
+            if not (results / name).is_file():
+                raise ReportError(f"missing abstract {results / name}")
     figures["pass"] = (
         figures["unrouted"] == 0
         and figures["drc"] == 0
@@ -116,24 +125,29 @@ def block_figures(pnr_dir, unit):
 # Table
 # -----------------------------------------------------------------------------
 def main(argv):
-    if len(argv) < 3:
+    args = argv[1:]
+    lanes = set()
+    if len(args) >= 2 and args[1] == "--lanes":
+        lanes = set(args[2].split()) if len(args) > 2 else set()
+        del args[1:3]
+    if len(args) < 2:
         print(__doc__.strip().splitlines()[2], file=sys.stderr)
         return 1
-    pnr_dir = Path(argv[1])
+    pnr_dir = Path(args[0])
     status = 0
 
-    header = f"{'block':<16}{'cells':>9}{'area':>10}{'nets':>8}{'unrouted':>9}{'drc':>6}"
+    header = f"{'block':<24}{'cells':>9}{'macros':>7}{'area':>10}{'nets':>8}{'unrouted':>9}{'drc':>6}"
     header += "".join(f"{check + ' ' + corner:>12}" for check in CHECKS for corner in CORNERS)
     print(header + "  result")
     failing = []
-    for unit in argv[2:]:
+    for unit in args[1:]:
         try:
-            fig = block_figures(pnr_dir, unit)
+            fig = block_figures(pnr_dir, unit, unit in lanes)
         except (ReportError, ValueError) as err:
-            print(f"{unit:<16}error: {err}")
+            print(f"{unit:<24}error: {err}")
             status = 1
             continue
-        line = f"{unit:<16}{fig['cells']:>9}{fig['area']:>10.0f}{fig['nets']:>8}"
+        line = f"{unit:<24}{fig['cells']:>9}{fig['macros']:>7}{fig['area']:>10.0f}{fig['nets']:>8}"
         line += f"{fig['unrouted']:>9}{fig['drc']:>6}"
         line += "".join(f"{fig['slack'][(c, k)]:>12.1f}" for c in CHECKS for k in CORNERS)
         print(line + ("  pass" if fig["pass"] else "  FAIL"))

@@ -10,7 +10,25 @@ export PLATFORM = asap7
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-# The flow synthesizes one unit as its own top. A unit with interface ports
+# Blocks in the order make pnr lays them out. A unit past what the flow can
+# route here is split: each of its lane modules is laid out as a block of its
+# own, ahead of the unit, and the unit's remaining logic places the routed
+# lane blocks as macros.
+OSD_PNR_LANES_osd_demapper   = osd_demapper_lane
+OSD_PNR_LANES_osd_timing     = osd_timing_farrow_lane
+OSD_PNR_LANES_osd_stokes     = osd_stokes_lane
+OSD_PNR_LANES_osd_freq       = osd_freq_nco_lane osd_freq_lane
+OSD_PNR_LANES_osd_carrier    = osd_car_bps_lane
+OSD_PNR_LANES_osd_mimo       = osd_mimo_lane
+OSD_PNR_LANES_osd_tap_update = osd_tap_grad_lane
+
+OSD_PNR_UNITS       = osd_regfile osd_burst_seq osd_monitor osd_demapper osd_timing osd_stokes \
+                      osd_frontend osd_freq osd_carrier osd_mimo osd_tap_update
+OSD_PNR_BLOCKS      = $(foreach u,$(OSD_PNR_UNITS),$(OSD_PNR_LANES_$(u)) $(u))
+OSD_PNR_LANE_BLOCKS = $(foreach u,$(OSD_PNR_UNITS),$(OSD_PNR_LANES_$(u)))
+OSD_PNR_LANES       = $(OSD_PNR_LANES_$(OSD_PNR_UNIT))
+
+# The flow synthesizes one block as its own top. A unit with interface ports
 # is laid out through its flat-port wrapper in this folder (osd_pnr_<name>).
 OSD_PNR_WRAPPER = $(OSD_ROOT)/syn/osd_pnr_$(patsubst osd_%,%,$(OSD_PNR_UNIT)).sv
 
@@ -62,3 +80,16 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.55
+
+# -----------------------------------------------------------------------------
+# Lane blocks
+# -----------------------------------------------------------------------------
+# A split unit reads its lane modules as black boxes and places the abstract
+# LEF and per-corner timing models that each lane block's run wrote with
+# generate_abstract.
+OSD_PNR_LANE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(1)/base/$(1)
+
+export SYNTH_BLACKBOXES = $(OSD_PNR_LANES)
+export ADDITIONAL_LEFS += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b)).lef)
+export WC_LIB_FILES    += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b))_WC.lib)
+export BC_LIB_FILES    += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b))_BC.lib)

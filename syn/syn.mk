@@ -201,12 +201,14 @@ syn-hier: $(SYN_LIB_DIR)/.done
 	$(call syn_units_run,$(SYN_DIR)/hier_p$(SYN_P),1)
 
 # -----------------------------------------------------------------------------
-# Layout, one unit at a time
+# Layout, one block at a time
 # -----------------------------------------------------------------------------
-# The flow synthesizes each unit itself from syn/config.mk, one run after the
-# other under a memory cap and a time limit. A unit that fails is reported and
-# the loop goes on. Results go to build/syn/pnr.
-PNR_UNITS   ?= osd_regfile osd_demapper osd_burst_seq osd_monitor
+# The flow synthesizes each block itself from syn/config.mk, one run after the
+# other under a memory cap and a time limit. A block that fails is reported
+# and the loop goes on. The block list and the lane blocks of each split unit
+# are read from config.mk. A lane block's run ends with generate_abstract,
+# which writes the LEF and timing models that its unit places. Results go to
+# build/syn/pnr.
 PNR_MEM_KB  ?= 14000000
 PNR_TIMEOUT ?= 10800
 PNR_CORES   ?= 4
@@ -215,18 +217,32 @@ PNR_DIR     := $(SYN_DIR)/pnr
 PNR_FLOW     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
                WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES)
 
+# value of a config.mk variable, empty when the flow cannot be read
+pnr_config = $(shell $(PNR_FLOW) -s --no-print-directory print-$(1) 2>/dev/null | sed -n 's/^$(1)://p')
+
+PNR_BLOCKS   = $(call pnr_config,OSD_PNR_BLOCKS)
+PNR_LANES    = $(call pnr_config,OSD_PNR_LANE_BLOCKS)
+PNR_UNITS   ?= $(PNR_BLOCKS)
+
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@for u in $(PNR_UNITS); do \
+	@blocks="$(strip $(PNR_UNITS))"; lanes="$(strip $(PNR_LANES))"; \
+	[ -n "$$blocks" ] && [ -n "$$lanes" ] || { echo "no block list from syn/config.mk"; exit 1; }; \
+	for u in $$blocks; do \
+	  goal=$(PNR_STAGE); \
+	  case " $$lanes " in *" $$u "*) [ "$(PNR_STAGE)" != finish ] || goal="finish generate_abstract";; esac; \
 	  start=$$(date +%s); echo "pnr $$u"; \
 	  ( ulimit -v $(PNR_MEM_KB); OSD_PNR_UNIT=$$u timeout $(PNR_TIMEOUT) \
-	    nice -n 10 $(PNR_FLOW) $(PNR_STAGE) > $(PNR_DIR)/$$u.log 2>&1 ); rc=$$?; \
+	    nice -n 10 $(PNR_FLOW) $$goal > $(PNR_DIR)/$$u.log 2>&1 ); rc=$$?; \
 	  echo "pnr $$u exit $$rc after $$(( $$(date +%s) - start )) s"; \
-	done
-	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+	done; \
+	python3 scripts/osd_pnr_report.py $(PNR_DIR) --lanes "$$lanes" $$blocks
 
 pnr-report:
-	@python3 scripts/osd_pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+	@blocks="$(strip $(PNR_UNITS))"; lanes="$(strip $(PNR_LANES))"; \
+	[ -n "$$blocks" ] && [ -n "$$lanes" ] || { echo "no block list from syn/config.mk"; exit 1; }; \
+	python3 scripts/osd_pnr_report.py $(PNR_DIR) --lanes "$$lanes" $$blocks
+
 
 # -----------------------------------------------------------------------------
 # Netlist test of the register file at P = 8
