@@ -15,10 +15,12 @@ export PLATFORM = asap7
 # own, ahead of the unit, and the unit's remaining logic places the routed
 # lane blocks as macros.
 OSD_PNR_LANES_osd_demapper   = osd_demapper_lane
-OSD_PNR_LANES_osd_timing     = osd_timing_farrow_lane
+OSD_PNR_LANES_osd_timing     = osd_timing_farrow_lane osd_timing_line_lane
 OSD_PNR_LANES_osd_stokes     = osd_stokes_lane
+OSD_PNR_LANES_osd_frontend   = osd_fe_deskew_lane osd_fe_iq_lane
 OSD_PNR_LANES_osd_freq       = osd_freq_nco_lane osd_freq_lane
-OSD_PNR_LANES_osd_carrier    = osd_car_bps_lane
+OSD_PNR_LANES_osd_carrier    = osd_car_bps_lane osd_car_err_lane osd_car_vv_lane osd_car_derot_lane \
+                               osd_car_sync_lane
 OSD_PNR_LANES_osd_mimo       = osd_mimo_lane
 OSD_PNR_LANES_osd_tap_update = osd_tap_grad_lane
 
