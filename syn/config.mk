@@ -95,3 +95,7 @@ export SYNTH_BLACKBOXES = $(OSD_PNR_LANES)
 export ADDITIONAL_LEFS += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b)).lef)
 export WC_LIB_FILES    += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b))_WC.lib)
 export BC_LIB_FILES    += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b))_BC.lib)
+
+ifneq ($(OSD_PNR_LANES),)
+export SYNTH_CANONICALIZE_TCL = $(OSD_ROOT)/syn/osd_lane_blackbox.tcl
+endif
