@@ -96,6 +96,14 @@ export ADDITIONAL_LEFS += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESUL
 export WC_LIB_FILES    += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b))_WC.lib)
 export BC_LIB_FILES    += $(foreach b,$(OSD_PNR_LANES),$(call OSD_PNR_LANE_RESULTS,$(b))_BC.lib)
 
+# A lane block routes up to M5 and brings its power out on M5, and the unit
+# runs its M6 straps over the lane macros and connects them there.
+ifneq ($(filter $(OSD_PNR_UNIT),$(OSD_PNR_LANE_BLOCKS)),)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 ifneq ($(OSD_PNR_LANES),)
+export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export SYNTH_CANONICALIZE_TCL = $(OSD_ROOT)/syn/osd_lane_blackbox.tcl
 endif
