@@ -29,6 +29,16 @@ module osd_freq_fine
   localparam osd_frq_fine_tab_t FINE_SIN = frq_fine_table(1'b1);
   localparam osd_frq_est_tab_t ESTIMATE = frq_estimate_table();
 
+  typedef logic [FRQ_NC-1:0][FREQ_W-1:0] estimate_column_t;
+
+  function automatic estimate_column_t estimate_column(int q);
+    estimate_column_t column;
+    for (int p = 0; p < FRQ_NC; p++) begin
+      column[p] = ESTIMATE[p][q];
+    end
+    return column;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Derotated lag sums, held from the coarse step
   // ---------------------------------------------------------------------------
@@ -108,6 +118,15 @@ module osd_freq_fine
     index_pipe[1] <= index_pipe[0];
   end
 
+  // Each position reads a table of its own, because the layout flow refuses
+  // the whole estimate table as one ROM of more than 4,096 bits.
+  logic [FREQ_W-1:0] estimate_pick[NF];
+
+  for (genvar q = 0; q < NF; q++) begin : g_estimate
+    localparam estimate_column_t COLUMN = estimate_column(q);
+    assign estimate_pick[q] = COLUMN[index_pipe[1]];
+  end
+
   always_comb begin
     for (int j = 0; j < NPOS; j++) begin
       sum_c[j] = s2_c[j][0] + s2_c[j][1];
@@ -121,7 +140,7 @@ module osd_freq_fine
       s3_j[FRQ_JF-j] <= sum_c[j] - sum_s[j];
     end
     for (int q = 0; q < NF; q++) begin
-      s3_est[q] <= ESTIMATE[index_pipe[1]][q];
+      s3_est[q] <= estimate_pick[q];
     end
   end
 

@@ -34,24 +34,15 @@ def main():
         "    output logic [15:0] value_hi",
         ");",
         "",
-        "  always_comb begin",
-        "    case (index)",
+        "  // The layout flow refuses a ROM of more than 4,096 bits, so each",
+        "  // output is decoded by a case of its own.",
     ]
-    for k in range(ENTRIES):
-        lines.append(
-            f"      8'd{k}: begin\n"
-            f"        value_lo = 16'd{pdl_q88(k)};\n"
-            f"        value_hi = 16'd{pdl_q88(k + 1)};\n"
-            f"      end"
-        )
+    for name, offset in (("value_lo", 0), ("value_hi", 1)):
+        lines += ["  always_comb begin", "    case (index)"]
+        for k in range(ENTRIES):
+            lines.append(f"      8'd{k}: {name} = 16'd{pdl_q88(k + offset)};")
+        lines += [f"      default: {name} = 16'd0;", "    endcase", "  end", ""]
     lines += [
-        "      default: begin",
-        "        value_lo = 16'd0;",
-        "        value_hi = 16'd0;",
-        "      end",
-        "    endcase",
-        "  end",
-        "",
         "endmodule",
         "",
     ]

@@ -10,1036 +10,529 @@ module osd_stokes_pdl_table (
     output logic [15:0] value_hi
 );
 
+  // The layout flow refuses a ROM of more than 4,096 bits, so each
+  // output is decoded by a case of its own.
   always_comb begin
     case (index)
-      8'd0: begin
-        value_lo = 16'd0;
-        value_hi = 16'd9;
-      end
-      8'd1: begin
-        value_lo = 16'd9;
-        value_hi = 16'd17;
-      end
-      8'd2: begin
-        value_lo = 16'd17;
-        value_hi = 16'd26;
-      end
-      8'd3: begin
-        value_lo = 16'd26;
-        value_hi = 16'd35;
-      end
-      8'd4: begin
-        value_lo = 16'd35;
-        value_hi = 16'd43;
-      end
-      8'd5: begin
-        value_lo = 16'd43;
-        value_hi = 16'd52;
-      end
-      8'd6: begin
-        value_lo = 16'd52;
-        value_hi = 16'd61;
-      end
-      8'd7: begin
-        value_lo = 16'd61;
-        value_hi = 16'd70;
-      end
-      8'd8: begin
-        value_lo = 16'd70;
-        value_hi = 16'd78;
-      end
-      8'd9: begin
-        value_lo = 16'd78;
-        value_hi = 16'd87;
-      end
-      8'd10: begin
-        value_lo = 16'd87;
-        value_hi = 16'd96;
-      end
-      8'd11: begin
-        value_lo = 16'd96;
-        value_hi = 16'd104;
-      end
-      8'd12: begin
-        value_lo = 16'd104;
-        value_hi = 16'd113;
-      end
-      8'd13: begin
-        value_lo = 16'd113;
-        value_hi = 16'd122;
-      end
-      8'd14: begin
-        value_lo = 16'd122;
-        value_hi = 16'd130;
-      end
-      8'd15: begin
-        value_lo = 16'd130;
-        value_hi = 16'd139;
-      end
-      8'd16: begin
-        value_lo = 16'd139;
-        value_hi = 16'd148;
-      end
-      8'd17: begin
-        value_lo = 16'd148;
-        value_hi = 16'd157;
-      end
-      8'd18: begin
-        value_lo = 16'd157;
-        value_hi = 16'd165;
-      end
-      8'd19: begin
-        value_lo = 16'd165;
-        value_hi = 16'd174;
-      end
-      8'd20: begin
-        value_lo = 16'd174;
-        value_hi = 16'd183;
-      end
-      8'd21: begin
-        value_lo = 16'd183;
-        value_hi = 16'd192;
-      end
-      8'd22: begin
-        value_lo = 16'd192;
-        value_hi = 16'd200;
-      end
-      8'd23: begin
-        value_lo = 16'd200;
-        value_hi = 16'd209;
-      end
-      8'd24: begin
-        value_lo = 16'd209;
-        value_hi = 16'd218;
-      end
-      8'd25: begin
-        value_lo = 16'd218;
-        value_hi = 16'd227;
-      end
-      8'd26: begin
-        value_lo = 16'd227;
-        value_hi = 16'd235;
-      end
-      8'd27: begin
-        value_lo = 16'd235;
-        value_hi = 16'd244;
-      end
-      8'd28: begin
-        value_lo = 16'd244;
-        value_hi = 16'd253;
-      end
-      8'd29: begin
-        value_lo = 16'd253;
-        value_hi = 16'd262;
-      end
-      8'd30: begin
-        value_lo = 16'd262;
-        value_hi = 16'd271;
-      end
-      8'd31: begin
-        value_lo = 16'd271;
-        value_hi = 16'd279;
-      end
-      8'd32: begin
-        value_lo = 16'd279;
-        value_hi = 16'd288;
-      end
-      8'd33: begin
-        value_lo = 16'd288;
-        value_hi = 16'd297;
-      end
-      8'd34: begin
-        value_lo = 16'd297;
-        value_hi = 16'd306;
-      end
-      8'd35: begin
-        value_lo = 16'd306;
-        value_hi = 16'd315;
-      end
-      8'd36: begin
-        value_lo = 16'd315;
-        value_hi = 16'd324;
-      end
-      8'd37: begin
-        value_lo = 16'd324;
-        value_hi = 16'd333;
-      end
-      8'd38: begin
-        value_lo = 16'd333;
-        value_hi = 16'd341;
-      end
-      8'd39: begin
-        value_lo = 16'd341;
-        value_hi = 16'd350;
-      end
-      8'd40: begin
-        value_lo = 16'd350;
-        value_hi = 16'd359;
-      end
-      8'd41: begin
-        value_lo = 16'd359;
-        value_hi = 16'd368;
-      end
-      8'd42: begin
-        value_lo = 16'd368;
-        value_hi = 16'd377;
-      end
-      8'd43: begin
-        value_lo = 16'd377;
-        value_hi = 16'd386;
-      end
-      8'd44: begin
-        value_lo = 16'd386;
-        value_hi = 16'd395;
-      end
-      8'd45: begin
-        value_lo = 16'd395;
-        value_hi = 16'd404;
-      end
-      8'd46: begin
-        value_lo = 16'd404;
-        value_hi = 16'd413;
-      end
-      8'd47: begin
-        value_lo = 16'd413;
-        value_hi = 16'd422;
-      end
-      8'd48: begin
-        value_lo = 16'd422;
-        value_hi = 16'd431;
-      end
-      8'd49: begin
-        value_lo = 16'd431;
-        value_hi = 16'd440;
-      end
-      8'd50: begin
-        value_lo = 16'd440;
-        value_hi = 16'd449;
-      end
-      8'd51: begin
-        value_lo = 16'd449;
-        value_hi = 16'd458;
-      end
-      8'd52: begin
-        value_lo = 16'd458;
-        value_hi = 16'd467;
-      end
-      8'd53: begin
-        value_lo = 16'd467;
-        value_hi = 16'd476;
-      end
-      8'd54: begin
-        value_lo = 16'd476;
-        value_hi = 16'd485;
-      end
-      8'd55: begin
-        value_lo = 16'd485;
-        value_hi = 16'd494;
-      end
-      8'd56: begin
-        value_lo = 16'd494;
-        value_hi = 16'd504;
-      end
-      8'd57: begin
-        value_lo = 16'd504;
-        value_hi = 16'd513;
-      end
-      8'd58: begin
-        value_lo = 16'd513;
-        value_hi = 16'd522;
-      end
-      8'd59: begin
-        value_lo = 16'd522;
-        value_hi = 16'd531;
-      end
-      8'd60: begin
-        value_lo = 16'd531;
-        value_hi = 16'd540;
-      end
-      8'd61: begin
-        value_lo = 16'd540;
-        value_hi = 16'd549;
-      end
-      8'd62: begin
-        value_lo = 16'd549;
-        value_hi = 16'd559;
-      end
-      8'd63: begin
-        value_lo = 16'd559;
-        value_hi = 16'd568;
-      end
-      8'd64: begin
-        value_lo = 16'd568;
-        value_hi = 16'd577;
-      end
-      8'd65: begin
-        value_lo = 16'd577;
-        value_hi = 16'd587;
-      end
-      8'd66: begin
-        value_lo = 16'd587;
-        value_hi = 16'd596;
-      end
-      8'd67: begin
-        value_lo = 16'd596;
-        value_hi = 16'd605;
-      end
-      8'd68: begin
-        value_lo = 16'd605;
-        value_hi = 16'd615;
-      end
-      8'd69: begin
-        value_lo = 16'd615;
-        value_hi = 16'd624;
-      end
-      8'd70: begin
-        value_lo = 16'd624;
-        value_hi = 16'd633;
-      end
-      8'd71: begin
-        value_lo = 16'd633;
-        value_hi = 16'd643;
-      end
-      8'd72: begin
-        value_lo = 16'd643;
-        value_hi = 16'd652;
-      end
-      8'd73: begin
-        value_lo = 16'd652;
-        value_hi = 16'd662;
-      end
-      8'd74: begin
-        value_lo = 16'd662;
-        value_hi = 16'd671;
-      end
-      8'd75: begin
-        value_lo = 16'd671;
-        value_hi = 16'd681;
-      end
-      8'd76: begin
-        value_lo = 16'd681;
-        value_hi = 16'd690;
-      end
-      8'd77: begin
-        value_lo = 16'd690;
-        value_hi = 16'd700;
-      end
-      8'd78: begin
-        value_lo = 16'd700;
-        value_hi = 16'd709;
-      end
-      8'd79: begin
-        value_lo = 16'd709;
-        value_hi = 16'd719;
-      end
-      8'd80: begin
-        value_lo = 16'd719;
-        value_hi = 16'd729;
-      end
-      8'd81: begin
-        value_lo = 16'd729;
-        value_hi = 16'd738;
-      end
-      8'd82: begin
-        value_lo = 16'd738;
-        value_hi = 16'd748;
-      end
-      8'd83: begin
-        value_lo = 16'd748;
-        value_hi = 16'd758;
-      end
-      8'd84: begin
-        value_lo = 16'd758;
-        value_hi = 16'd767;
-      end
-      8'd85: begin
-        value_lo = 16'd767;
-        value_hi = 16'd777;
-      end
-      8'd86: begin
-        value_lo = 16'd777;
-        value_hi = 16'd787;
-      end
-      8'd87: begin
-        value_lo = 16'd787;
-        value_hi = 16'd797;
-      end
-      8'd88: begin
-        value_lo = 16'd797;
-        value_hi = 16'd807;
-      end
-      8'd89: begin
-        value_lo = 16'd807;
-        value_hi = 16'd817;
-      end
-      8'd90: begin
-        value_lo = 16'd817;
-        value_hi = 16'd826;
-      end
-      8'd91: begin
-        value_lo = 16'd826;
-        value_hi = 16'd836;
-      end
-      8'd92: begin
-        value_lo = 16'd836;
-        value_hi = 16'd846;
-      end
-      8'd93: begin
-        value_lo = 16'd846;
-        value_hi = 16'd856;
-      end
-      8'd94: begin
-        value_lo = 16'd856;
-        value_hi = 16'd867;
-      end
-      8'd95: begin
-        value_lo = 16'd867;
-        value_hi = 16'd877;
-      end
-      8'd96: begin
-        value_lo = 16'd877;
-        value_hi = 16'd887;
-      end
-      8'd97: begin
-        value_lo = 16'd887;
-        value_hi = 16'd897;
-      end
-      8'd98: begin
-        value_lo = 16'd897;
-        value_hi = 16'd907;
-      end
-      8'd99: begin
-        value_lo = 16'd907;
-        value_hi = 16'd917;
-      end
-      8'd100: begin
-        value_lo = 16'd917;
-        value_hi = 16'd928;
-      end
-      8'd101: begin
-        value_lo = 16'd928;
-        value_hi = 16'd938;
-      end
-      8'd102: begin
-        value_lo = 16'd938;
-        value_hi = 16'd948;
-      end
-      8'd103: begin
-        value_lo = 16'd948;
-        value_hi = 16'd959;
-      end
-      8'd104: begin
-        value_lo = 16'd959;
-        value_hi = 16'd969;
-      end
-      8'd105: begin
-        value_lo = 16'd969;
-        value_hi = 16'd980;
-      end
-      8'd106: begin
-        value_lo = 16'd980;
-        value_hi = 16'd990;
-      end
-      8'd107: begin
-        value_lo = 16'd990;
-        value_hi = 16'd1001;
-      end
-      8'd108: begin
-        value_lo = 16'd1001;
-        value_hi = 16'd1011;
-      end
-      8'd109: begin
-        value_lo = 16'd1011;
-        value_hi = 16'd1022;
-      end
-      8'd110: begin
-        value_lo = 16'd1022;
-        value_hi = 16'd1032;
-      end
-      8'd111: begin
-        value_lo = 16'd1032;
-        value_hi = 16'd1043;
-      end
-      8'd112: begin
-        value_lo = 16'd1043;
-        value_hi = 16'd1054;
-      end
-      8'd113: begin
-        value_lo = 16'd1054;
-        value_hi = 16'd1065;
-      end
-      8'd114: begin
-        value_lo = 16'd1065;
-        value_hi = 16'd1076;
-      end
-      8'd115: begin
-        value_lo = 16'd1076;
-        value_hi = 16'd1087;
-      end
-      8'd116: begin
-        value_lo = 16'd1087;
-        value_hi = 16'd1097;
-      end
-      8'd117: begin
-        value_lo = 16'd1097;
-        value_hi = 16'd1108;
-      end
-      8'd118: begin
-        value_lo = 16'd1108;
-        value_hi = 16'd1120;
-      end
-      8'd119: begin
-        value_lo = 16'd1120;
-        value_hi = 16'd1131;
-      end
-      8'd120: begin
-        value_lo = 16'd1131;
-        value_hi = 16'd1142;
-      end
-      8'd121: begin
-        value_lo = 16'd1142;
-        value_hi = 16'd1153;
-      end
-      8'd122: begin
-        value_lo = 16'd1153;
-        value_hi = 16'd1164;
-      end
-      8'd123: begin
-        value_lo = 16'd1164;
-        value_hi = 16'd1176;
-      end
-      8'd124: begin
-        value_lo = 16'd1176;
-        value_hi = 16'd1187;
-      end
-      8'd125: begin
-        value_lo = 16'd1187;
-        value_hi = 16'd1198;
-      end
-      8'd126: begin
-        value_lo = 16'd1198;
-        value_hi = 16'd1210;
-      end
-      8'd127: begin
-        value_lo = 16'd1210;
-        value_hi = 16'd1221;
-      end
-      8'd128: begin
-        value_lo = 16'd1221;
-        value_hi = 16'd1233;
-      end
-      8'd129: begin
-        value_lo = 16'd1233;
-        value_hi = 16'd1245;
-      end
-      8'd130: begin
-        value_lo = 16'd1245;
-        value_hi = 16'd1256;
-      end
-      8'd131: begin
-        value_lo = 16'd1256;
-        value_hi = 16'd1268;
-      end
-      8'd132: begin
-        value_lo = 16'd1268;
-        value_hi = 16'd1280;
-      end
-      8'd133: begin
-        value_lo = 16'd1280;
-        value_hi = 16'd1292;
-      end
-      8'd134: begin
-        value_lo = 16'd1292;
-        value_hi = 16'd1304;
-      end
-      8'd135: begin
-        value_lo = 16'd1304;
-        value_hi = 16'd1316;
-      end
-      8'd136: begin
-        value_lo = 16'd1316;
-        value_hi = 16'd1328;
-      end
-      8'd137: begin
-        value_lo = 16'd1328;
-        value_hi = 16'd1340;
-      end
-      8'd138: begin
-        value_lo = 16'd1340;
-        value_hi = 16'd1353;
-      end
-      8'd139: begin
-        value_lo = 16'd1353;
-        value_hi = 16'd1365;
-      end
-      8'd140: begin
-        value_lo = 16'd1365;
-        value_hi = 16'd1378;
-      end
-      8'd141: begin
-        value_lo = 16'd1378;
-        value_hi = 16'd1390;
-      end
-      8'd142: begin
-        value_lo = 16'd1390;
-        value_hi = 16'd1403;
-      end
-      8'd143: begin
-        value_lo = 16'd1403;
-        value_hi = 16'd1415;
-      end
-      8'd144: begin
-        value_lo = 16'd1415;
-        value_hi = 16'd1428;
-      end
-      8'd145: begin
-        value_lo = 16'd1428;
-        value_hi = 16'd1441;
-      end
-      8'd146: begin
-        value_lo = 16'd1441;
-        value_hi = 16'd1454;
-      end
-      8'd147: begin
-        value_lo = 16'd1454;
-        value_hi = 16'd1467;
-      end
-      8'd148: begin
-        value_lo = 16'd1467;
-        value_hi = 16'd1480;
-      end
-      8'd149: begin
-        value_lo = 16'd1480;
-        value_hi = 16'd1493;
-      end
-      8'd150: begin
-        value_lo = 16'd1493;
-        value_hi = 16'd1506;
-      end
-      8'd151: begin
-        value_lo = 16'd1506;
-        value_hi = 16'd1520;
-      end
-      8'd152: begin
-        value_lo = 16'd1520;
-        value_hi = 16'd1533;
-      end
-      8'd153: begin
-        value_lo = 16'd1533;
-        value_hi = 16'd1547;
-      end
-      8'd154: begin
-        value_lo = 16'd1547;
-        value_hi = 16'd1560;
-      end
-      8'd155: begin
-        value_lo = 16'd1560;
-        value_hi = 16'd1574;
-      end
-      8'd156: begin
-        value_lo = 16'd1574;
-        value_hi = 16'd1588;
-      end
-      8'd157: begin
-        value_lo = 16'd1588;
-        value_hi = 16'd1602;
-      end
-      8'd158: begin
-        value_lo = 16'd1602;
-        value_hi = 16'd1616;
-      end
-      8'd159: begin
-        value_lo = 16'd1616;
-        value_hi = 16'd1630;
-      end
-      8'd160: begin
-        value_lo = 16'd1630;
-        value_hi = 16'd1645;
-      end
-      8'd161: begin
-        value_lo = 16'd1645;
-        value_hi = 16'd1659;
-      end
-      8'd162: begin
-        value_lo = 16'd1659;
-        value_hi = 16'd1674;
-      end
-      8'd163: begin
-        value_lo = 16'd1674;
-        value_hi = 16'd1688;
-      end
-      8'd164: begin
-        value_lo = 16'd1688;
-        value_hi = 16'd1703;
-      end
-      8'd165: begin
-        value_lo = 16'd1703;
-        value_hi = 16'd1718;
-      end
-      8'd166: begin
-        value_lo = 16'd1718;
-        value_hi = 16'd1733;
-      end
-      8'd167: begin
-        value_lo = 16'd1733;
-        value_hi = 16'd1748;
-      end
-      8'd168: begin
-        value_lo = 16'd1748;
-        value_hi = 16'd1764;
-      end
-      8'd169: begin
-        value_lo = 16'd1764;
-        value_hi = 16'd1779;
-      end
-      8'd170: begin
-        value_lo = 16'd1779;
-        value_hi = 16'd1795;
-      end
-      8'd171: begin
-        value_lo = 16'd1795;
-        value_hi = 16'd1810;
-      end
-      8'd172: begin
-        value_lo = 16'd1810;
-        value_hi = 16'd1826;
-      end
-      8'd173: begin
-        value_lo = 16'd1826;
-        value_hi = 16'd1842;
-      end
-      8'd174: begin
-        value_lo = 16'd1842;
-        value_hi = 16'd1859;
-      end
-      8'd175: begin
-        value_lo = 16'd1859;
-        value_hi = 16'd1875;
-      end
-      8'd176: begin
-        value_lo = 16'd1875;
-        value_hi = 16'd1891;
-      end
-      8'd177: begin
-        value_lo = 16'd1891;
-        value_hi = 16'd1908;
-      end
-      8'd178: begin
-        value_lo = 16'd1908;
-        value_hi = 16'd1925;
-      end
-      8'd179: begin
-        value_lo = 16'd1925;
-        value_hi = 16'd1942;
-      end
-      8'd180: begin
-        value_lo = 16'd1942;
-        value_hi = 16'd1959;
-      end
-      8'd181: begin
-        value_lo = 16'd1959;
-        value_hi = 16'd1977;
-      end
-      8'd182: begin
-        value_lo = 16'd1977;
-        value_hi = 16'd1995;
-      end
-      8'd183: begin
-        value_lo = 16'd1995;
-        value_hi = 16'd2012;
-      end
-      8'd184: begin
-        value_lo = 16'd2012;
-        value_hi = 16'd2031;
-      end
-      8'd185: begin
-        value_lo = 16'd2031;
-        value_hi = 16'd2049;
-      end
-      8'd186: begin
-        value_lo = 16'd2049;
-        value_hi = 16'd2067;
-      end
-      8'd187: begin
-        value_lo = 16'd2067;
-        value_hi = 16'd2086;
-      end
-      8'd188: begin
-        value_lo = 16'd2086;
-        value_hi = 16'd2105;
-      end
-      8'd189: begin
-        value_lo = 16'd2105;
-        value_hi = 16'd2124;
-      end
-      8'd190: begin
-        value_lo = 16'd2124;
-        value_hi = 16'd2144;
-      end
-      8'd191: begin
-        value_lo = 16'd2144;
-        value_hi = 16'd2163;
-      end
-      8'd192: begin
-        value_lo = 16'd2163;
-        value_hi = 16'd2183;
-      end
-      8'd193: begin
-        value_lo = 16'd2183;
-        value_hi = 16'd2204;
-      end
-      8'd194: begin
-        value_lo = 16'd2204;
-        value_hi = 16'd2224;
-      end
-      8'd195: begin
-        value_lo = 16'd2224;
-        value_hi = 16'd2245;
-      end
-      8'd196: begin
-        value_lo = 16'd2245;
-        value_hi = 16'd2266;
-      end
-      8'd197: begin
-        value_lo = 16'd2266;
-        value_hi = 16'd2288;
-      end
-      8'd198: begin
-        value_lo = 16'd2288;
-        value_hi = 16'd2309;
-      end
-      8'd199: begin
-        value_lo = 16'd2309;
-        value_hi = 16'd2332;
-      end
-      8'd200: begin
-        value_lo = 16'd2332;
-        value_hi = 16'd2354;
-      end
-      8'd201: begin
-        value_lo = 16'd2354;
-        value_hi = 16'd2377;
-      end
-      8'd202: begin
-        value_lo = 16'd2377;
-        value_hi = 16'd2400;
-      end
-      8'd203: begin
-        value_lo = 16'd2400;
-        value_hi = 16'd2424;
-      end
-      8'd204: begin
-        value_lo = 16'd2424;
-        value_hi = 16'd2448;
-      end
-      8'd205: begin
-        value_lo = 16'd2448;
-        value_hi = 16'd2472;
-      end
-      8'd206: begin
-        value_lo = 16'd2472;
-        value_hi = 16'd2497;
-      end
-      8'd207: begin
-        value_lo = 16'd2497;
-        value_hi = 16'd2522;
-      end
-      8'd208: begin
-        value_lo = 16'd2522;
-        value_hi = 16'd2548;
-      end
-      8'd209: begin
-        value_lo = 16'd2548;
-        value_hi = 16'd2574;
-      end
-      8'd210: begin
-        value_lo = 16'd2574;
-        value_hi = 16'd2601;
-      end
-      8'd211: begin
-        value_lo = 16'd2601;
-        value_hi = 16'd2629;
-      end
-      8'd212: begin
-        value_lo = 16'd2629;
-        value_hi = 16'd2657;
-      end
-      8'd213: begin
-        value_lo = 16'd2657;
-        value_hi = 16'd2685;
-      end
-      8'd214: begin
-        value_lo = 16'd2685;
-        value_hi = 16'd2714;
-      end
-      8'd215: begin
-        value_lo = 16'd2714;
-        value_hi = 16'd2744;
-      end
-      8'd216: begin
-        value_lo = 16'd2744;
-        value_hi = 16'd2775;
-      end
-      8'd217: begin
-        value_lo = 16'd2775;
-        value_hi = 16'd2806;
-      end
-      8'd218: begin
-        value_lo = 16'd2806;
-        value_hi = 16'd2838;
-      end
-      8'd219: begin
-        value_lo = 16'd2838;
-        value_hi = 16'd2871;
-      end
-      8'd220: begin
-        value_lo = 16'd2871;
-        value_hi = 16'd2904;
-      end
-      8'd221: begin
-        value_lo = 16'd2904;
-        value_hi = 16'd2939;
-      end
-      8'd222: begin
-        value_lo = 16'd2939;
-        value_hi = 16'd2974;
-      end
-      8'd223: begin
-        value_lo = 16'd2974;
-        value_hi = 16'd3011;
-      end
-      8'd224: begin
-        value_lo = 16'd3011;
-        value_hi = 16'd3048;
-      end
-      8'd225: begin
-        value_lo = 16'd3048;
-        value_hi = 16'd3087;
-      end
-      8'd226: begin
-        value_lo = 16'd3087;
-        value_hi = 16'd3127;
-      end
-      8'd227: begin
-        value_lo = 16'd3127;
-        value_hi = 16'd3168;
-      end
-      8'd228: begin
-        value_lo = 16'd3168;
-        value_hi = 16'd3211;
-      end
-      8'd229: begin
-        value_lo = 16'd3211;
-        value_hi = 16'd3255;
-      end
-      8'd230: begin
-        value_lo = 16'd3255;
-        value_hi = 16'd3301;
-      end
-      8'd231: begin
-        value_lo = 16'd3301;
-        value_hi = 16'd3349;
-      end
-      8'd232: begin
-        value_lo = 16'd3349;
-        value_hi = 16'd3399;
-      end
-      8'd233: begin
-        value_lo = 16'd3399;
-        value_hi = 16'd3450;
-      end
-      8'd234: begin
-        value_lo = 16'd3450;
-        value_hi = 16'd3504;
-      end
-      8'd235: begin
-        value_lo = 16'd3504;
-        value_hi = 16'd3561;
-      end
-      8'd236: begin
-        value_lo = 16'd3561;
-        value_hi = 16'd3620;
-      end
-      8'd237: begin
-        value_lo = 16'd3620;
-        value_hi = 16'd3682;
-      end
-      8'd238: begin
-        value_lo = 16'd3682;
-        value_hi = 16'd3748;
-      end
-      8'd239: begin
-        value_lo = 16'd3748;
-        value_hi = 16'd3818;
-      end
-      8'd240: begin
-        value_lo = 16'd3818;
-        value_hi = 16'd3892;
-      end
-      8'd241: begin
-        value_lo = 16'd3892;
-        value_hi = 16'd3971;
-      end
-      8'd242: begin
-        value_lo = 16'd3971;
-        value_hi = 16'd4055;
-      end
-      8'd243: begin
-        value_lo = 16'd4055;
-        value_hi = 16'd4147;
-      end
-      8'd244: begin
-        value_lo = 16'd4147;
-        value_hi = 16'd4246;
-      end
-      8'd245: begin
-        value_lo = 16'd4246;
-        value_hi = 16'd4354;
-      end
-      8'd246: begin
-        value_lo = 16'd4354;
-        value_hi = 16'd4473;
-      end
-      8'd247: begin
-        value_lo = 16'd4473;
-        value_hi = 16'd4606;
-      end
-      8'd248: begin
-        value_lo = 16'd4606;
-        value_hi = 16'd4757;
-      end
-      8'd249: begin
-        value_lo = 16'd4757;
-        value_hi = 16'd4931;
-      end
-      8'd250: begin
-        value_lo = 16'd4931;
-        value_hi = 16'd5135;
-      end
-      8'd251: begin
-        value_lo = 16'd5135;
-        value_hi = 16'd5386;
-      end
-      8'd252: begin
-        value_lo = 16'd5386;
-        value_hi = 16'd5708;
-      end
-      8'd253: begin
-        value_lo = 16'd5708;
-        value_hi = 16'd6161;
-      end
-      8'd254: begin
-        value_lo = 16'd6161;
-        value_hi = 16'd6934;
-      end
-      8'd255: begin
-        value_lo = 16'd6934;
-        value_hi = 16'd32767;
-      end
-      default: begin
-        value_lo = 16'd0;
-        value_hi = 16'd0;
-      end
+      8'd0: value_lo = 16'd0;
+      8'd1: value_lo = 16'd9;
+      8'd2: value_lo = 16'd17;
+      8'd3: value_lo = 16'd26;
+      8'd4: value_lo = 16'd35;
+      8'd5: value_lo = 16'd43;
+      8'd6: value_lo = 16'd52;
+      8'd7: value_lo = 16'd61;
+      8'd8: value_lo = 16'd70;
+      8'd9: value_lo = 16'd78;
+      8'd10: value_lo = 16'd87;
+      8'd11: value_lo = 16'd96;
+      8'd12: value_lo = 16'd104;
+      8'd13: value_lo = 16'd113;
+      8'd14: value_lo = 16'd122;
+      8'd15: value_lo = 16'd130;
+      8'd16: value_lo = 16'd139;
+      8'd17: value_lo = 16'd148;
+      8'd18: value_lo = 16'd157;
+      8'd19: value_lo = 16'd165;
+      8'd20: value_lo = 16'd174;
+      8'd21: value_lo = 16'd183;
+      8'd22: value_lo = 16'd192;
+      8'd23: value_lo = 16'd200;
+      8'd24: value_lo = 16'd209;
+      8'd25: value_lo = 16'd218;
+      8'd26: value_lo = 16'd227;
+      8'd27: value_lo = 16'd235;
+      8'd28: value_lo = 16'd244;
+      8'd29: value_lo = 16'd253;
+      8'd30: value_lo = 16'd262;
+      8'd31: value_lo = 16'd271;
+      8'd32: value_lo = 16'd279;
+      8'd33: value_lo = 16'd288;
+      8'd34: value_lo = 16'd297;
+      8'd35: value_lo = 16'd306;
+      8'd36: value_lo = 16'd315;
+      8'd37: value_lo = 16'd324;
+      8'd38: value_lo = 16'd333;
+      8'd39: value_lo = 16'd341;
+      8'd40: value_lo = 16'd350;
+      8'd41: value_lo = 16'd359;
+      8'd42: value_lo = 16'd368;
+      8'd43: value_lo = 16'd377;
+      8'd44: value_lo = 16'd386;
+      8'd45: value_lo = 16'd395;
+      8'd46: value_lo = 16'd404;
+      8'd47: value_lo = 16'd413;
+      8'd48: value_lo = 16'd422;
+      8'd49: value_lo = 16'd431;
+      8'd50: value_lo = 16'd440;
+      8'd51: value_lo = 16'd449;
+      8'd52: value_lo = 16'd458;
+      8'd53: value_lo = 16'd467;
+      8'd54: value_lo = 16'd476;
+      8'd55: value_lo = 16'd485;
+      8'd56: value_lo = 16'd494;
+      8'd57: value_lo = 16'd504;
+      8'd58: value_lo = 16'd513;
+      8'd59: value_lo = 16'd522;
+      8'd60: value_lo = 16'd531;
+      8'd61: value_lo = 16'd540;
+      8'd62: value_lo = 16'd549;
+      8'd63: value_lo = 16'd559;
+      8'd64: value_lo = 16'd568;
+      8'd65: value_lo = 16'd577;
+      8'd66: value_lo = 16'd587;
+      8'd67: value_lo = 16'd596;
+      8'd68: value_lo = 16'd605;
+      8'd69: value_lo = 16'd615;
+      8'd70: value_lo = 16'd624;
+      8'd71: value_lo = 16'd633;
+      8'd72: value_lo = 16'd643;
+      8'd73: value_lo = 16'd652;
+      8'd74: value_lo = 16'd662;
+      8'd75: value_lo = 16'd671;
+      8'd76: value_lo = 16'd681;
+      8'd77: value_lo = 16'd690;
+      8'd78: value_lo = 16'd700;
+      8'd79: value_lo = 16'd709;
+      8'd80: value_lo = 16'd719;
+      8'd81: value_lo = 16'd729;
+      8'd82: value_lo = 16'd738;
+      8'd83: value_lo = 16'd748;
+      8'd84: value_lo = 16'd758;
+      8'd85: value_lo = 16'd767;
+      8'd86: value_lo = 16'd777;
+      8'd87: value_lo = 16'd787;
+      8'd88: value_lo = 16'd797;
+      8'd89: value_lo = 16'd807;
+      8'd90: value_lo = 16'd817;
+      8'd91: value_lo = 16'd826;
+      8'd92: value_lo = 16'd836;
+      8'd93: value_lo = 16'd846;
+      8'd94: value_lo = 16'd856;
+      8'd95: value_lo = 16'd867;
+      8'd96: value_lo = 16'd877;
+      8'd97: value_lo = 16'd887;
+      8'd98: value_lo = 16'd897;
+      8'd99: value_lo = 16'd907;
+      8'd100: value_lo = 16'd917;
+      8'd101: value_lo = 16'd928;
+      8'd102: value_lo = 16'd938;
+      8'd103: value_lo = 16'd948;
+      8'd104: value_lo = 16'd959;
+      8'd105: value_lo = 16'd969;
+      8'd106: value_lo = 16'd980;
+      8'd107: value_lo = 16'd990;
+      8'd108: value_lo = 16'd1001;
+      8'd109: value_lo = 16'd1011;
+      8'd110: value_lo = 16'd1022;
+      8'd111: value_lo = 16'd1032;
+      8'd112: value_lo = 16'd1043;
+      8'd113: value_lo = 16'd1054;
+      8'd114: value_lo = 16'd1065;
+      8'd115: value_lo = 16'd1076;
+      8'd116: value_lo = 16'd1087;
+      8'd117: value_lo = 16'd1097;
+      8'd118: value_lo = 16'd1108;
+      8'd119: value_lo = 16'd1120;
+      8'd120: value_lo = 16'd1131;
+      8'd121: value_lo = 16'd1142;
+      8'd122: value_lo = 16'd1153;
+      8'd123: value_lo = 16'd1164;
+      8'd124: value_lo = 16'd1176;
+      8'd125: value_lo = 16'd1187;
+      8'd126: value_lo = 16'd1198;
+      8'd127: value_lo = 16'd1210;
+      8'd128: value_lo = 16'd1221;
+      8'd129: value_lo = 16'd1233;
+      8'd130: value_lo = 16'd1245;
+      8'd131: value_lo = 16'd1256;
+      8'd132: value_lo = 16'd1268;
+      8'd133: value_lo = 16'd1280;
+      8'd134: value_lo = 16'd1292;
+      8'd135: value_lo = 16'd1304;
+      8'd136: value_lo = 16'd1316;
+      8'd137: value_lo = 16'd1328;
+      8'd138: value_lo = 16'd1340;
+      8'd139: value_lo = 16'd1353;
+      8'd140: value_lo = 16'd1365;
+      8'd141: value_lo = 16'd1378;
+      8'd142: value_lo = 16'd1390;
+      8'd143: value_lo = 16'd1403;
+      8'd144: value_lo = 16'd1415;
+      8'd145: value_lo = 16'd1428;
+      8'd146: value_lo = 16'd1441;
+      8'd147: value_lo = 16'd1454;
+      8'd148: value_lo = 16'd1467;
+      8'd149: value_lo = 16'd1480;
+      8'd150: value_lo = 16'd1493;
+      8'd151: value_lo = 16'd1506;
+      8'd152: value_lo = 16'd1520;
+      8'd153: value_lo = 16'd1533;
+      8'd154: value_lo = 16'd1547;
+      8'd155: value_lo = 16'd1560;
+      8'd156: value_lo = 16'd1574;
+      8'd157: value_lo = 16'd1588;
+      8'd158: value_lo = 16'd1602;
+      8'd159: value_lo = 16'd1616;
+      8'd160: value_lo = 16'd1630;
+      8'd161: value_lo = 16'd1645;
+      8'd162: value_lo = 16'd1659;
+      8'd163: value_lo = 16'd1674;
+      8'd164: value_lo = 16'd1688;
+      8'd165: value_lo = 16'd1703;
+      8'd166: value_lo = 16'd1718;
+      8'd167: value_lo = 16'd1733;
+      8'd168: value_lo = 16'd1748;
+      8'd169: value_lo = 16'd1764;
+      8'd170: value_lo = 16'd1779;
+      8'd171: value_lo = 16'd1795;
+      8'd172: value_lo = 16'd1810;
+      8'd173: value_lo = 16'd1826;
+      8'd174: value_lo = 16'd1842;
+      8'd175: value_lo = 16'd1859;
+      8'd176: value_lo = 16'd1875;
+      8'd177: value_lo = 16'd1891;
+      8'd178: value_lo = 16'd1908;
+      8'd179: value_lo = 16'd1925;
+      8'd180: value_lo = 16'd1942;
+      8'd181: value_lo = 16'd1959;
+      8'd182: value_lo = 16'd1977;
+      8'd183: value_lo = 16'd1995;
+      8'd184: value_lo = 16'd2012;
+      8'd185: value_lo = 16'd2031;
+      8'd186: value_lo = 16'd2049;
+      8'd187: value_lo = 16'd2067;
+      8'd188: value_lo = 16'd2086;
+      8'd189: value_lo = 16'd2105;
+      8'd190: value_lo = 16'd2124;
+      8'd191: value_lo = 16'd2144;
+      8'd192: value_lo = 16'd2163;
+      8'd193: value_lo = 16'd2183;
+      8'd194: value_lo = 16'd2204;
+      8'd195: value_lo = 16'd2224;
+      8'd196: value_lo = 16'd2245;
+      8'd197: value_lo = 16'd2266;
+      8'd198: value_lo = 16'd2288;
+      8'd199: value_lo = 16'd2309;
+      8'd200: value_lo = 16'd2332;
+      8'd201: value_lo = 16'd2354;
+      8'd202: value_lo = 16'd2377;
+      8'd203: value_lo = 16'd2400;
+      8'd204: value_lo = 16'd2424;
+      8'd205: value_lo = 16'd2448;
+      8'd206: value_lo = 16'd2472;
+      8'd207: value_lo = 16'd2497;
+      8'd208: value_lo = 16'd2522;
+      8'd209: value_lo = 16'd2548;
+      8'd210: value_lo = 16'd2574;
+      8'd211: value_lo = 16'd2601;
+      8'd212: value_lo = 16'd2629;
+      8'd213: value_lo = 16'd2657;
+      8'd214: value_lo = 16'd2685;
+      8'd215: value_lo = 16'd2714;
+      8'd216: value_lo = 16'd2744;
+      8'd217: value_lo = 16'd2775;
+      8'd218: value_lo = 16'd2806;
+      8'd219: value_lo = 16'd2838;
+      8'd220: value_lo = 16'd2871;
+      8'd221: value_lo = 16'd2904;
+      8'd222: value_lo = 16'd2939;
+      8'd223: value_lo = 16'd2974;
+      8'd224: value_lo = 16'd3011;
+      8'd225: value_lo = 16'd3048;
+      8'd226: value_lo = 16'd3087;
+      8'd227: value_lo = 16'd3127;
+      8'd228: value_lo = 16'd3168;
+      8'd229: value_lo = 16'd3211;
+      8'd230: value_lo = 16'd3255;
+      8'd231: value_lo = 16'd3301;
+      8'd232: value_lo = 16'd3349;
+      8'd233: value_lo = 16'd3399;
+      8'd234: value_lo = 16'd3450;
+      8'd235: value_lo = 16'd3504;
+      8'd236: value_lo = 16'd3561;
+      8'd237: value_lo = 16'd3620;
+      8'd238: value_lo = 16'd3682;
+      8'd239: value_lo = 16'd3748;
+      8'd240: value_lo = 16'd3818;
+      8'd241: value_lo = 16'd3892;
+      8'd242: value_lo = 16'd3971;
+      8'd243: value_lo = 16'd4055;
+      8'd244: value_lo = 16'd4147;
+      8'd245: value_lo = 16'd4246;
+      8'd246: value_lo = 16'd4354;
+      8'd247: value_lo = 16'd4473;
+      8'd248: value_lo = 16'd4606;
+      8'd249: value_lo = 16'd4757;
+      8'd250: value_lo = 16'd4931;
+      8'd251: value_lo = 16'd5135;
+      8'd252: value_lo = 16'd5386;
+      8'd253: value_lo = 16'd5708;
+      8'd254: value_lo = 16'd6161;
+      8'd255: value_lo = 16'd6934;
+      default: value_lo = 16'd0;
+    endcase
+  end
+
+  always_comb begin
+    case (index)
+      8'd0: value_hi = 16'd9;
+      8'd1: value_hi = 16'd17;
+      8'd2: value_hi = 16'd26;
+      8'd3: value_hi = 16'd35;
+      8'd4: value_hi = 16'd43;
+      8'd5: value_hi = 16'd52;
+      8'd6: value_hi = 16'd61;
+      8'd7: value_hi = 16'd70;
+      8'd8: value_hi = 16'd78;
+      8'd9: value_hi = 16'd87;
+      8'd10: value_hi = 16'd96;
+      8'd11: value_hi = 16'd104;
+      8'd12: value_hi = 16'd113;
+      8'd13: value_hi = 16'd122;
+      8'd14: value_hi = 16'd130;
+      8'd15: value_hi = 16'd139;
+      8'd16: value_hi = 16'd148;
+      8'd17: value_hi = 16'd157;
+      8'd18: value_hi = 16'd165;
+      8'd19: value_hi = 16'd174;
+      8'd20: value_hi = 16'd183;
+      8'd21: value_hi = 16'd192;
+      8'd22: value_hi = 16'd200;
+      8'd23: value_hi = 16'd209;
+      8'd24: value_hi = 16'd218;
+      8'd25: value_hi = 16'd227;
+      8'd26: value_hi = 16'd235;
+      8'd27: value_hi = 16'd244;
+      8'd28: value_hi = 16'd253;
+      8'd29: value_hi = 16'd262;
+      8'd30: value_hi = 16'd271;
+      8'd31: value_hi = 16'd279;
+      8'd32: value_hi = 16'd288;
+      8'd33: value_hi = 16'd297;
+      8'd34: value_hi = 16'd306;
+      8'd35: value_hi = 16'd315;
+      8'd36: value_hi = 16'd324;
+      8'd37: value_hi = 16'd333;
+      8'd38: value_hi = 16'd341;
+      8'd39: value_hi = 16'd350;
+      8'd40: value_hi = 16'd359;
+      8'd41: value_hi = 16'd368;
+      8'd42: value_hi = 16'd377;
+      8'd43: value_hi = 16'd386;
+      8'd44: value_hi = 16'd395;
+      8'd45: value_hi = 16'd404;
+      8'd46: value_hi = 16'd413;
+      8'd47: value_hi = 16'd422;
+      8'd48: value_hi = 16'd431;
+      8'd49: value_hi = 16'd440;
+      8'd50: value_hi = 16'd449;
+      8'd51: value_hi = 16'd458;
+      8'd52: value_hi = 16'd467;
+      8'd53: value_hi = 16'd476;
+      8'd54: value_hi = 16'd485;
+      8'd55: value_hi = 16'd494;
+      8'd56: value_hi = 16'd504;
+      8'd57: value_hi = 16'd513;
+      8'd58: value_hi = 16'd522;
+      8'd59: value_hi = 16'd531;
+      8'd60: value_hi = 16'd540;
+      8'd61: value_hi = 16'd549;
+      8'd62: value_hi = 16'd559;
+      8'd63: value_hi = 16'd568;
+      8'd64: value_hi = 16'd577;
+      8'd65: value_hi = 16'd587;
+      8'd66: value_hi = 16'd596;
+      8'd67: value_hi = 16'd605;
+      8'd68: value_hi = 16'd615;
+      8'd69: value_hi = 16'd624;
+      8'd70: value_hi = 16'd633;
+      8'd71: value_hi = 16'd643;
+      8'd72: value_hi = 16'd652;
+      8'd73: value_hi = 16'd662;
+      8'd74: value_hi = 16'd671;
+      8'd75: value_hi = 16'd681;
+      8'd76: value_hi = 16'd690;
+      8'd77: value_hi = 16'd700;
+      8'd78: value_hi = 16'd709;
+      8'd79: value_hi = 16'd719;
+      8'd80: value_hi = 16'd729;
+      8'd81: value_hi = 16'd738;
+      8'd82: value_hi = 16'd748;
+      8'd83: value_hi = 16'd758;
+      8'd84: value_hi = 16'd767;
+      8'd85: value_hi = 16'd777;
+      8'd86: value_hi = 16'd787;
+      8'd87: value_hi = 16'd797;
+      8'd88: value_hi = 16'd807;
+      8'd89: value_hi = 16'd817;
+      8'd90: value_hi = 16'd826;
+      8'd91: value_hi = 16'd836;
+      8'd92: value_hi = 16'd846;
+      8'd93: value_hi = 16'd856;
+      8'd94: value_hi = 16'd867;
+      8'd95: value_hi = 16'd877;
+      8'd96: value_hi = 16'd887;
+      8'd97: value_hi = 16'd897;
+      8'd98: value_hi = 16'd907;
+      8'd99: value_hi = 16'd917;
+      8'd100: value_hi = 16'd928;
+      8'd101: value_hi = 16'd938;
+      8'd102: value_hi = 16'd948;
+      8'd103: value_hi = 16'd959;
+      8'd104: value_hi = 16'd969;
+      8'd105: value_hi = 16'd980;
+      8'd106: value_hi = 16'd990;
+      8'd107: value_hi = 16'd1001;
+      8'd108: value_hi = 16'd1011;
+      8'd109: value_hi = 16'd1022;
+      8'd110: value_hi = 16'd1032;
+      8'd111: value_hi = 16'd1043;
+      8'd112: value_hi = 16'd1054;
+      8'd113: value_hi = 16'd1065;
+      8'd114: value_hi = 16'd1076;
+      8'd115: value_hi = 16'd1087;
+      8'd116: value_hi = 16'd1097;
+      8'd117: value_hi = 16'd1108;
+      8'd118: value_hi = 16'd1120;
+      8'd119: value_hi = 16'd1131;
+      8'd120: value_hi = 16'd1142;
+      8'd121: value_hi = 16'd1153;
+      8'd122: value_hi = 16'd1164;
+      8'd123: value_hi = 16'd1176;
+      8'd124: value_hi = 16'd1187;
+      8'd125: value_hi = 16'd1198;
+      8'd126: value_hi = 16'd1210;
+      8'd127: value_hi = 16'd1221;
+      8'd128: value_hi = 16'd1233;
+      8'd129: value_hi = 16'd1245;
+      8'd130: value_hi = 16'd1256;
+      8'd131: value_hi = 16'd1268;
+      8'd132: value_hi = 16'd1280;
+      8'd133: value_hi = 16'd1292;
+      8'd134: value_hi = 16'd1304;
+      8'd135: value_hi = 16'd1316;
+      8'd136: value_hi = 16'd1328;
+      8'd137: value_hi = 16'd1340;
+      8'd138: value_hi = 16'd1353;
+      8'd139: value_hi = 16'd1365;
+      8'd140: value_hi = 16'd1378;
+      8'd141: value_hi = 16'd1390;
+      8'd142: value_hi = 16'd1403;
+      8'd143: value_hi = 16'd1415;
+      8'd144: value_hi = 16'd1428;
+      8'd145: value_hi = 16'd1441;
+      8'd146: value_hi = 16'd1454;
+      8'd147: value_hi = 16'd1467;
+      8'd148: value_hi = 16'd1480;
+      8'd149: value_hi = 16'd1493;
+      8'd150: value_hi = 16'd1506;
+      8'd151: value_hi = 16'd1520;
+      8'd152: value_hi = 16'd1533;
+      8'd153: value_hi = 16'd1547;
+      8'd154: value_hi = 16'd1560;
+      8'd155: value_hi = 16'd1574;
+      8'd156: value_hi = 16'd1588;
+      8'd157: value_hi = 16'd1602;
+      8'd158: value_hi = 16'd1616;
+      8'd159: value_hi = 16'd1630;
+      8'd160: value_hi = 16'd1645;
+      8'd161: value_hi = 16'd1659;
+      8'd162: value_hi = 16'd1674;
+      8'd163: value_hi = 16'd1688;
+      8'd164: value_hi = 16'd1703;
+      8'd165: value_hi = 16'd1718;
+      8'd166: value_hi = 16'd1733;
+      8'd167: value_hi = 16'd1748;
+      8'd168: value_hi = 16'd1764;
+      8'd169: value_hi = 16'd1779;
+      8'd170: value_hi = 16'd1795;
+      8'd171: value_hi = 16'd1810;
+      8'd172: value_hi = 16'd1826;
+      8'd173: value_hi = 16'd1842;
+      8'd174: value_hi = 16'd1859;
+      8'd175: value_hi = 16'd1875;
+      8'd176: value_hi = 16'd1891;
+      8'd177: value_hi = 16'd1908;
+      8'd178: value_hi = 16'd1925;
+      8'd179: value_hi = 16'd1942;
+      8'd180: value_hi = 16'd1959;
+      8'd181: value_hi = 16'd1977;
+      8'd182: value_hi = 16'd1995;
+      8'd183: value_hi = 16'd2012;
+      8'd184: value_hi = 16'd2031;
+      8'd185: value_hi = 16'd2049;
+      8'd186: value_hi = 16'd2067;
+      8'd187: value_hi = 16'd2086;
+      8'd188: value_hi = 16'd2105;
+      8'd189: value_hi = 16'd2124;
+      8'd190: value_hi = 16'd2144;
+      8'd191: value_hi = 16'd2163;
+      8'd192: value_hi = 16'd2183;
+      8'd193: value_hi = 16'd2204;
+      8'd194: value_hi = 16'd2224;
+      8'd195: value_hi = 16'd2245;
+      8'd196: value_hi = 16'd2266;
+      8'd197: value_hi = 16'd2288;
+      8'd198: value_hi = 16'd2309;
+      8'd199: value_hi = 16'd2332;
+      8'd200: value_hi = 16'd2354;
+      8'd201: value_hi = 16'd2377;
+      8'd202: value_hi = 16'd2400;
+      8'd203: value_hi = 16'd2424;
+      8'd204: value_hi = 16'd2448;
+      8'd205: value_hi = 16'd2472;
+      8'd206: value_hi = 16'd2497;
+      8'd207: value_hi = 16'd2522;
+      8'd208: value_hi = 16'd2548;
+      8'd209: value_hi = 16'd2574;
+      8'd210: value_hi = 16'd2601;
+      8'd211: value_hi = 16'd2629;
+      8'd212: value_hi = 16'd2657;
+      8'd213: value_hi = 16'd2685;
+      8'd214: value_hi = 16'd2714;
+      8'd215: value_hi = 16'd2744;
+      8'd216: value_hi = 16'd2775;
+      8'd217: value_hi = 16'd2806;
+      8'd218: value_hi = 16'd2838;
+      8'd219: value_hi = 16'd2871;
+      8'd220: value_hi = 16'd2904;
+      8'd221: value_hi = 16'd2939;
+      8'd222: value_hi = 16'd2974;
+      8'd223: value_hi = 16'd3011;
+      8'd224: value_hi = 16'd3048;
+      8'd225: value_hi = 16'd3087;
+      8'd226: value_hi = 16'd3127;
+      8'd227: value_hi = 16'd3168;
+      8'd228: value_hi = 16'd3211;
+      8'd229: value_hi = 16'd3255;
+      8'd230: value_hi = 16'd3301;
+      8'd231: value_hi = 16'd3349;
+      8'd232: value_hi = 16'd3399;
+      8'd233: value_hi = 16'd3450;
+      8'd234: value_hi = 16'd3504;
+      8'd235: value_hi = 16'd3561;
+      8'd236: value_hi = 16'd3620;
+      8'd237: value_hi = 16'd3682;
+      8'd238: value_hi = 16'd3748;
+      8'd239: value_hi = 16'd3818;
+      8'd240: value_hi = 16'd3892;
+      8'd241: value_hi = 16'd3971;
+      8'd242: value_hi = 16'd4055;
+      8'd243: value_hi = 16'd4147;
+      8'd244: value_hi = 16'd4246;
+      8'd245: value_hi = 16'd4354;
+      8'd246: value_hi = 16'd4473;
+      8'd247: value_hi = 16'd4606;
+      8'd248: value_hi = 16'd4757;
+      8'd249: value_hi = 16'd4931;
+      8'd250: value_hi = 16'd5135;
+      8'd251: value_hi = 16'd5386;
+      8'd252: value_hi = 16'd5708;
+      8'd253: value_hi = 16'd6161;
+      8'd254: value_hi = 16'd6934;
+      8'd255: value_hi = 16'd32767;
+      default: value_hi = 16'd0;
     endcase
   end
 

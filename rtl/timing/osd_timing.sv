@@ -202,8 +202,10 @@ module osd_timing #(
   // ---------------------------------------------------------------------------
   localparam int DATA_REGS = LAT_TIMING - INTERP_LAT - 1;
 
-  logic [3:0][NS-1:0][SMP_W-1:0] data_pipe[DATA_REGS];
-  logic [3:0][NS-1:0][SMP_W-1:0] out_data;
+  // Packed, so that synthesis keeps the delay as registers rather than a
+  // memory, which the layout flow refuses past 4,096 bits.
+  logic [DATA_REGS-1:0][   3:0][   NS-1:0][SMP_W-1:0] data_pipe;
+  logic [          3:0][NS-1:0][SMP_W-1:0]            out_data;
 
   always_ff @(posedge clk) begin
     data_pipe[0] <= interp;
