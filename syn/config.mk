@@ -57,6 +57,28 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
+# I/O pins
+# -----------------------------------------------------------------------------
+# Pins at the placer's default pitch of two tracks form walls of M4 and M5
+# stubs along the edges, where the detailed router of the register file left
+# thousands of violations and most of its memory. At four tracks the
+# sequencer, which has the most pins, still leaves a fifth of its slots free.
+export PLACE_PINS_ARGS       = -min_distance 4 -min_distance_in_tracks
+export PRE_IO_PLACEMENT_TCL  = $(OSD_ROOT)/syn/osd_pnr_pins.tcl
+
+# -----------------------------------------------------------------------------
+# Hold repair cells
+# -----------------------------------------------------------------------------
+# The platform bars every cell named xp, which includes its hold buffers
+# (HB1xp67 to HB4xp67). The same cells stay barred here by name, except the
+# hold buffers, because BUFx2 chains on the input ports ran into the
+# resizer's buffer limit. The override keeps the platform from setting the
+# list again.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp33_ASAP7* *xp5_ASAP7* *xp25_ASAP7* \
+                                 *xp75_ASAP7* *xp2_ASAP7* *31xp67_ASAP7* INVxp67_ASAP7* \
+                                 NAND2xp67_ASAP7* NOR2xp67_ASAP7* SDF* ICG*
+
+# -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION = 40
