@@ -80,6 +80,7 @@ rtl/tap_update/osd_tap_grad.sv
 rtl/tap_update/osd_tap_half.sv
 rtl/tap_update/osd_tap_health.sv
 rtl/tap_update/osd_tap_match.sv
+rtl/tap_update/osd_tap_regress_bank.sv
 rtl/tap_update/osd_tap_regress.sv
 rtl/tap_update/osd_tap_scale_table.sv
 rtl/tap_update/osd_tap_rotation.sv

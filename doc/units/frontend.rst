@@ -97,7 +97,9 @@ their number of instances.
 
 The DC and IQ loops, the skew weights, the hold of the cycle and the burst
 gain stay in the parents. A skew lane takes the five samples of its window
-from the hold and from the neighbouring lanes.
+from the hold and from the neighbouring lanes. The skew weights and the IQ
+coefficients are registered once for every 16 lanes, each copy loaded with
+the same value in the same cycle, so that no register drives all 2P lanes.
 
 DC removal
 ~~~~~~~~~~

@@ -715,6 +715,12 @@ and positions 2 g P / NG to 2 g P / NG + 8 of each of the four sample rows of
 the RAM word. The control pipelines, the lane tree, the saturation limits
 and the step scaling stay in ``osd_tap_grad``.
 
+The sample RAM is built of column banks of 576 bits (``osd_tap_regress_bank``)
+and one narrower last bank. Each bank selects its own read address between
+the error token of the port and the equalizer token of stage 2, because the
+error token's request settles late in its cycle and one select would drive
+the read address of every bank.
+
 7.7.4 Loop gain, delay and tracking lag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

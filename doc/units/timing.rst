@@ -84,10 +84,15 @@ power one cycle before the window closes, with one bit of headroom. It is
 registered as a one-hot select and as the mask of the bits that must equal
 the sign, so the normalization ahead of the determinant products needs no
 barrel shifter and tests the saturation beside the selection. The CORDIC
-takes the determinant divided by 32 in 30 bits. The second iteration of each
-CORDIC stage adds in both directions and lets the sign of the first iteration
-select, so that the two carry chains overlap. One estimate runs at a time,
-and a new ``acq.start`` restarts it.
+takes the determinant divided by 32 in 30 bits. In each CORDIC stage the
+result of the second iteration is formed for both of its directions as one
+sum of four shifted stage inputs, with the carry out of the bits that the
+second shift drops. Each sum takes carry-save rows and one carry-propagate
+adder, and the sign of the first iteration's y (or z) only selects, so no
+carry chain follows another. The split of the shifted sum is exact while no
+value wraps, and with entries of at most 2^15 the values stay below 0.7 times
+2^29 in the determinant CORDIC and below 2^18 in the 20-bit CORDIC of C0.
+One estimate runs at a time, and a new ``acq.start`` restarts it.
 
 The figures below were obtained with a floating-point model of this
 estimator (P = 64, RRC roll-off 0.5 pulses, random polarization, 60 bursts per
@@ -453,7 +458,9 @@ One sample position of one real lane is the lane module
 ``osd_timing_farrow_lane``, which is instantiated 4 x 2P times. It holds the
 input register, the gain product of stage 2 and stages 4 and 5 for output m.
 The gain choice, the hold of stage 3 and the window stay in
-``osd_timing_farrow``, and every lane receives its nine window samples.
+``osd_timing_farrow``, and every lane receives its nine window samples. The
+weights, the tap select and the gain of the cycle are registered once for
+every 16 lanes, so that no register drives all 8P lanes.
 
 Output m of a cycle is the gained input interpolated at position m + o, where
 the offset o is a fixed-point number of samples with 16 fractional bits. At a

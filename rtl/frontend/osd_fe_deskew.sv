@@ -14,6 +14,8 @@ module osd_fe_deskew #(
 
   localparam int NS = 2 * P;
   localparam int COEF_FRAC = 14;
+  localparam int GROUP = (NS < 16) ? NS : 16;  // lanes on one weight copy
+  localparam int COPIES = NS / GROUP;
 
   // ---------------------------------------------------------------------------
   // Weights
@@ -21,12 +23,13 @@ module osd_fe_deskew #(
   // Output sample k is the lane at position k + delay. A negative delay moves
   // the base sample one back and uses the fraction delay + 1, which is the
   // same code without its sign bit.
-  logic signed [3:0][15:0] coef;
-  logic                    back;
+  logic signed [COPIES-1:0][3:0][15:0] coef;
+  logic        [COPIES-1:0]            back;
 
   osd_lagrange_coef #(
-      .MU_W (15),
-      .TAG_W(1)
+      .MU_W  (15),
+      .TAG_W (1),
+      .COPIES(COPIES)
   ) u_coef (
       .clk    (clk),
       .mu     (delay[14:0]),
@@ -59,8 +62,8 @@ module osd_fe_deskew #(
         .COEF_FRAC(COEF_FRAC)
     ) u_lane (
         .clk   (clk),
-        .coef  (coef),
-        .back  (back),
+        .coef  (coef[k/GROUP]),
+        .back  (back[k/GROUP]),
         .window(window[k+4:k]),
         .sample(lane_out[k])
     );

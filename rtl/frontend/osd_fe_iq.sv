@@ -25,6 +25,8 @@ module osd_fe_iq #(
   localparam int SQ_W = 2 * FE_W;
   localparam int STAT_W = SQ_W + $clog2(NG);
   localparam int SHIFT_MIN = 4;
+  localparam int GROUP = (NS < 16) ? NS : 16;  // lanes on one coefficient copy
+  localparam int COPIES = NS / GROUP;
 
   localparam logic signed [ACC_W-1:0] ONE = ACC_W'(1) <<< ACC_FRAC;
   localparam logic signed [ACC_W-1:0] BETA_MIN = ONE >>> 1;
@@ -36,14 +38,13 @@ module osd_fe_iq #(
   // Coefficients
   // ---------------------------------------------------------------------------
   // The corrected quadrature lane is beta * Q - gamma * I. Gamma removes the
-  // I component and beta matches the Q power to the I power.
-  logic signed [ACC_W-1:0] beta_acc;
-  logic signed [ACC_W-1:0] gamma_acc;
-  logic signed [     15:0] beta;
-  logic signed [     15:0] gamma;
-
-  assign beta  = 16'(beta_acc >>> (ACC_FRAC - COEF_FRAC));
-  assign gamma = 16'(gamma_acc >>> (ACC_FRAC - COEF_FRAC));
+  // I component and beta matches the Q power to the I power. The lanes take
+  // them from one register copy per lane group, loaded beside the
+  // accumulators.
+  logic signed [ ACC_W-1:0]       beta_acc;
+  logic signed [ ACC_W-1:0]       gamma_acc;
+  logic signed [COPIES-1:0][15:0] beta;
+  logic signed [COPIES-1:0][15:0] gamma;
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -53,8 +54,8 @@ module osd_fe_iq #(
         .COEF_FRAC(COEF_FRAC)
     ) u_lane (
         .clk  (clk),
-        .beta (beta),
-        .gamma(gamma),
+        .beta (beta[k/GROUP]),
+        .gamma(gamma[k/GROUP]),
         .in_i (in_i[k]),
         .in_q (in_q[k]),
         .out_i(out_i[k]),
@@ -123,6 +124,8 @@ module osd_fe_iq #(
   logic                    q_high;
   logic signed [  ACC_W:0] beta_next;
   logic signed [  ACC_W:0] gamma_next;
+  logic signed [ACC_W-1:0] beta_load;
+  logic signed [ACC_W-1:0] gamma_load;
 
   assign step_shift = (shift < 4'(SHIFT_MIN)) ? 4'(SHIFT_MIN) : shift;
   assign step       = ONE >>> step_shift;
@@ -150,26 +153,40 @@ module osd_fe_iq #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst || !enable) begin
-      beta_acc  <= ONE;
-      gamma_acc <= '0;
+      beta_load  = ONE;
+      gamma_load = '0;
     end else begin
       if (beta_next > (ACC_W + 1)'(BETA_MAX)) begin
-        beta_acc <= BETA_MAX;
+        beta_load = BETA_MAX;
       end else if (beta_next < (ACC_W + 1)'(BETA_MIN)) begin
-        beta_acc <= BETA_MIN;
+        beta_load = BETA_MIN;
       end else begin
-        beta_acc <= ACC_W'(beta_next);
+        beta_load = ACC_W'(beta_next);
       end
 
       if (gamma_next > (ACC_W + 1)'(GAMMA_MAX)) begin
-        gamma_acc <= GAMMA_MAX;
+        gamma_load = GAMMA_MAX;
       end else if (gamma_next < (ACC_W + 1)'(GAMMA_MIN)) begin
-        gamma_acc <= GAMMA_MIN;
+        gamma_load = GAMMA_MIN;
       end else begin
-        gamma_acc <= ACC_W'(gamma_next);
+        gamma_load = ACC_W'(gamma_next);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beta_acc  <= beta_load;
+    gamma_acc <= gamma_load;
+  end
+
+  // The keep attribute stops synthesis from merging the equal copies.
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      beta[c]  <= 16'(beta_load >>> (ACC_FRAC - COEF_FRAC));
+      gamma[c] <= 16'(gamma_load >>> (ACC_FRAC - COEF_FRAC));
     end
   end
 

@@ -3,14 +3,15 @@
 // =============================================================================
 
 module osd_lagrange_coef #(
-    parameter int MU_W  = 16,
-    parameter int TAG_W = 1
+    parameter int MU_W   = 16,
+    parameter int TAG_W  = 1,
+    parameter int COPIES = 1
 ) (
-    input  logic                          clk,
-    input  logic        [ MU_W-1:0]       mu,
-    input  logic        [TAG_W-1:0]       tag_in,
-    output logic signed [      3:0][15:0] coef,
-    output logic        [TAG_W-1:0]       tag_out
+    input  logic                                      clk,
+    input  logic        [  MU_W-1:0]                  mu,
+    input  logic        [ TAG_W-1:0]                  tag_in,
+    output logic signed [COPIES-1:0][      3:0][15:0] coef,
+    output logic        [COPIES-1:0][TAG_W-1:0]       tag_out
 );
 
   // ---------------------------------------------------------------------------
@@ -100,13 +101,25 @@ module osd_lagrange_coef #(
   // ---------------------------------------------------------------------------
   // Stage 3: scaling to weights
   // ---------------------------------------------------------------------------
-  // Halving a Q2.13 node gives the same code in Q1.14.
-  always_ff @(posedge clk) begin
-    coef[0] <= sixth(s2_t0, 1'b1);
-    coef[1] <= s2_t1;
-    coef[2] <= -s2_t2;
-    coef[3] <= sixth(s2_t3, 1'b0);
-    tag_out <= s2_tag;
+  // Halving a Q2.13 node gives the same code in Q1.14. The weights and tag
+  // are registered COPIES times, one copy per group of lanes, so that no
+  // register drives every lane of the product build. The keep attribute stops
+  // synthesis from merging the equal copies back into one.
+  node_t coef_next[4];
+
+  assign coef_next[0] = sixth(s2_t0, 1'b1);
+  assign coef_next[1] = s2_t1;
+  assign coef_next[2] = -s2_t2;
+  assign coef_next[3] = sixth(s2_t3, 1'b0);
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      for (int j = 0; j < 4; j++) begin
+        coef[c][j] <= coef_next[j];
+      end
+      tag_out[c] <= s2_tag;
+    end
   end
 
 endmodule

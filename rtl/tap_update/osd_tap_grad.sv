@@ -20,8 +20,10 @@ module osd_tap_grad #(
     input logic [8:0] src_scale,
     input logic signed [1:0][NG-1:0][1:0][osd_pkg::SYM_W-1:0] src_y,
     input logic signed [1:0][NG-1:0][1:0][osd_pkg::SYM_W-1:0] src_err,
-    output logic rd_en,
-    output logic [5:0] rd_addr,
+    output logic rd_dd,
+    output logic [5:0] rd_dd_addr,
+    output logic rd_eq,
+    output logic [5:0] rd_eq_addr,
     input logic [WORD_W-1:0] rd_data,
     output logic delta_valid,
     output logic delta_dd,
@@ -114,8 +116,10 @@ module osd_tap_grad #(
 
   // an equalizer token's word arrives with its error, an error token's with
   // the scaled error
-  assign rd_en   = dd_now || eq_valid_q[2];
-  assign rd_addr = dd_now ? src_addr : eq_addr_q[2];
+  assign rd_dd      = dd_now;
+  assign rd_dd_addr = src_addr;
+  assign rd_eq      = eq_valid_q[2];
+  assign rd_eq_addr = eq_addr_q[2];
 
   // ---------------------------------------------------------------------------
   // Lanes: error and products e_a conj(x_b)

@@ -20,8 +20,10 @@ module osd_tap_regress #(
     input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_x_im,
     input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_y_re,
     input  logic        [   2*P-1:0][osd_pkg::SMP_W-1:0] in_y_im,
-    input  logic                                         rd_en,
-    input  logic        [       5:0]                     rd_addr,
+    input  logic                                         rd_dd,
+    input  logic        [       5:0]                     rd_dd_addr,
+    input  logic                                         rd_eq,
+    input  logic        [       5:0]                     rd_eq_addr,
     output logic        [      63:0]                     written,
     output logic        [WORD_W-1:0]                     rd_data
 );
@@ -34,8 +36,9 @@ module osd_tap_regress #(
   localparam int NS = 2 * P;
   localparam int GX_W = 8;
   localparam int DROP = SMP_W - GX_W;
-  localparam int DEPTH = 64;
   localparam int AW = 6;
+  localparam int BANK_W = 576;  // nine macro columns
+  localparam int BANKS = (WORD_W + BANK_W - 1) / BANK_W;
 
   typedef logic signed [GX_W-1:0] gx_t;
 
@@ -167,20 +170,30 @@ module osd_tap_regress #(
   end
 
   // ---------------------------------------------------------------------------
-  // Store by window cycle
+  // Store by window cycle, in column banks
   // ---------------------------------------------------------------------------
-  osd_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk  (clk),
-      .we   (valid_2),
-      .waddr(addr_2),
-      .wdata(word),
-      .re   (rd_en),
-      .raddr(rd_addr),
-      .rdata(rd_data)
-  );
+  logic [WORD_W-1:0] word_bits;
+
+  assign word_bits = word;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    localparam int LOW = b * BANK_W;
+    localparam int WIDTH = (WORD_W - LOW < BANK_W) ? WORD_W - LOW : BANK_W;
+
+    osd_tap_regress_bank #(
+        .WIDTH(WIDTH)
+    ) u_bank (
+        .clk       (clk),
+        .we        (valid_2),
+        .waddr     (addr_2),
+        .wdata     (word_bits[LOW+:WIDTH]),
+        .rd_dd     (rd_dd),
+        .rd_dd_addr(rd_dd_addr),
+        .rd_eq     (rd_eq),
+        .rd_eq_addr(rd_eq_addr),
+        .rdata     (rd_data[LOW+:WIDTH])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -319,6 +319,7 @@ module osd_tap_seed #(
   // M[r][0] sigma[0][c] + M[r][1] sigma[1][c], and for tap k it is
   // A[k] M[r][c] and D[k] K[r][c].
   logic                       k_pass;
+  logic                       k_pick_q;
   jones_t     [1:0][1:0][1:0] k_q;
   logic                       f5_valid;
   logic                       f5_kpass;
@@ -326,6 +327,18 @@ module osd_tap_seed #(
   pr_t        [1:0][1:0][7:0] prod_q;
 
   assign k_pass = !start && step_q == STEP_W'(1);
+
+  // The operands of the K pass are picked by a register of their own, set in
+  // the cycle after a start (step 1), so that neither the start port nor the
+  // step compare lies ahead of the multipliers. A start in the K pass cycle
+  // still clears f5_kpass, and the products of that cycle are never used.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      k_pick_q <= 1'b0;
+    end else begin
+      k_pick_q <= start;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -345,7 +358,7 @@ module osd_tap_seed #(
         jones_t [1:0] y1;
         jones_t [1:0] x2;
         jones_t [1:0] y2;
-        if (k_pass) begin
+        if (k_pick_q) begin
           x1 = sigma_q[0][c];
           y1 = m_q[r][0];
           x2 = sigma_q[1][c];

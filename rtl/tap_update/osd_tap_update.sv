@@ -123,7 +123,11 @@ module osd_tap_update #(
     end else begin
       src_shift = cfg.cfg.cma_shift;
     end
-    if (take_cma && eq.sb.cycle >= CYC_W'(T_PAYLOAD)) begin
+    // The payload CMA scale is chosen on the conditions of a payload CMA
+    // source alone, without the late source decision, because the gradient
+    // lanes multiply by it in this cycle. A cycle without a source leaves
+    // its scale unused.
+    if (!burst_qam_q && !cfg.cfg.dd_enable && eq.sb.cycle >= CYC_W'(T_PAYLOAD)) begin
       src_scale = scale_cma_q;
     end
     for (int g = 0; g < NG; g++) begin
@@ -141,8 +145,10 @@ module osd_tap_update #(
   // ---------------------------------------------------------------------------
   // Input samples and gradient
   // ---------------------------------------------------------------------------
-  logic                                                   rd_en;
-  logic        [        5:0]                              rd_addr;
+  logic                                                   rd_dd;
+  logic        [        5:0]                              rd_dd_addr;
+  logic                                                   rd_eq;
+  logic        [        5:0]                              rd_eq_addr;
   logic        [ WORD_W-1:0]                              rd_data;
   logic                                                   delta_valid;
   logic                                                   delta_dd;
@@ -166,8 +172,10 @@ module osd_tap_update #(
       .in_x_im      (in.x_im),
       .in_y_re      (in.y_re),
       .in_y_im      (in.y_im),
-      .rd_en        (rd_en),
-      .rd_addr      (rd_addr),
+      .rd_dd        (rd_dd),
+      .rd_dd_addr   (rd_dd_addr),
+      .rd_eq        (rd_eq),
+      .rd_eq_addr   (rd_eq_addr),
       .written      (written),
       .rd_data      (rd_data)
   );
@@ -186,8 +194,10 @@ module osd_tap_update #(
       .src_scale  (src_scale),
       .src_y      (src_y),
       .src_err    (src_err),
-      .rd_en      (rd_en),
-      .rd_addr    (rd_addr),
+      .rd_dd      (rd_dd),
+      .rd_dd_addr (rd_dd_addr),
+      .rd_eq      (rd_eq),
+      .rd_eq_addr (rd_eq_addr),
       .rd_data    (rd_data),
       .delta_valid(delta_valid),
       .delta_dd   (delta_dd),

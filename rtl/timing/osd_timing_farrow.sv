@@ -24,22 +24,27 @@ module osd_timing_farrow #(
   localparam int OFF_MIN = -2;
   localparam int OFF_SPAN = 6;
   localparam int TAP_SPAN = OFF_SPAN + 3;
+  localparam int GROUP = 16;  // lanes on one copy of the weights and gain
+  localparam int COPIES = 4 * NS / GROUP;
 
   // ---------------------------------------------------------------------------
   // Interpolation weights, three cycles from the offset
   // ---------------------------------------------------------------------------
-  logic signed [3:0][15:0] coef;
-  logic signed [2:0]       whole;
+  // The tag carries the tap select, whole - OFF_MIN, so that the lanes take
+  // it straight from a register copy.
+  logic signed [COPIES-1:0][3:0][15:0] coef;
+  logic        [COPIES-1:0][2:0]       select;
 
   osd_lagrange_coef #(
-      .MU_W (16),
-      .TAG_W(3)
+      .MU_W  (16),
+      .TAG_W (3),
+      .COPIES(COPIES)
   ) u_coef (
       .clk    (clk),
       .mu     (offset[15:0]),
-      .tag_in (offset[18:16]),
+      .tag_in (offset[18:16] - 3'(OFF_MIN)),
       .coef   (coef),
-      .tag_out(whole)
+      .tag_out(select)
   );
 
   // ---------------------------------------------------------------------------
@@ -47,25 +52,38 @@ module osd_timing_farrow #(
   // ---------------------------------------------------------------------------
   // The gain of a burst applies from its window cycle 0, which is on the input
   // in the cycle of the handover. A trial cycle takes its own gain and leaves
-  // the burst gain as it was.
-  logic [GAIN_W-1:0]                    gain;
-  logic [GAIN_W-1:0]                    in_gain;
-  logic [       3:0][NS-1:0][SMP_W-1:0] gained;
+  // the burst gain as it was. The gain of the input cycle is held in one
+  // copy per lane group, like the weights.
+  logic [GAIN_W-1:0]                        gain;
+  logic [GAIN_W-1:0]                        gain_next;
+  logic [COPIES-1:0][GAIN_W-1:0]            in_gain;
+  logic [       3:0][    NS-1:0][SMP_W-1:0] gained;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      gain    <= GAIN_W'(1 << GAIN_FRAC);
-      in_gain <= GAIN_W'(1 << GAIN_FRAC);
+      gain <= GAIN_W'(1 << GAIN_FRAC);
+    end else if (hov_valid) begin
+      gain <= hov_gain;
+    end
+  end
+
+  always_comb begin
+    if (trial_valid) begin
+      gain_next = trial_gain;
+    end else if (hov_valid) begin
+      gain_next = hov_gain;
     end else begin
-      if (hov_valid) begin
-        gain <= hov_gain;
-      end
-      if (trial_valid) begin
-        in_gain <= trial_gain;
-      end else if (hov_valid) begin
-        in_gain <= hov_gain;
+      gain_next = gain;
+    end
+  end
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_gain
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        in_gain[c] <= GAIN_W'(1 << GAIN_FRAC);
       end else begin
-        in_gain <= gain;
+        in_gain[c] <= gain_next;
       end
     end
   end
@@ -88,10 +106,6 @@ module osd_timing_farrow #(
   // ---------------------------------------------------------------------------
   // Output m is the input at position m + offset, base sample m + whole and
   // taps at base - 1 to base + 2. whole runs from -2 to 3.
-  logic [2:0] select;
-
-  assign select = whole - 3'(OFF_MIN);
-
   for (genvar l = 0; l < 4; l++) begin : g_lane
     logic [WIN-1:0][SMP_W-1:0] window;
 
@@ -103,11 +117,11 @@ module osd_timing_farrow #(
       ) u_lane (
           .clk       (clk),
           .in_sample (in_lanes[l][m]),
-          .gain      (in_gain),
+          .gain      (in_gain[(l*NS+m)/GROUP]),
           .gained    (gained[l][m]),
           .window    (window[m+TAP_SPAN-1:m]),
-          .coef      (coef),
-          .select    (select),
+          .coef      (coef[(l*NS+m)/GROUP]),
+          .select    (select[(l*NS+m)/GROUP]),
           .out_sample(out_lanes[l][m])
       );
     end
