@@ -85,10 +85,10 @@ BLOCK_CUT = {
 # At the given sizes these cuts also hold the blocks that contain the given
 # lines, keep their registers, and are proved by k-induction with sby. M23
 # only differs while the IQ accumulator lies outside its clamped range, so the
-# cut holds the block that clamps it and is proved after reset. A variable
-# read nowhere outside the cut is not compared.
+# cut holds the blocks that clamp and store it and is proved after reset. A
+# variable read nowhere outside the cut is not compared.
 STATE_BLOCKS = {
-    "M23": ((8, 64), ("beta_acc  <= ONE;",)),
+    "M23": ((8, 64), ("beta_load  = ONE;", "beta_acc  <= beta_load;")),
 }
 
 
