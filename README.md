@@ -224,7 +224,7 @@ model figures are those of this tree's model.
 | Coverage | 90% of the RTL's lines and branches, the test plan's cover points | lines 95.3% (6,765 of 7,097) and branches 97.7% (1,453 of 1,487) of `rtl/` at P = 8, after 151 line and 79 branch exclusions with their reasons; 84 of 88 cover points hit, the 4 others listed as known (`.ci/run` of commit 3b29770); the monitor and re-seed unit testbenches are not in the coverage build | `make coverage` |
 | Timing at P = 8 | 2,500 ps at the slow corner | every unit timed whole: timing +95 ps; monitor +167 ps; demapper +694 ps; sequencer +417 ps; front end +370 ps; regfile +680 ps (with QAM_CFG); stokes +76 ps (earlier tree); frequency estimator +270 ps; tap update +637 ps after its timing change (-473 ps before, `make syn-hier`, short ABC script); equalizer +1,141 ps after its tap-path change and carrier recovery +606 ps (`make syn-hier`, short ABC script) | `make syn-units`, `make syn-hier` |
 | Synthesis at P = 64 | cell count, area and slack | whole design not obtained: the split of `osd_top` with shared instance modules takes 1.47 GB at P = 64 (it crashed above 8.37 GB before); from it the regfile gave 30,612 cells and +680 ps, the monitor 89,166 cells and -18 ps, the sequencer (before its macro-control change) -7,707 ps, the equalizer (9.6 million cells) and frequency estimator (8.1 million) were mapped but OpenSTA ran out of memory, the Stokes estimator stopped in Yosys under the 7 GB cap, and four units were not run (`make synth SYNTH_UNITS=...`, `syn/README.rst` 6.6); per unit through its flat-port wrapper, regfile 30,856 cells, 4,653 um2, setup +669 ps, hold +84 ps; monitor 89,020 cells, 23,317 um2 with 48 RAM macros, setup +138 ps, hold +37 ps; sequencer 83,113 cells, 122,816 um2 with 322 RAM macros, setup +250 ps flattened below the unit and -189 ps mapped module by module (an input path through the detector), hold +38 ps, after the delay-line and snapshot macro controls were registered per group (-7,673 ps before, unbuffered nets to the macro enables); demapper stopped by hand after 67 min in ABC; the seven large units have no wrapper and were not run | `make synth`, `make synth SYNTH_WRAP=1` |
-| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not signed off: the register file was run twice; the first run was stopped in detailed routing after 2 h 30 min on a loaded host, and the second reached detailed routing after 68 min with the same figures (47,099 cells, 5,843 um2, +110 ps setup and +38 ps hold after the global route, worst over both corners, 5,600 hold buffers) and ran out of memory at the start of the detailed router's second pass (10,863 violations after the first, 13.7 GB peak under the 14 GB cap, exit 2 after 8,751 s); the detailed route was restarted from the global route with `PNR_CORES=2` and was killed by the host's out-of-memory killer at 9.7 GB, 30% into the router's first pass, while CI ran beside it; the sequencer's first run (commit ac814e7) placed 58,099 instances at 40% utilization (+90 ps setup, -11 ps hold with ideal clocks) and stopped in the clock tree step, where 7,581 endpoints failed hold by up to 447 ps at the fast corner, every worst one a write-data pin of a delay-line macro driven straight from a delay-line register, and the hold repair reached the flow's buffer limit after 11,848 buffers with -386 ps left; demapper and monitor not started; the seven large units too large to route whole | `make pnr PNR_UNITS=osd_regfile`, `make pnr PNR_UNITS=osd_burst_seq` |
+| Layout at P = 8 | every net routed, no DRC violation, no negative setup or hold slack at either corner | not met: ten lane blocks signed off (`osd_timing_farrow_lane`, `osd_stokes_lane`, `osd_fe_deskew_lane`, `osd_fe_iq_lane`, `osd_freq_nco_lane`, `osd_demapper_lane`, `osd_car_bps_lane`, `osd_car_vv_lane`, `osd_car_derot_lane`, `osd_car_sync_lane`, 2,729 to 24,683 cells, worst setup +446.9 ps and hold +10.9 ps, `syn/README.rst` section 5.3); register file and sequencer out of memory in the detailed router; demapper stopped in the clock tree step on hold; two runs without a final report; eleven blocks not run | `make pnr PNR_UNITS=<block>`, `make pnr-report` |
 | Netlist test | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | register file at P = 8 only, the flow's synthesized netlist, with a unit test (not a top-level test): every control output known in and after reset, and the directed test passes (reset values, strobes, errors, counters, context wait); no top-level netlist: P = 8 is the smallest build of `osd_top`, about 6.84 million cells, which Icarus would need about 54 GB to compile and about 15 s per cycle to run (scaled from the register file netlist, `syn/README.rst` section 7.1) | `make netlist-test` |
 
 ## Known issues
@@ -420,38 +420,36 @@ found by a probe or by reasoning, with its reason.
   script, whose error on the sequencer was over 300 ps. Their slacks are
   estimates. osd_stokes was timed on an earlier tree, and no layout was
   routed.
-- `make synth` at P = 64 is not complete. The split of `osd_top` now takes
-  74 s and 1.47 GB with shared instance modules (it crashed above 8.37 GB
-  before), and the register file, monitor and sequencer were mapped and
-  timed from it; the equalizer (9.6 million cells) and the frequency
-  estimator (8.1 million) were mapped but not timed, because OpenSTA needs
-  about 2 KB per cell and ran out of memory; the Stokes estimator stopped
-  in Yosys under the 7 GB cap, the front end was cut off by the lock's time
-  limit, and the timing unit, tap update, carrier and demapper were not
-  run. The whole hierarchical netlist cannot be timed in one OpenSTA
-  process on this host. The sequencer meets timing through its wrapper
-  after its delay-line and snapshot macro controls were registered per
-  group (+250 ps flattened below the unit), but fails by 189 ps mapped
-  module by module on an input path through the detector into the context
-  entries, and the monitor reads -18 ps from the split against +138 ps
-  through its wrapper on the DGD CORDIC path (`syn/README.rst` sections 6.4
-  and 6.6).
-- No unit has been signed off after layout, after two attempts on the
-  register file (the first stopped by hand in detailed routing on a loaded
-  host, the second out of memory at the start of the detailed router's
-  second pass at 13.7 GB). A third detailed route from the global route,
-  with two threads, was killed by the host's out-of-memory killer at 9.7 GB
-  after 51 min, 30% into the router's first pass (2,394 violations so far),
-  while CI ran beside it. The best
-  figures are those after the global route (47,099 cells, 5,843 um2,
-  +110 ps setup, +38 ps hold). The sequencer's first run stopped in the
-  clock tree step: the macro clock pins arrive about 400 ps after the
-  clocks of the delay-line registers that drive their write data, and the
-  hold repair ran out of buffers with -386 ps left (`syn/README.rst`
-  section 5.1). A second run needs the macro and register clock trees
-  balanced against each other and was not made. The demapper and monitor
-  have not been started, and the router's memory on the register file
-  suggests that they would not fit under the 14 GB cap.
+- `make synth` at P = 64 still fails, on the same units as before. Bottom-up
+  timing (each module timed alone and replaced by its extracted timing model
+  one level up, as the architecture prescribes) is not in the flow yet, so
+  the front end, timing unit, frequency estimator, equalizer and tap update
+  are mapped but not timed (OpenSTA needs about 2 KB per cell), and Yosys
+  stops on the carrier (its frame sync holds 78,439 RTL cells in its own
+  body at P = 64). The sequencer (-228 ps, an input path through the
+  detector into the context entries), the Stokes estimator (-35 ps) and the
+  monitor (-18 ps) still fail at P = 64 as mapped by `make synth`. The
+  timing unit, front end and tap update carry pipelining changes made for
+  P = 64 (per-group copies of lane broadcasts, carry-save CORDIC stages, a
+  banked regression store, earlier seed and scale selects), whose P = 64
+  slack has not been measured by a `make synth` run.
+- `make pnr` now lists every unit (`syn/README.rst` section 5.3) and fails.
+  Of its 26 blocks, ten lane blocks are signed off, three fail, two runs
+  left no final report and eleven were not run. The register file and the sequencer, after the pin
+  spacing, clock pin and hold-buffer settings, pass the clock tree step but
+  the detailed router ran out of memory on both (killed at 10.0 GB and
+  aborted at 10.7 GB under the 11 GB cap, 20% and 10% into its first pass,
+  with no violations so far); the cause of that memory growth (0% global
+  route overflow, no net of more than 77 pins) is not found. The demapper
+  with its eight lane blocks as macros stops in the clock tree step: input
+  registers fail hold by up to 800 ps at the fast corner against about
+  600 ps of clock latency in a core sized by the macros, and hold repair
+  reaches the resizer's buffer limit (RSZ-0060). The monitor and the
+  remaining logic of the seven large units were not run, nor were the lane
+  blocks `osd_freq_lane`, `osd_mimo_lane` and `osd_tap_grad_lane` (73,000 to
+  111,000 cells each, past what the router fits here in the session); the
+  runs of `osd_timing_line_lane` and `osd_car_err_lane` left no final
+  report.
 - The netlist test runs the register file netlist with a directed test of
   that unit. The requirement asks for one top-level test on the synthesized
   netlist. No top-level netlist has been synthesized, Icarus would need more
