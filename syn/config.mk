@@ -59,12 +59,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # I/O pins
 # -----------------------------------------------------------------------------
-# Pins at the placer's default pitch of two tracks form walls of M4 and M5
-# stubs along the edges, where the detailed router of the register file left
-# thousands of violations and most of its memory. At four tracks the
-# sequencer, which has the most pins, still leaves a fifth of its slots free.
-export PLACE_PINS_ARGS       = -min_distance 4 -min_distance_in_tracks
-export PRE_IO_PLACEMENT_TCL  = $(OSD_ROOT)/syn/osd_pnr_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(OSD_ROOT)/syn/osd_pnr_pins.tcl
 
 # -----------------------------------------------------------------------------
 # Hold repair cells
