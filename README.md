@@ -435,12 +435,14 @@ found by a probe or by reasoning, with its reason.
   slack has not been measured by a `make synth` run.
 - `make pnr` now lists every unit (`syn/README.rst` section 5.3) and fails.
   Of its 26 blocks, ten lane blocks are signed off, three fail, two runs
-  left no final report and eleven were not run. The register file and the sequencer, after the pin
-  spacing, clock pin and hold-buffer settings, pass the clock tree step but
-  the detailed router ran out of memory on both (killed at 10.0 GB and
-  aborted at 10.7 GB under the 11 GB cap, 20% and 10% into its first pass,
-  with no violations so far); the cause of that memory growth (0% global
-  route overflow, no net of more than 77 pins) is not found. The demapper
+  left no final report and eleven were not run. The register file and the sequencer, after the clock
+  pin and hold-buffer settings, pass the clock tree step and the global
+  route with positive slack (+61.5/+23.7 ps and +25.3/+0.2 ps setup/hold,
+  worst over both corners), but the detailed router ran out of memory on
+  both under the 11 GB cap. Its memory grows with die area, not cell count
+  (about 0.5 GB plus 0.75 MB per um2 of die); a higher core utilization
+  would shrink the register file's die but has not been run, and the
+  sequencer's die would still need about 13 GB (`syn/README.rst` 5.1). The demapper
   with its eight lane blocks as macros stops in the clock tree step: input
   registers fail hold by up to 800 ps at the fast corner against about
   600 ps of clock latency in a core sized by the macros, and hold repair
