@@ -52,16 +52,18 @@ define syn_run
 endef
 
 # -----------------------------------------------------------------------------
-# Full-size synthesis, unit by unit, and timing of the whole
+# Full-size synthesis, unit by unit, and bottom-up timing
 # -----------------------------------------------------------------------------
 # osd_top is elaborated once without process lowering and each unit is
 # written out with its submodules. Each unit is then mapped module by module
-# in its own run, under a memory cap and a time limit, and timed on its own.
-# The glue of osd_top is mapped around the units, and the hierarchical
-# netlist is timed whole when every unit has a netlist. Each run writes
-# status.txt with its exit code. SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
-# OpenSTA runs under the same memory cap. It expands every instance of a
-# shared module, and timing the equalizer at P = 64 took over 19 GB.
+# in its own run, under a memory cap and a time limit, and timed bottom-up by
+# osd_sta_tree.py. Every module below the unit is timed alone with its own
+# submodules as timing models, and leaves its model for the level above. The
+# unit is timed with the SDC on its ports and leaves its model for osd_top,
+# whose glue is mapped around the units and timed with their models.
+# OpenSTA runs under the same memory cap. It expands every instance, so a
+# unit of millions of cells cannot be timed whole under the cap.
+# SYN_FAST=1 maps with the short ABC script. Results go to build/syn/top_p64.
 SYNTH_P       ?= $(PRODUCT_P)
 SYNTH_UNITS   ?= $(SYN_UNITS)
 SYNTH_MEM_KB  ?= 7000000
@@ -96,8 +98,8 @@ $(SYNTH_DIR)/wrap.f: $(RTL_F)
 	@ls syn/osd_pnr_*.sv >> $@
 
 synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
-	@for u in $(SYNTH_UNITS); do \
-	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v $$out/netlist_untimed.v; start=$$(date +%s); \
+	@failed=""; for u in $(SYNTH_UNITS); do \
+	  out=$(SYNTH_DIR)/$$u; mkdir -p $$out; rm -f $$out/netlist.v $$out/$$u.lib $$out/$$u.alias; start=$$(date +%s); \
 	  if [ -n "$(SYNTH_WRAP)" ]; then \
 	    top=osd_pnr_$${u#osd_}; src="OSD_FLIST=$(SYNTH_DIR)/wrap.f OSD_PROC_NOPRUNE=1"; \
 	  else \
@@ -107,33 +109,26 @@ synth: $(SYN_LIB_DIR)/.done $(SYNTH_DEPS)
 	    OSD_HIER=1 OSD_ABC_FAST=$(SYN_FAST) OSD_FLATTEN_BELOW=$(SYN_FLATTEN_BELOW) \
 	    timeout $(SYNTH_TIMEOUT) nice -n 10 yosys -q -l $$out/yosys.log -c syn/osd_synth.tcl > /dev/null 2>&1 ); \
 	  rc=$$?; echo "exit $$rc after $$(( $$(date +%s) - start )) s $(call syn_peak,$$out/yosys.log)" > $$out/status.txt; \
-	  if [ $$rc -eq 0 ] && ( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_TOP=$$top OSD_OUT=$$out \
-	       OSD_NETLIST=$$out/netlist.v nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $$out/sta.log 2>&1 ); then \
-	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
-	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
-	      "$$(grep -E '^(wns|hold_wns)' $$out/summary.txt | tr '\n' ' ')$$(( $$(date +%s) - start )) s"; \
-	  elif [ $$rc -eq 0 ]; then \
-	    mv $$out/netlist.v $$out/netlist_untimed.v; \
-	    echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
-	      "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}')" \
-	      "not timed after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/sta.log)"; \
-	  else \
-	    rm -f $$out/netlist.v; \
-	    echo "$$u no result, exit $$rc after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
+	  if [ $$rc -ne 0 ]; then \
+	    rm -f $$out/netlist.v; failed="$$failed $$u"; \
+	    echo "$$u no netlist, exit $$rc after $$(( $$(date +%s) - start )) s: $$(tail -1 $$out/yosys.log)"; \
+	    continue; \
 	  fi; \
-	done
+	  line=$$( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) nice -n 10 python3 scripts/osd_sta_tree.py \
+	    --netlist $$out/netlist.v --top $$top --out $$out --timeout $(SYNTH_TIMEOUT) ) || failed="$$failed $$u"; \
+	  echo "$$u $$(grep -E 'cells$$' $$out/stat.txt | tail -1 | awk '{print $$1}') cells" \
+	    "area $$(grep 'Chip area' $$out/stat.txt | tail -1 | awk '{print $$NF}'), $${line#$$top }"; \
+	done; \
+	[ -z "$$failed" ] || { echo "failed:$$failed"; exit 1; }
 	@[ -z "$(SYNTH_WRAP)" ] || { echo "whole design not timed with SYNTH_WRAP"; exit 1; }
-	@missing=""; for u in $(SYN_UNITS); do [ -f $(SYNTH_DIR)/$$u/netlist.v ] || missing="$$missing $$u"; done; \
-	if [ -n "$$missing" ]; then echo "whole design not timed, no netlist of:$$missing"; exit 1; fi
+	@missing=""; for u in $(SYN_UNITS); do [ -f $(SYNTH_DIR)/$$u/$$u.lib ] || missing="$$missing $$u"; done; \
+	if [ -n "$$missing" ]; then echo "osd_top not timed, no timing model of:$$missing"; exit 1; fi
 	@$(SYN_ENV) OSD_OUT=$(SYNTH_DIR) OSD_RTLIL=$(SYNTH_SPLIT)/osd_top.il OSD_UNITS="$(SYN_UNITS)" \
 	  yosys -q -l $(SYNTH_DIR)/join.log -c syn/osd_join.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/join.log; exit 1; }
-	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) OSD_TOP=osd_top OSD_OUT=$(SYNTH_DIR) \
-	  OSD_NETLIST="$(abspath $(SYNTH_DIR)/osd_top.v $(foreach u,$(SYN_UNITS),$(SYNTH_DIR)/$(u)/netlist.v))" \
-	  nice -n 10 sta -no_init -exit syn/osd_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 ) \
-	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
-	@! grep "Creating black box" $(SYNTH_DIR)/sta.log
-	@echo "osd_top P=$(SYNTH_P)"; cat $(SYNTH_DIR)/summary.txt
+	@( ulimit -v $(SYNTH_MEM_KB); $(SYN_ENV) nice -n 10 python3 scripts/osd_sta_tree.py \
+	  --netlist $(SYNTH_DIR)/osd_top.v --top osd_top --out $(SYNTH_DIR) --timeout $(SYNTH_TIMEOUT) \
+	  --models $(foreach u,$(SYN_UNITS),$(abspath $(SYNTH_DIR)/$(u)/$(u))) )
 
 # -----------------------------------------------------------------------------
 # Shared instance modules
