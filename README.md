@@ -420,12 +420,15 @@ found by a probe or by reasoning, with its reason.
   script, whose error on the sequencer was over 300 ps. Their slacks are
   estimates. osd_stokes was timed on an earlier tree, and no layout was
   routed.
-- `make synth` at P = 64 still fails, on the same units as before. Bottom-up
-  timing (each module timed alone and replaced by its extracted timing model
-  one level up, as the architecture prescribes) is not in the flow yet, so
-  the front end, timing unit, frequency estimator, equalizer and tap update
-  are mapped but not timed (OpenSTA needs about 2 KB per cell), and Yosys
-  stops on the carrier (its frame sync holds 78,439 RTL cells in its own
+- `make synth` has not passed. It now times each unit bottom-up (each
+  module timed alone and replaced one level up by its extracted timing
+  models, `syn/README.rst` section 2.2), which at P = 8 gave the same worst
+  setup and hold slack as whole-unit timing on the register file, demapper,
+  monitor and sequencer (hold 1 ps lower on the demapper). It has not been
+  run at P = 64, so the front end, timing unit, frequency estimator,
+  equalizer and tap update have no full-size slack yet, a unit's top module
+  may approach the 7,200 s limit (the sequencer took 412 s bottom-up at
+  P = 8 against under 20 s whole), and Yosys still stops on the carrier (its frame sync holds 78,439 RTL cells in its own
   body at P = 64). The sequencer (-228 ps, an input path through the
   detector into the context entries), the Stokes estimator (-35 ps) and the
   monitor (-18 ps) still fail at P = 64 as mapped by `make synth`. The
